@@ -1,0 +1,739 @@
+Simancas-NPU interface specification
+=====================================
+
+Simancas-NPU runs transformer-encoder layer programs on 8-bit activations and
+4-bit weights. Software places job descriptors in a ring in memory and rings a
+doorbell. The block fetches each job's descriptor, token mask and layer
+program over its AXI4 memory port, computes in its 1 MiB scratchpad, writes
+results back to memory and reports each job with a completion record. This
+document specifies everything visible at the block's ports: the signals, the
+registers, the memory formats, the arithmetic, the errors and the resets. The
+arithmetic follows "Hardware Acceleration of Fully Quantized BERT for
+Efficient Natural Language Processing", sections II and III, and is fixed here
+bit for bit.
+
+Build parameters
+----------------
+
+============== ======= ====================== ====================================
+parameter      default legal values           meaning
+============== ======= ====================== ====================================
+``NUM_PE``     32      8, 16, 32              processing elements, output columns
+                                              of a tile
+``PE_MULTS``   32      8, 16, 32              8x4 multipliers per element
+``SPAD_DEPTH`` 2048    256 to 2048, power     words per scratchpad bank
+                       of two
+============== ======= ====================== ====================================
+
+The default build accepts every job size in this document. A smaller build
+rejects a step that does not fit it (see Errors). The register ``BUILD`` shows
+the parameters.
+
+Ports
+-----
+
+There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
+Every output is driven from a register or from inputs of the same port
+through logic of the same cycle, and every input is sampled on the rising
+edge of ``clk``.
+
+============== ====== ========================================================
+signal         dir    meaning
+============== ====== ========================================================
+``clk``        in     clock, 400 MHz target
+``rst_n``      in     synchronous reset, active low
+``s_axil_*``   slave  AXI4-Lite register port, 12-bit address, 32-bit data
+``m_axi_*``    master AXI4 memory port, 40-bit address, 256-bit data,
+                      3-bit ID
+``irq_done``   out    completion interrupt, level, active high
+``irq_fault``  out    fault interrupt, level, active high
+============== ====== ========================================================
+
+The register port has the AXI4-Lite channels ``aw``, ``w``, ``b``, ``ar`` and
+``r`` with the usual signals (``awaddr``, ``awprot``, ``wdata``, ``wstrb``,
+``bresp``, ``araddr``, ``arprot``, ``rdata``, ``rresp``). The memory port has
+``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``,
+``awprot``, ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``, ``arid``,
+``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arcache``, ``arprot``,
+``rid``, ``rdata``, ``rresp`` and ``rlast`` with their valid and ready
+signals.
+
+Memory port rules
+~~~~~~~~~~~~~~~~~
+
+Every burst is INCR, 32 bytes per beat (``axsize`` 5), one to eight beats,
+aligned to 32 bytes, and never crosses a 4 KiB boundary. ``axcache`` is
+``0011`` and ``axprot`` is ``000``. Write strobes are all ones. Each source
+has its own ID, so the data of one source returns in order while sources may
+interleave.
+
+==== ==================================================================
+ID   source
+==== ==================================================================
+0    descriptor, token mask and program fetch
+1    activation and parameter load (LOAD, LOAD_PARAM)
+2    weight prefetch
+3    activation store (STORE)
+4    completion record
+==== ==================================================================
+
+At most 32 read bursts and 32 write bursts are outstanding at once. A write
+burst's address is issued only when all its data is held inside the block,
+and its data follows in address order with no gap caused by the block's own
+scratchpad. A response with ``SLVERR`` or ``DECERR`` is a fault (see Errors).
+``EXOKAY`` is treated as ``OKAY``.
+
+A transaction that has no response (its last R beat, or its B) within
+``AXI_TIMEOUT`` cycles of its address handshake is orphaned. Its late
+response is still accepted, because ``rready`` and ``bready`` stay high for
+it, and then dropped. No new transaction is issued on an ID that has an
+orphan, and no new write address is issued until every orphaned write burst
+has sent its last data beat. Orphans survive an engine reset and are cleared
+only by ``rst_n``.
+
+Register port rules
+~~~~~~~~~~~~~~~~~~~
+
+Registers are 32 bits wide at word-aligned offsets of a 4 KiB space. Byte
+strobes are honoured on read-write fields. Reads of unmapped offsets return
+zero and writes to them are ignored, and every response is ``OKAY``. A write
+and a read may be outstanding at once. Each completes independently, and a
+read issued in the same cycle as a write to the same register returns the
+value before the write.
+
+Registers
+---------
+
+All registers are reset by ``rst_n`` only. Access types are RO (read only),
+RW (read and write), W1C (write one to clear) and W1P (write one to start, reads
+zero).
+
+========== ================ ====== ============ ===============================================
+offset     name             access reset        fields
+========== ================ ====== ============ ===============================================
+``0x000``  ``ID``           RO     0x534D4E01   block identifier
+``0x004``  ``BUILD``        RO     build        [7:0] ``NUM_PE``, [15:8] ``PE_MULTS``,
+                                                [31:16] ``SPAD_DEPTH``
+``0x008``  ``CTRL``         RW     0            [0] ``ENABLE`` (RW), [1] ``ENGINE_RESET``
+                                                (W1P), [2] ``ABORT`` (W1P)
+``0x00C``  ``STATUS``       RO     0            [0] ``SWEEP_DONE``, [1] ``BUSY``,
+                                                [2] ``HALTED``, [3] ``RESETTING``
+``0x010``  ``RING_BASE_LO`` RW     0            [31:6] ring base address bits [31:6]
+``0x014``  ``RING_BASE_HI`` RW     0            [7:0] ring base address bits [39:32]
+``0x018``  ``RING_SIZE``    RW     0            [15:0] slots in the ring
+``0x01C``  ``RING_HEAD``    RO     0            [15:0] next slot the block will fetch
+``0x020``  ``RING_TAIL``    RW     0            [15:0] slot after the last submitted job
+                                                (the doorbell)
+``0x024``  ``RETRY_LIMIT``  RW     2            [7:0] retries allowed after a
+                                                retryable fault
+``0x028``  ``WATCHDOG``     RW     0            cycles an attempt may take, 0 disables
+``0x02C``  ``AXI_TIMEOUT``  RW     4096         response time-out in cycles, 0 disables
+``0x030``  ``IRQ_STATUS``   W1C    0            [0] ``DONE``, [1] ``FAULT``
+``0x034``  ``IRQ_ENABLE``   RW     0            [0] ``DONE``, [1] ``FAULT``
+``0x038``  ``COAL_COUNT``   RW     1            [15:0] completions per ``DONE``, 0 acts as 1
+``0x03C``  ``COAL_TIMEOUT`` RW     0            cycles a counted completion may wait,
+                                                0 disables
+``0x040``  ``LAST_STATUS``  RO     0            [7:0] status, [15:8] retries, [23:16] first
+                                                fault code, [27:24] first fault unit
+``0x044``  ``LAST_TAG``     RO     0            tag of the last retired job
+``0x048``  ``JOBS_DONE``    RO     0            jobs retired
+``0x04C``  ``SAT_TOTAL``    RO     0            saturated elements, all jobs
+``0x050``  ``ECC_CORR``     RO     0            single-bit errors corrected
+``0x054``  ``ECC_ADDR``     RO     0            [20:0] scratchpad address of the last one
+``0x058``  ``ARRAY_BUSY``   RO     0            cycles in which a real row entered the array
+``0x05C``  ``GEMM_CYCLES``  RO     0            cycles in which a GEMM step was in progress
+``0x060``  ``JOB_CYCLES``   RO     0            cycles in which a job was active
+``0x080``  ``FAULT_COUNT``  RO     0            faults logged
+``0x084``  ``FAULT_SEL``    RW     0            [3:0] fault log entry shown below
+``0x088``  ``FAULT_INFO``   RO     0            [3:0] unit, [6:4] class, [7] secondary,
+                                                [15:8] code, [23:16] attempt, [31] valid
+``0x08C``  ``FAULT_ADDR_LO`` RO    0            fault address [31:0]
+``0x090``  ``FAULT_ADDR_HI`` RO    0            [7:0] fault address [39:32]
+``0x094``  ``FAULT_JOB``    RO     0            tag of the job that was running
+========== ================ ====== ============ ===============================================
+
+Counters are 32 bits and wrap. Reserved bits read zero.
+
+``BUSY`` is set while a job is active, from the start of its descriptor fetch
+until it retires. ``SWEEP_DONE`` is set when the initialization sweep has
+finished (see Resets). ``HALTED`` is set by an engine-fatal fault and cleared
+by an engine reset. ``RESETTING`` is set from an ``ENGINE_RESET`` write until
+the engine reset and its sweep have finished.
+
+The fault log keeps the last 16 faults. Fault number ``n``, counted from zero
+since ``rst_n``, is written to entry ``n mod 16``, so ``FAULT_COUNT`` tells
+which entry is the newest. ``FAULT_SEL`` selects the entry that
+``FAULT_INFO``, ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI`` and ``FAULT_JOB`` show.
+An entry is valid once it has been written.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_done`` is ``IRQ_STATUS.DONE`` and ``IRQ_ENABLE.DONE``, and ``irq_fault``
+is ``IRQ_STATUS.FAULT`` and ``IRQ_ENABLE.FAULT``. ``FAULT`` is set in the cycle
+after a fault is logged. Each retired job is counted as a completion after
+its head advance. ``DONE`` is set when the completions counted since the last
+time ``DONE`` was set reach ``COAL_COUNT``, or when ``COAL_TIMEOUT`` is not
+zero and the oldest counted completion has waited that many cycles. Setting
+``DONE`` restarts the count. A write of one to a bit of ``IRQ_STATUS`` in the
+same cycle as the block sets it leaves it set.
+
+Job ring
+--------
+
+The ring is ``RING_SIZE`` slots of 64 bytes from the ring base, which is a
+multiple of 64. Slot ``i`` is at ``base + 64 * i``. It holds the descriptor in
+bytes 0 to 31 and receives the completion record in bytes 32 to 63.
+
+Software writes descriptors into the slots from ``RING_TAIL`` on and then
+writes the index after the last one to ``RING_TAIL``. The ring is empty when
+head and tail are equal, so it holds at most ``RING_SIZE - 1`` jobs. A write of
+a value not below ``RING_SIZE`` to ``RING_TAIL`` is ignored.
+
+While ``CTRL.ENABLE`` is set, ``STATUS.SWEEP_DONE`` is set, the engine is not
+halted or resetting, no job is active and head differs from tail, the block
+accepts the job in slot ``head``. It fetches the descriptor and then the
+token mask. A job is active from the start of this fetch until it retires.
+The block fetches a descriptor only after the previous job has retired, so
+all traffic and faults at any time belong to one job.
+
+When a job retires, the block writes its completion record into the slot
+(except for the engine statuses below), waits for the record's write
+response, advances ``RING_HEAD`` by one (from ``RING_SIZE - 1`` to 0) and then
+counts the completion. Every accepted job retires exactly once.
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only
+while ``CTRL.ENABLE`` is clear and no job is active. Writes at other times are
+ignored. A write to ``RING_SIZE`` sets head and tail to zero. Clearing
+``ENABLE`` lets the running job finish and stops the next fetch.
+
+Meeting requests on the ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ==============================================
+case                                             outcome
+================================================ ==============================================
+doorbell write while a descriptor fetch is       the fetched job runs; the new tail is used for
+in flight                                        the next decision
+tail moved back to the head while the head       the job already being fetched runs and retires
+slot is being fetched
+register write while a job runs                  takes effect in the next cycle;
+                                                 ``RETRY_LIMIT`` is read at each retry
+                                                 decision, ``WATCHDOG`` and ``AXI_TIMEOUT`` are
+                                                 compared every cycle
+``ABORT`` with no job active                     ignored
+``ENGINE_RESET`` while resetting                 ignored
+``ABORT`` in the same cycle as a fault           the fault is logged, the job retires as aborted
+================================================ ==============================================
+
+Descriptor
+~~~~~~~~~~
+
+Words are 32-bit little-endian. Every field marked reserved must be zero.
+
+====== ======== ==========================================================
+offset name     fields
+====== ======== ==========================================================
+0x00   TAG      job tag, copied into the record and the fault log
+0x04   PROG_LO  program address [31:0], a multiple of 64
+0x08   PROG_HI  [7:0] program address [39:32], [15:8] reserved,
+                [31:16] program length in instructions, 1 or more
+0x0C   MASK_LO  token mask address [31:0], a multiple of 64
+0x10   MASK_HI  [7:0] mask address [39:32], [31:8] reserved
+0x14   SHAPE    [9:0] sequence length ``L``, 8 to 512, [15:10] reserved,
+                [20:16] heads, 1 to 16, [31:21] reserved
+0x18   WIDTH    [10:0] hidden size, 64 to 1,024 in steps of 64,
+                [15:11] reserved, [28:16] feed-forward width, 32 to
+                4,096 in steps of 32, [31:29] reserved
+0x1C   FLAGS    reserved
+====== ======== ==========================================================
+
+The heads must divide the hidden size. The token mask is 64 bytes. Bit
+``t mod 8`` of byte ``t / 8`` is set when token ``t`` is valid and clear when
+it is padding. Tokens at or past ``L`` are padding whatever their bit.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+The record is one 32-byte write at slot offset 32.
+
+====== ==========================================================
+offset fields
+====== ==========================================================
+0x20   [7:0] status, [15:8] retries, [23:16] first fault code,
+       [27:24] first fault unit, [30:28] first fault class,
+       [31] one
+0x24   job tag
+0x28   saturated elements of the last attempt
+0x2C   cycles from the start of the descriptor fetch to retirement
+0x30   first fault address [31:0]
+0x34   [7:0] first fault address [39:32], [31:8] zero
+0x38   zero
+0x3C   zero
+====== ==========================================================
+
+The first fault is the first fault of the job that was not secondary. Its
+fields are zero when the job had none.
+
+====== ================= ==========================================================
+status name              meaning
+====== ================= ==========================================================
+0x01   ``OK``            END reached and every write of the job has landed
+0x02   ``FAILED``        a retryable fault recurred past ``RETRY_LIMIT``
+0x03   ``REJECTED``      malformed descriptor or program, a step that does not fit
+                         the build or a mask with no valid token; no retry
+0x04   ``ABORTED``       software abort
+0x05   ``ENGINE_FAULT``  an engine-fatal fault; no record is written
+0x06   ``ENGINE_RESET``  an engine reset retired the job; no record is written
+====== ================= ==========================================================
+
+For ``ENGINE_FAULT`` and ``ENGINE_RESET`` the status appears only in
+``LAST_STATUS``, ``LAST_TAG`` and the fault log, and the head still advances.
+Software resubmits such a job if it wants it run.
+
+Scratchpad
+----------
+
+Programs address a 21-bit scratchpad space.
+
+=================== ============== ===============================================
+address             region         notes
+=================== ============== ===============================================
+0x00000 to 0x1FFFF  weight half 0  group 0, filled by weight prefetch only
+0x20000 to 0x3FFFF  weight half 1  group 1, filled by weight prefetch only
+0x40000 to 0xFFFFF  activations    groups 2 to 7, 768 KiB
+0x100000 to         parameter      16 KiB, offset in bits [13:0]
+0x103FFF            store
+=================== ============== ===============================================
+
+Within groups, bits [19:17] select the group, bits [16:6] the row, bits
+[5:3] the bank and bits [2:0] the byte. A build with ``SPAD_DEPTH`` below
+2,048 has rows 0 to ``SPAD_DEPTH - 1`` of each group only. Every word holds
+64 data bits and 8 check bits of a Hsiao SECDED code. A single-bit error is
+corrected on every read. A double-bit error is a fault, and data read with
+one never leaves the block.
+
+The parameter store holds the tables and the layer-norm scale and shift.
+
+============== ========= ===========================================
+offset         bytes     contents
+============== ========= ===========================================
+0x0000         256       GELU table, int8, entry ``i`` at offset ``i``
+0x0100         256       exponential table, uint8
+0x0200         15,872    free, gamma and beta vectors by program
+============== ========= ===========================================
+
+Two steps that touch the same scratchpad bytes are ordered by the
+scoreboard in program order (see Program semantics). Within one step the
+block never reads a byte it has written in that step, except where stated.
+A scrubber walks the parameter store in idle cycles and corrects single-bit
+errors in place without ever overwriting a newer write.
+
+Layer programs
+--------------
+
+A program is a list of 64-byte instructions at a 64-byte-aligned address,
+as many as the descriptor's program length. The block fetches ahead of
+execution but never past the program length. Words are 32-bit
+little-endian. Word 0 holds the opcode in [7:0], flags in [15:8] and zero in
+[31:16]. Fields not listed are reserved and must be zero. Scratchpad
+addresses are in the 21-bit space above.
+
+========= =============== ==========================================================
+opcode    name            action
+========= =============== ==========================================================
+0x01      ``LOAD``        2-D copy from memory to the activation region
+0x02      ``STORE``       2-D copy from the activation region to memory
+0x03      ``LOAD_PARAM``  copy from memory to the parameter store
+0x10      ``GEMM``        ``Y = X W`` with bias, optional GELU or residual, 8x4
+0x11      ``QK``          scores of one head, 8x8
+0x12      ``AV``          probabilities times values of one head, 8x8
+0x20      ``SOFTMAX``     masked row softmax
+0x21      ``LAYERNORM``   row layer normalization
+0x30      ``BOUNDARY``    wait for every earlier step, then set the checkpoint
+0x3F      ``END``         wait for every earlier step, then retire the job
+========= =============== ==========================================================
+
+LOAD and STORE
+~~~~~~~~~~~~~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+1    memory address [31:0]
+2    [7:0] memory address [39:32]
+3    [20:0] scratchpad address
+4    [15:0] row bytes, [31:16] rows, 1 or more
+5    memory row stride in bytes
+6    [20:0] scratchpad row stride in bytes
+==== ==============================================================
+
+Addresses, row bytes and strides are multiples of 32, and row bytes is not
+zero. Row ``r`` moves ``row bytes`` bytes between memory address
+``mem + r * mem_stride`` and scratchpad address ``spad + r * spad_stride``.
+Every scratchpad byte must lie in the activation region. A STORE completes
+when its last write response has returned.
+
+LOAD_PARAM
+~~~~~~~~~~
+
+Words 1, 2 and 4 are as for LOAD with rows equal to 1. Word 3 [13:0] is the
+parameter-store offset, a multiple of 32, and the copy must end at or before
+offset 16,384.
+
+GEMM
+~~~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+0    flags [8] ``GELU``, [9] ``RESIDUAL`` (bits 0 and 1 of the flags byte)
+1    weight address [31:0], a multiple of 32
+2    [7:0] weight address [39:32], [31:16] weight tag
+3    [20:0] ``X`` address
+4    [20:0] ``Y`` address
+5    [20:0] residual address
+6    [15:0] ``K``, [31:16] ``N``
+7    [15:0] ``X`` row pitch, [31:16] ``Y`` row pitch (also the residual's)
+8    requantization factor ``M``, signed
+9    [5:0] ``shift``, [13:8] ``rshift``, [23:16] residual scale ``R``, unsigned
+10   [7:0] weight blocks per sub-stage, 1 or more
+==== ==============================================================
+
+``X`` is ``L x K`` int8 and ``Y`` is ``L x N`` int8, where ``L`` is the job's
+sequence length. ``K`` and ``N`` are 32 to 4,096 in steps of 32 and
+multiples of ``NUM_PE``. ``K`` is a multiple of ``PE_MULTS``. Addresses and
+pitches are multiples of 32, the ``X`` pitch is at least ``K`` and the ``Y``
+pitch at least ``N``. All three tensors lie in the activation region, and
+``Y`` does not overlap ``X`` or the residual. GELU and RESIDUAL are not both
+set. Row ``i`` of a tensor starts at its address plus ``i`` times its pitch.
+
+The weights are ``N / NUM_PE`` blocks back to back in memory from the weight
+address, one per group of ``NUM_PE`` output columns (an N-tile). Blocks are
+loaded in sub-stages of ``blocks per sub-stage`` blocks into one 128 KiB weight
+half (``64 * SPAD_DEPTH`` bytes in a smaller build), alternating halves, while
+the array computes from the other half. A sub-stage must fit in one half.
+
+Weight block
+~~~~~~~~~~~~
+
+A block is a 32-byte header followed by the payload.
+
+======= =========================================================
+offset  contents
+======= =========================================================
+0x00    payload length in bytes, ``K * NUM_PE / 2 + 4 * NUM_PE``
+0x04    tag: [15:0] block index ``b`` within the GEMM, [31:16] the
+        instruction's weight tag
+0x08    CRC-32 of the payload
+0x0C    zero, 20 bytes
+0x20    payload
+======= =========================================================
+
+The CRC is the zlib CRC-32 (reflected polynomial 0xEDB88320, initial value
+and final inversion of all ones) over the payload bytes in address order.
+The payload holds ``K / PE_MULTS`` tiles of ``NUM_PE * PE_MULTS / 2`` bytes
+and then ``NUM_PE`` 32-bit little-endian biases, bias ``p`` for column
+``b * NUM_PE + p``. Tile ``c`` holds the weights of rows ``c * PE_MULTS`` to
+``c * PE_MULTS + PE_MULTS - 1`` of ``W``. Nibble ``i = p * PE_MULTS + m`` of the
+tile is ``W[c * PE_MULTS + m][b * NUM_PE + p]`` as a 4-bit two's-complement
+value, in byte ``i / 2``, low nibble first.
+
+A block is used only after its length, tag and CRC have matched.
+
+QK
+~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+3    [20:0] ``Q`` address
+4    [20:0] ``S`` address
+5    [20:0] ``K`` address
+6    [15:0] head size ``dh``
+7    [15:0] ``Q`` and ``K`` row pitch, [31:16] ``S`` row pitch
+8    requantization factor ``M``, signed
+9    [5:0] ``shift``
+==== ==============================================================
+
+``dh`` is the hidden size divided by the heads and a multiple of 4, and at most 
+1,024. The ``Q`` and ``K`` addresses are multiples of 4 (a head is a column
+offset into a row), pitches are multiples of 32, and the ``S`` pitch is at
+least ``L``. For ``i`` and ``j`` below ``L``, ``S[i][j]`` is the requantized
+(no bias, no residual) value of ``sum(Q[i][d] * K[j][d], d < dh)`` with both
+operands signed. Bytes of ``S`` rows at or past ``L`` are not written.
+
+AV
+~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+3    [20:0] ``P`` address
+4    [20:0] ``O`` address
+5    [20:0] ``V`` address
+6    [15:0] head size ``dh``
+7    [15:0] ``P`` row pitch, [31:16] ``V`` and ``O`` row pitch
+8    requantization factor ``M``, signed
+9    [5:0] ``shift``
+==== ==============================================================
+
+The ``P`` address is a multiple of 32, the ``V`` and ``O`` addresses multiples
+of 4. For ``i < L`` and ``d < dh``, ``O[i][d]`` is the requantized value of
+``sum(P[i][j] * V[j][d], j < L)`` with ``P`` unsigned and ``V`` signed. Bytes of
+``O`` rows outside ``[O, O + dh)`` are not written.
+
+SOFTMAX
+~~~~~~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+3    [20:0] ``S`` address
+4    [20:0] ``P`` address
+7    [15:0] ``S`` row pitch, [31:16] ``P`` row pitch
+==== ==============================================================
+
+Addresses and pitches are multiples of 32 and pitches at least ``L``. Row
+``i < L`` of ``P`` is computed from row ``i`` of ``S`` and the token mask as
+given under Arithmetic. Bytes of ``P`` rows at or past ``L`` are not written.
+
+LAYERNORM
+~~~~~~~~~
+
+==== ==============================================================
+word fields
+==== ==============================================================
+3    [20:0] source address
+4    [20:0] destination address
+5    [13:0] gamma offset in the parameter store
+6    [13:0] beta offset in the parameter store
+7    [15:0] source row pitch, [31:16] destination row pitch
+9    [5:0] ``shift``
+==== ==============================================================
+
+Addresses and pitches are multiples of 32 and pitches at least the hidden
+size ``H``. Rows ``i < L`` are normalized over ``H`` elements. Gamma and beta
+are ``H`` int8 values each. The source and destination may be the same.
+
+BOUNDARY and END
+~~~~~~~~~~~~~~~~
+
+Both have no fields and wait until every earlier step has completed,
+including every write response of every STORE. BOUNDARY then makes the next
+instruction the checkpoint. END then retires the job as ``OK``. END also
+waits until no program fetch is outstanding.
+
+Program semantics
+~~~~~~~~~~~~~~~~~
+
+Every instruction behaves as if the program ran in order, one instruction at
+a time. The block overlaps steps only where this cannot be seen: a step waits
+while a scratchpad range it reads or writes overlaps a range written by an
+older unfinished step, or a range it writes overlaps one read by an older
+unfinished step. LOAD and STORE also hold their memory ranges in the same
+way, so a LOAD of memory that an earlier STORE writes sees the stored data.
+The memory that holds the descriptor, mask, program and weights must not be
+written by the job. A program loads everything a layer needs after its
+BOUNDARY and does not overwrite its own input in memory, so a retry from the
+checkpoint gives the same result. The checkpoint at job start is
+instruction 0.
+
+Arithmetic
+----------
+
+All values are two's complement unless called unsigned.
+
+``rhaz(v, s)`` rounds half away from zero: it is ``v`` when ``s`` is 0,
+``(v + 2^(s-1)) >> s`` when ``v`` is not negative, and
+``-((-v + 2^(s-1)) >> s)`` when ``v`` is negative, computed without overflow.
+``sat32`` and ``sat8`` clip to the signed 32-bit and 8-bit ranges.
+
+Products
+~~~~~~~~
+
+Each processing element holds ``PE_MULTS`` multipliers of an 8-bit operand
+(signed or unsigned) by a 4-bit nibble (signed or unsigned) and two adder
+trees, A over multipliers 0 to ``PE_MULTS/2 - 1`` and B over the rest. In 8x4
+mode (GEMM) every multiplier takes its own K index, activations and nibbles
+are signed, and the element adds ``A + B``. In 8x8 mode (QK and AV) lanes
+``j`` and ``j + PE_MULTS/2`` take the same K index, the stationary byte is split
+into its low nibble, unsigned, in tree A and its high nibble, signed, in tree
+B, and the element adds ``A + (B << 4)``. This equals the full 8x8 product.
+Accumulation is exact in 32 bits for every legal size.
+
+Requantization
+~~~~~~~~~~~~~~
+
+For every written output element with accumulator ``acc``:
+
+1. ``s = sat32(acc + bias)``, with the block's bias for GEMM and zero for QK
+   and AV.
+2. ``q = rhaz(s * M, shift)``, with the product in 64 bits.
+3. For a RESIDUAL GEMM, ``q = q + rhaz(r * R, rshift)`` where ``r`` is the
+   int8 residual element at the same row and column.
+4. ``y = sat8(q)``.
+5. For a GELU GEMM, ``y = GELU[y mod 256]``, the table entry at the byte
+   value of ``y``.
+
+An element counts one saturation when step 1 or step 4 clipped. Only written
+elements count. The count of the last attempt goes into the record and every
+count into ``SAT_TOTAL``.
+
+Softmax
+~~~~~~~
+
+For row ``i``, key ``j`` is valid when ``j < L`` and mask bit ``j`` is set.
+
+1. ``x_j = S[i][j]`` for a valid key and -128 otherwise.
+2. ``mx = max(x_j)``.
+3. ``e_j = EXP[mx - x_j]`` for a valid key and 0 otherwise.
+4. ``sum`` is the sum of ``e_j`` (17 bits).
+5. ``recip = floor(2^24 / sum)``, or 0 when ``sum`` is 0.
+6. ``P[i][j] = min(255, (e_j * recip + 2^15) >> 16)``, unsigned.
+
+A job whose mask has no valid token below ``L`` is rejected.
+
+Layer norm
+~~~~~~~~~~
+
+For row ``x`` of ``H`` int8 values, with ``gamma`` and ``beta`` int8:
+
+1. ``S1 = sum(x_k)`` and ``S2 = sum(x_k * x_k)``.
+2. ``V = H * S2 - S1 * S1``, which is ``H^2`` times the variance.
+3. ``r`` is the largest integer with ``r * r * V <= 2^62``, and 0 when ``V`` is
+   0. This is ``floor(2^31 / sqrt(V))``.
+4. ``z_k = (H * x_k - S1) * r``, so ``z_k / 2^31`` is the normalized value.
+5. ``y_k = sat8(rhaz(z_k * gamma_k, shift) + beta_k)``.
+
+A row of equal values gives ``beta`` exactly.
+
+Errors
+------
+
+Every fault is an event with a code, a class, a unit and an address. The
+class is bits [6:4] of the code.
+
+===== ========= ============================
+class name      action
+===== ========= ============================
+0     corrected counted, not logged
+1     logged    logged, fault interrupt, no abort
+2     job       logged, abort, drain, retry from the checkpoint while retries remain,
+                else retire ``FAILED``
+3     job-final logged, abort, drain, retire ``REJECTED``
+4     engine    logged, abort, drain what can drain, retire ``ENGINE_FAULT``, halt
+===== ========= ============================
+
+==== ==================== ===== ======================= ==========================================
+code name                 class unit                    address
+==== ==================== ===== ======================= ==========================================
+0x01 ECC_SINGLE           0     (counted in ECC_CORR)   scratchpad address in ``ECC_ADDR``
+0x02 SATURATION           0     (counted)               none
+0x10 SCRUB_DOUBLE         1     scrubber                parameter-store address
+0x20 ECC_DOUBLE           2     unit whose read found   scratchpad byte address of the word
+                                it
+0x21 PSUM_PARITY          2     accumulator             {bank, row, column}
+0x22 CRC_MISMATCH         2     DMA                     memory address of the block
+0x23 TAG_MISMATCH         2     DMA                     memory address of the block (tag or
+                                                        length)
+0x24 RD_SLVERR            2     DMA                     burst address
+0x25 RD_DECERR            2     DMA                     burst address
+0x26 WR_SLVERR            2     DMA                     burst address
+0x27 WR_DECERR            2     DMA                     burst address
+0x28 WATCHDOG             2     error manager           zero
+0x30 BAD_DESC             3     command queue           slot address
+0x31 BAD_INSTR            3     command processor       instruction address
+0x32 NO_FIT               3     command processor       instruction address
+0x33 MASK_EMPTY           3     command queue           mask address
+0x34 NOT_BUILT            3     command processor       instruction address
+0x40 AXI_TIMEOUT          4     DMA                     transaction address
+0x41 RECORD_ERR           4     command queue           record address
+0x42 RESET_FAULT          4     unit that reported it   as reported
+==== ==================== ===== ======================= ==========================================
+
+======= ===========
+unit    name
+======= ===========
+0       registers
+1       command queue
+2       command processor
+3       DMA
+4       scratchpad
+5       matrix array
+6       accumulator
+7       requantizer
+8       softmax
+9       layer norm
+10      error manager
+11      scrubber
+======= ===========
+
+Read errors on a descriptor, mask or program fetch are class 2 like any other
+read error, and the retry fetches again.
+
+Sequencing
+~~~~~~~~~~
+
+A fault of class 1 or higher is logged in the cycle after it reaches the
+error manager. For class 2 and higher the write gate closes in that same
+cycle: no write address of the faulted attempt is issued from then on, while
+write bursts whose address was already issued complete with their data. The
+error manager then aborts the engine. The command processor stops
+dispatching, every unit discards its work, and the DMA accepts and drops
+outstanding read data and collects the write responses of issued bursts.
+When every unit is idle and no AXI transaction is outstanding (orphans
+excepted), the scoreboard, weight halves and partial-sum banks are empty
+again. Then:
+
+* for class 2 with fewer retries so far than ``RETRY_LIMIT``, the retry count
+  rises, the write gate reopens and the command processor restarts at the
+  checkpoint;
+* otherwise the job retires with ``FAILED`` (class 2), ``REJECTED`` (class 3)
+  or ``ENGINE_FAULT`` (class 4, with ``HALTED`` set), and the next job may
+  start unless the engine is halted.
+
+Faults that arrive during a drain or a retirement, or while no job is
+active, are logged with the secondary bit and start nothing. A class 4 fault
+during a drain still halts the engine. The completion record write is never
+gated. A record write that gets an error response is a ``RECORD_ERR`` fault.
+The head still advances, ``LAST_STATUS`` shows ``ENGINE_FAULT`` and the engine
+halts.
+
+A software ``ABORT`` drains the same way and retires the job as ``ABORTED``
+with no retry and no log entry. The ``WATCHDOG`` counts the cycles of the
+current attempt.
+
+Each of these holds at all times:
+
+* every accepted job retires exactly once with a status;
+* a corrected single-bit error never changes an output;
+* no write address of a faulted attempt is issued after its fault is posted.
+
+Resets
+------
+
+``rst_n`` resets the whole block. While it is low no port accepts a
+transfer, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``m_axi_rready`` and ``m_axi_bready`` are low, and no valid is asserted. In the
+first cycle after ``rst_n`` rises the register port accepts requests and
+reads return the reset values. The memory port is idle until a job starts.
+
+After ``rst_n`` and after every engine reset, the block writes zero with
+valid check bits into every scratchpad word, the parameter store and the
+partial-sum banks, then sets ``SWEEP_DONE``. This takes about 2,048 cycles.
+No job starts before it ends, so no read meets a word that was never
+written. The register port works during the sweep.
+
+An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. If a
+job is active, it is aborted and drained as for a software abort and retires
+with ``ENGINE_RESET``, without a record, and the head advances. When no AXI
+transaction is outstanding other than orphans, every unit except the
+register file, the ring head and tail, the fault log, the counters and the
+DMA's outstanding-transaction tracking is reset, ``HALTED`` clears and the
+sweep runs. ``RESETTING`` is set from the request until ``SWEEP_DONE``. The
+register port accepts transfers throughout. The memory port keeps accepting
+the responses of orphaned transactions and completes the data of write bursts
+whose address was issued, so no write data is ever cut off. A fault of class
+4 reported during an engine reset is logged as ``RESET_FAULT`` and halts the
+engine again.

@@ -1,0 +1,255 @@
+Microarchitecture
+=================
+
+Simancas-NPU is built from ten units that meet at the ports of ``smn_npu_top``.
+This manual gives the contract at each internal boundary: what a signal means,
+when it may change and which side owns the state behind it. The block's own
+ports, registers and memory formats are specified in the interface
+specification (``interface.rst``), and the arithmetic there is the one every
+unit follows.
+
+Every unit runs on ``clk``. The register file, the descriptor ring head and
+tail, the fault log and the part of the DMA that tracks outstanding AXI
+transactions are reset by ``rst_n`` alone. Every other unit is reset by
+``engine_rst_n``, which the error manager drives low while ``rst_n`` is low and
+for one cycle at the end of a software engine reset.
+
+Reset domains
+-------------
+
+========================  ================  ====================================
+unit                      reset             state kept through an engine reset
+========================  ================  ====================================
+``smn_regs``              ``rst_n``         everything
+``smn_cmdq``              both              ring head, completion counters
+``smn_errmgr``            ``rst_n``         fault log sequencing, halted flag
+``smn_dma``               both              outstanding counts, orphans, W channel
+``smn_cmdproc``           ``engine_rst_n``  none
+``smn_spad``              ``engine_rst_n``  none (contents are swept)
+``smn_array``             ``engine_rst_n``  none
+``smn_accum``             ``engine_rst_n``  none (banks are swept)
+``smn_requant``           ``engine_rst_n``  none
+========================  ================  ====================================
+
+Scratchpad ports
+----------------
+
+Every requester reaches the scratchpad through its own port. A port carries a
+request with ``*_req_valid`` and ``*_req_ready`` and, for reads, a response
+with ``*_rsp_valid``.
+
+============  ===========  ======  ===============================================
+port          requester    width   access
+============  ===========  ======  ===============================================
+``str``       array        32 B    read, activation stream
+``tld``       array        64 B    read, tile loader (``tld_req_wide`` selects 64 B)
+``rqr``       requantizer  32 B    read, residual rows and the GELU table
+``rqw``       requantizer  64 B    write with byte strobes, output rows
+``smx``       softmax      32 B    read and write with byte strobes
+``lnm``       layer norm   32 B    read and write with byte strobes
+``dmaw``      DMA          32 B    write, whole words
+``dmar``      DMA          32 B    read
+============  ===========  ======  ===============================================
+
+The request address is a scratchpad byte address whose bits [2:0] are zero. A
+32-byte request covers four consecutive lanes starting at the lane in address
+bits [5:3], and a 64-byte request covers eight. Lanes past lane 7 wrap to
+lane 0 of the next row of the same group. Byte ``i`` of the data bus is the
+byte at the request address plus ``i``. A request is granted on all its lanes
+in one cycle, and ``*_req_ready`` may depend on ``*_req_valid`` in the same
+cycle.
+
+Read data returns exactly four cycles after the handshake
+(``SMN_SPAD_RD_LAT``), so ``*_rsp_valid`` is the handshake delayed by four
+cycles. ``*_rsp_poison`` is set when any lane of the response held a
+double-bit error. The scratchpad reports the error itself, so a requester only
+needs the flag where data could leave the block (the DMA).
+
+A write lane whose eight strobes are all set is written directly. A lane with
+some strobes set is merged by an atomic read-modify-write inside the bank
+controller, and a lane with no strobe set is left alone. If the read half of a
+read-modify-write finds a double-bit error, the bank raises the event for the
+requester and still writes the word, with the new bytes, zeros in the other
+bytes and valid check bits. The retry then finds a clean word.
+
+Addresses with bit 20 set go to the parameter store, which is one bank of
+2,048 words. A parameter-store request moves one 64-bit word, at bytes 0 to 7
+of the data bus, and uses only strobes 0 to 7. The DMA writes a 32-byte beat
+into the parameter store as four word requests.
+
+Ports are not ready while ``engine_rst_n`` is low or the initialization sweep
+runs. ``sweep_done`` rises when every bank and the parameter store hold zero
+with valid check bits, and stays high until the next engine reset.
+
+Each cycle the scratchpad reports how many single-bit errors it corrected
+(``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
+
+Event ports
+-----------
+
+A unit reports a fault with ``ev_valid`` for one cycle together with
+``ev_code`` (``SMN_EV_*``), ``ev_unit`` (``SMN_UNIT_*``) and ``ev_addr``. The
+error manager captures every event the cycle it is presented, so a unit never
+waits. A unit that finds two faults in one cycle reports the first in a fixed
+order and the next in the following cycle. The class of an event is bits
+[6:4] of its code.
+
+Tile commands
+-------------
+
+The command processor drives the array with tile commands. One command is one
+K chunk of one pass, that is one stationary tile applied to ``tc_rows``
+streamed rows. The fields are held while ``tc_valid`` is high and taken on
+``tc_valid && tc_ready``.
+
+=================  ============================================================
+field              meaning
+=================  ============================================================
+``tc_mode``        ``SMN_MODE_8X4``, ``SMN_MODE_QK`` or ``SMN_MODE_AV``
+``tc_bank``        partial-sum bank of the pass
+``tc_first``       first K chunk of the pass: the rows are written, not added
+``tc_last``        last K chunk of the pass: the bank is full after it
+``tc_w_addr``      8x4: address of the packed tile. QK: key row 0 of the group at
+                   the chunk's first dimension. AV: key row 0 of the chunk at the
+                   tile's first output dimension
+``tc_w_pitch``     row pitch of K or V in bytes (QK and AV)
+``tc_bias_en``     biases are read with this command (``tc_first`` of a GEMM)
+``tc_bias_addr``   address of the block's ``NUM_PE`` 32-bit biases
+``tc_x_addr``      stream address of row 0 of the chunk
+``tc_x_pitch``     stream row pitch in bytes
+``tc_rows``        rows streamed, 8 to 64
+``tc_rows_valid``  rows below this are read, the others are zero
+``tc_k_valid``     K lanes below this are used, in both operands
+``tc_n_valid``     elements below this get stationary data, the others zero
+=================  ============================================================
+
+In 8x4 mode ``tc_k_valid`` is ``PE_MULTS`` and ``tc_n_valid`` is ``NUM_PE``.
+In QK mode an element is one key, the stream lanes are head dimensions and
+``tc_k_valid`` is the number of dimensions of the head left in the chunk
+(at most ``PE_MULTS/2``). In AV mode an element is one output dimension, the
+stream lanes are keys and ``tc_k_valid`` is the number of keys left below the
+sequence length (at most ``PE_MULTS/2``).
+
+The array accepts a command while its shadow tile is free and loads the
+stationary operand, and the biases when ``tc_bias_en`` is set, into it while
+the current tile streams. ``tc_loaded`` pulses once for every accepted command,
+in order, when its stationary data and biases have been read from the
+scratchpad. The command processor uses it to release a weight half.
+
+A command starts streaming when its tile is loaded, the previous command has
+streamed its last row, and, for a ``tc_first`` command, ``bank_free[tc_bank]``
+is high. In the cycle it starts, the array asserts ``ac_bias_valid`` with
+``ac_bias_bank`` and the command's biases (zero without ``tc_bias_en``). This
+is the moment the bank is taken, so biases fetched early wait in the array
+until the requantizer has released the bank.
+
+Array to accumulator
+--------------------
+
+The array delivers one row per cycle in stream order on ``ac_valid``, with
+``ac_bank``, ``ac_row``, ``ac_first`` (copied from ``tc_first``), ``ac_end``
+(the last row of a ``tc_last`` command) and ``ac_data`` (element ``p`` in bits
+``[32p+31:32p]``). Rows of one bank are never revisited within eight cycles.
+The array never stalls a row once it has started a command.
+
+The accumulator owns the bank states. A bank is free after the sweep. It is
+filling from the cycle of ``ac_bias_valid``, when the biases are latched into
+its context, and ``bank_free`` falls in the next cycle. It is full once the
+row with ``ac_end`` has been written back, and ``bank_full`` rises. It returns
+to free one cycle after ``release_valid`` names it.
+
+The requantizer reads a row with ``rd_valid``, ``rd_bank`` and ``rd_row``.
+``rd_data`` and ``rd_bias`` (the bank's latched biases) follow exactly two
+cycles later. Every 32-bit partial sum carries an even parity bit, and a
+mismatch on any read raises ``SMN_EV_PSUM_PARITY`` with the address
+``{bank, row[5:0], column[7:0]}`` in ``ev_addr[14:0]``.
+
+Requantizer contexts
+--------------------
+
+For every pass the command processor sends the requantizer a context in pass
+order. The requantizer holds one context per bank.
+
+==================  ===========================================================
+field               meaning
+==================  ===========================================================
+``rc_bank``         bank to drain
+``rc_mode``         mode of the pass
+``rc_dst_addr``     output address of row 0 of the pass (a multiple of 4)
+``rc_dst_pitch``    output row pitch in bytes, also the residual row pitch
+``rc_rows_valid``   rows written, 1 to 64
+``rc_cols_valid``   elements written per row, 1 to ``NUM_PE``
+``rc_factor``       requantization factor ``M``, signed 32 bits
+``rc_shift``        rounding shift
+``rc_gelu``         map the result through the GELU table
+``rc_gelu_load``    read the GELU table from the parameter store first
+``rc_residual``     add the scaled residual
+``rc_res_addr``     residual address of row 0 of the pass
+``rc_res_scale``    residual scale ``R``, unsigned 8 bits
+``rc_res_shift``    residual rounding shift
+==================  ===========================================================
+
+The requantizer drains a bank once its context is present and ``bank_full``
+is set for it. It writes each valid row of ``rc_cols_valid`` bytes at
+``rc_dst_addr + row * rc_dst_pitch``, as one 64-byte window starting at the
+8-byte boundary below. It then pulses ``release_valid`` for the bank and,
+once the scratchpad has accepted the last write, ``pass_done``.
+``sat_inc`` counts the elements written this cycle whose sum or result
+saturated.
+
+DMA commands
+------------
+
+The DMA takes one command at a time on each of its command ports and
+completes commands of one port in order.
+
+``ld`` and ``st`` move a 2-D region: ``ld_rows`` rows of ``ld_row_bytes``
+bytes, with row ``r`` at ``ld_mem_addr + r * ld_mem_stride`` in memory and
+``ld_spad_addr + r * ld_spad_stride`` in the scratchpad. Addresses, row bytes
+and strides are multiples of 32. ``ld_done`` pulses when the last byte has
+been written into the scratchpad. ``st_done`` pulses when the last write
+response has returned.
+
+``wt`` loads ``wt_blocks`` weight blocks that lie back to back in memory from
+``wt_mem_addr``, each a 32-byte header and ``wt_payload_bytes`` of payload.
+The payload of block ``b`` goes to ``wt_spad_addr + b * wt_payload_bytes`` and
+the header is not stored. The header of block ``b`` must carry the tag
+``{wt_tag, wt_first_block + b}``, so blocks keep their index within the GEMM
+across sub-stages. ``wt_block_ok`` pulses once per block, in order, after its
+last byte is in the scratchpad and its length, tag and CRC have matched. A block that fails raises its event and gets no pulse. ``wt_done``
+pulses after the last block.
+
+``dq`` (descriptor and mask) and ``pf`` (program) fetch up to eight beats that
+do not cross a 4 KiB boundary and return them in order on ``*_rsp_*``, with
+``*_rsp_last`` on the final beat and ``*_rsp_err`` on a beat that came back with
+an error response. Every requested beat is returned, also during an abort.
+When a fetch times out, its missing beats are returned at once with
+``*_rsp_err`` set, so a requester can always count its beats.
+
+``rec`` writes one 32-byte completion record. It is never gated by the write
+gate, and ``rec_done`` pulses with its write response, with ``rec_err`` set
+for an error response.
+
+While ``abort`` is high the DMA takes no new command on ``ld``, ``st``, ``wt``
+and ``pf``, issues no new read address, drops the data of outstanding reads,
+drops write bursts whose address has not been issued, completes the data of
+write bursts whose address has been issued and collects their responses.
+``idle`` is high when no command is pending and no transaction is
+outstanding, orphaned transactions excepted.
+
+Job control
+-----------
+
+The command queue pulses ``job_start`` with the descriptor fields once a
+descriptor and its mask have been fetched and checked, and holds
+``job_active`` from the start of the descriptor fetch until ``retire_done``.
+The command processor pulses ``job_end`` when END has completed. The error
+manager pulses ``job_restart`` after a drain that ends in a retry. The command
+queue then fetches the descriptor again if the job had not started, and the
+command processor restarts at its checkpoint.
+
+The error manager alone decides how a job retires. It pulses
+``retire_valid`` with the status, the number of attempts, whether a
+completion record is written (``retire_record``) and the first fault of the
+job. The command queue writes the record when asked, advances the ring head
+and pulses ``retire_done``.
