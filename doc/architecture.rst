@@ -1,0 +1,85 @@
+Architecture
+============
+
+Simancas-NPU runs one transformer-encoder layer program at a time. A job
+descriptor in a ring in memory names the program, the sequence length, the
+layer sizes and a token mask. The command processor fetches the program,
+checks every instruction and runs its steps on the matrix array, the
+accumulator and requantizer, and the DMA, all of which meet in a 1 MiB
+scratchpad protected by SECDED. Every fault becomes an event that the error
+manager logs, and a job-fatal event aborts the job, drains the engine and
+restarts the job from its last layer boundary.
+
+.. code-block:: text
+
+                    s_axil                               m_axi (256 bit)
+                      |                                       |
+              +-------+-------+                       +-------+-------+
+              |   smn_regs    |                       |    smn_dma    |
+              +-------+-------+                       | rd, wr, crc32 |
+                      |                               +---+---+---+---+
+              +-------+-------+     descriptors,          |   |   |
+              |   smn_cmdq    +----- records -------------+   |   |
+              +-------+-------+                               |   |
+                      |            program, load, store,      |   |
+              +-------+-------+    weight prefetch            |   |
+              |  smn_cmdproc  +-------------------------------+   |
+              | tile_seq, sb  |                                   |
+              +---+-------+---+                                   |
+         tiles    |       | contexts                              |
+              +---+----+  +---------------+                       |
+              |smn_array|                 |                       |
+              | pe, tld |  +-----------+  |  +-------------+      |
+              +---+-----+->| smn_accum +--+->| smn_requant |      |
+                  |        +-----------+     +------+------+      |
+                  |                                 |             |
+              +---+---------------------------------+-------------+---+
+              |                      smn_spad                         |
+              |   8 groups x 8 banks, SECDED, parameter store, scrub  |
+              +-------------------------------------------------------+
+
+                   smn_errmgr: events from every unit, abort, drain,
+                   write gate, retry, fault log
+
+Dataflow of a GEMM
+------------------
+
+A GEMM step computes ``Y = X W`` for ``L`` tokens. Output columns are taken in
+N-tiles of ``NUM_PE`` columns, tokens in passes of up to 64 rows (one
+partial-sum bank), and the reduction in K chunks of ``PE_MULTS``. For each
+N-tile and each pass the array applies one stationary weight tile per K chunk
+to the pass's rows, one row per cycle. The first chunk writes the bank and
+later chunks add into it. When the last chunk ends, the requantizer drains
+the bank while the array fills the other one.
+
+Weights come in blocks, one per N-tile, each checked by a CRC-32 and a tag
+before it is used. A sub-stage of one or more blocks fills one 128 KiB weight
+half while the array computes from the other half, so weight traffic hides
+behind compute from 16 tokens up. The array starts on a block as soon as that
+block has been checked.
+
+The array is 32 processing elements of 32 bit-split 8x4 multipliers, each
+multiplier with a sign control on both operands and each element with two
+adder trees whose outputs meet after a 4-bit shift in 8x8 mode ("Hardware
+Acceleration of Fully Quantized BERT for Efficient Natural Language
+Processing", section III-B). The stationary tile is double-buffered, so tiles
+change without a bubble.
+
+Budget of the target layer
+--------------------------
+
+The target layer is sequence 64, hidden 256, feed-forward 1,024 and 4 heads,
+behind a memory with 200 cycles of latency, in at most 64,000 cycles. The
+projection and feed-forward GEMMs need 12,288 + 4,096 + 32,768 cycles at full
+rate, attention about 4,400 and the two layer norms about 1,100. Start-up and
+the final store add about 2,350. The array must be busy in at least 85% of the
+cycles of the projection and feed-forward GEMMs.
+
+Clocking and timing
+-------------------
+
+There is one clock at 400 MHz (2.5 ns). At the slow corner a 32-bit add
+takes about 1.1 ns, so the adder trees, the requantizer's 32 x 32 multiply and
+the scratchpad crossbar are pipelined with registers around every RAM macro.
+The scratchpad uses 130 ``fakeram7_2048x39`` macros and the partial-sum banks
+34 ``fakeregfile_64x64`` macros, all reached through the RAM wrappers.
