@@ -1,0 +1,925 @@
+#include <functional>
+#include <string>
+
+#include "ctrl_env.h"
+
+using namespace ctrl;
+
+namespace {
+
+constexpr uint32_t kIdValue = 0x534d4e01;
+constexpr uint32_t kBuildValue = (2048u << 16) | (32u << 8) | 32u;
+
+struct Field {
+  uint32_t offset;
+  uint32_t mask;
+  uint32_t reset;
+};
+
+// read-write registers other than CTRL and RING_TAIL, with their field masks
+const Field kRwFields[] = {
+    {kRingBaseLo, 0xffffffc0u, 0},
+    {kRingBaseHi, 0x000000ffu, 0},
+    {kRingSize, 0x0000ffffu, 0},
+    {kRetryLimit, 0x000000ffu, 2},
+    {kWatchdog, 0xffffffffu, 0},
+    {kAxiTimeout, 0xffffffffu, 4096},
+    {kIrqEnable, 0x00000003u, 0},
+    {kCoalCount, 0x0000ffffu, 1},
+    {kCoalTimeout, 0xffffffffu, 0},
+    {kFaultSel, 0x0000000fu, 0},
+};
+
+const uint32_t kReadOnly[] = {kId,        kBuild,       kStatus,      kRingHead,   kLastStatus,
+                              kLastTag,   kJobsDone,    kSatTotal,    kEccCorr,    kEccAddr,
+                              kArrayBusy, kGemmCycles,  kJobCycles,   kFaultCount, kFaultInfo,
+                              kFaultAddrLo, kFaultAddrHi, kFaultJob};
+
+const uint32_t kUnmapped[] = {0x064, 0x068, 0x07c, 0x098, 0x100, 0x800, 0xffc};
+
+uint32_t strobe_mask(uint8_t strobe) {
+  uint32_t mask = 0;
+  for (unsigned b = 0; b < 4; ++b) {
+    if ((strobe >> b) & 1) mask |= 0xffu << (8 * b);
+  }
+  return mask;
+}
+
+void wait_sweep(Env& env) {
+  env.until([&] { return (env.read(kStatus) & kStatSweepDone) != 0; }, 2000, "initial sweep");
+}
+
+void bring_up(Env& env, unsigned ring_size) {
+  env.reset(5);
+  wait_sweep(env);
+  uint64_t base = (env.rng().next() & 0xfeffffffc0ull) | 0x100000000ull;
+  env.setup_ring(base, ring_size);
+  env.write(kCtrl, kCtrlEnable);
+}
+
+uint32_t next_tag(Env& env) { return static_cast<uint32_t>(env.rng().next()) | 1u; }
+
+// runs one job to retirement and returns its slot
+unsigned run_one(Env& env, const Descriptor& desc, const JobPlan& plan) {
+  unsigned slot = env.tail();
+  size_t before = env.retirements().size();
+  env.submit(desc, plan);
+  env.doorbell();
+  env.wait_retirements(before + 1, 50000);
+  return slot;
+}
+
+void check_retirement(Env& env, size_t index, uint8_t status, uint32_t tag, uint8_t retries,
+                      uint8_t fault_code, uint8_t fault_unit, const char* what) {
+  auto& list = env.retirements();
+  if (!env.report().check(index < list.size(), "%s: no retirement %zu", what, index)) return;
+  const Retirement& got = list[index];
+  env.report().check(got.status == status && got.tag == tag && got.retries == retries &&
+                         got.fault_code == fault_code && got.fault_unit == fault_unit,
+                     "%s: retired status %u tag 0x%08x retries %u fault 0x%02x unit %u, expected "
+                     "status %u tag 0x%08x retries %u fault 0x%02x unit %u",
+                     what, got.status, got.tag, got.retries, got.fault_code, got.fault_unit, status,
+                     tag, retries, fault_code, fault_unit);
+}
+
+void check_last(Env& env, uint8_t status, uint8_t retries, uint8_t code, uint8_t unit,
+                uint32_t tag, const char* what) {
+  uint32_t want = status | (retries << 8) | (code << 16) | ((unit & 0xfu) << 24);
+  env.check_reg(kLastStatus, want, what);
+  env.check_reg(kLastTag, tag, what);
+}
+
+// register map
+void test_regs(Env& env) {
+  smn::Report& report = env.report();
+  env.set_counters(false);
+  env.set_backpressure(0);
+
+  // an access in the first cycle after reset
+  env.reset(6);
+  uint64_t first = env.now();
+  env.read_nowait(kId);
+  env.write_nowait(kWatchdog, 0x1234);
+  env.cycle();
+  report.check(env.last_ar_accept() == first, "read not accepted in the first cycle after reset");
+  report.check(env.last_aw_accept() == first, "write not accepted in the first cycle after reset");
+  env.until([&] { return !env.port_busy(); }, 100, "first accesses");
+  report.check(!env.read_results().empty() && env.read_results().back() == kIdValue,
+               "ID read in the first cycle after reset");
+  env.read_results().clear();
+  env.check_reg(kWatchdog, 0x1234, "WATCHDOG written in the first cycle");
+
+  // reset values
+  env.reset(3);
+  env.check_reg(kStatus, 0, "STATUS reset");
+  env.check_reg(kId, kIdValue, "ID");
+  env.check_reg(kBuild, kBuildValue, "BUILD");
+  env.check_reg(kCtrl, 0, "CTRL reset");
+  env.check_reg(kRingTail, 0, "RING_TAIL reset");
+  for (const Field& field : kRwFields) env.check_reg(field.offset, field.reset, "reset value");
+  for (uint32_t offset : kReadOnly) {
+    if (offset == kId || offset == kBuild || offset == kStatus) continue;
+    env.check_reg(offset, 0, "read-only reset value");
+  }
+  env.check_reg(kIrqStatus, 0, "IRQ_STATUS reset");
+  wait_sweep(env);
+  env.check_reg(kStatus, kStatSweepDone, "STATUS after the sweep");
+
+  // read-write fields with byte strobes
+  for (const Field& field : kRwFields) {
+    uint32_t model = field.reset;
+    for (int i = 0; i < 12; ++i) {
+      uint32_t data = static_cast<uint32_t>(env.rng().next());
+      uint8_t strobe = static_cast<uint8_t>(i < 2 ? 0xf : env.rng().below(16));
+      env.write(field.offset, data, strobe);
+      uint32_t mask = strobe_mask(strobe) & field.mask;
+      model = (model & ~mask) | (data & mask);
+      env.check_reg(field.offset, model, "read-write field");
+    }
+  }
+  env.write(kRingSize, 0);
+  env.write(kAxiTimeout, 0x0badf00d);
+  report.check_eq(env.dut()->cfg_axi_timeout, 0x0badf00d, "time-out passed to the DMA");
+
+  // read-only and unmapped offsets
+  for (uint32_t offset : kReadOnly) {
+    uint32_t before = env.read(offset);
+    env.write(offset, 0xffffffffu);
+    env.check_reg(offset, before, "read-only register after a write");
+  }
+  for (uint32_t offset : kUnmapped) {
+    env.write(offset, 0xffffffffu);
+    env.check_reg(offset, 0, "unmapped offset");
+  }
+
+  // a read in the cycle of a write to the same register sees the old value
+  env.write(kWatchdog, 0x1111);
+  env.write_nowait(kWatchdog, 0x2222);
+  env.read_nowait(kWatchdog);
+  env.until([&] { return !env.port_busy(); }, 100, "write and read together");
+  report.check(env.last_ar_accept() == env.last_aw_accept(), "read and write not taken together");
+  report.check(!env.read_results().empty() && env.read_results().back() == 0x1111,
+               "read in the cycle of the write returned 0x%08x",
+               env.read_results().empty() ? 0 : env.read_results().back());
+  env.read_results().clear();
+  env.check_reg(kWatchdog, 0x2222, "write after the same-cycle read");
+
+  // ring registers follow the enable and size rules
+  env.write(kRingSize, 8);
+  env.write(kRingTail, 7);
+  env.check_reg(kRingTail, 7, "RING_TAIL below the size");
+  env.write(kRingTail, 8);
+  env.check_reg(kRingTail, 7, "RING_TAIL at the size is ignored");
+  env.write(kRingTail, 0x0500, 0x2);
+  env.check_reg(kRingTail, 7, "RING_TAIL strobed past the size is ignored");
+  env.write(kRingTail, 3, 0x1);
+  env.check_reg(kRingTail, 3, "RING_TAIL low byte");
+  env.write(kRingSize, 8);
+  env.check_reg(kRingTail, 0, "RING_TAIL after a size write");
+  env.write(kRingBaseLo, 0x12345678);
+  env.write(kRingBaseHi, 0);
+  env.write(kCtrl, kCtrlEnable);
+  env.check_reg(kCtrl, kCtrlEnable, "CTRL enable");
+  env.write(kRingBaseLo, 0xabcdef00);
+  env.write(kRingBaseHi, 0x55);
+  env.write(kRingSize, 2);
+  env.check_reg(kRingBaseLo, 0x12345640, "RING_BASE_LO write while enabled");
+  env.check_reg(kRingBaseHi, 0, "RING_BASE_HI write while enabled");
+  env.check_reg(kRingSize, 8, "RING_SIZE write while enabled");
+  env.write(kCtrl, 0);
+  env.write(kRingSize, 4);
+  env.check_reg(kRingSize, 4, "RING_SIZE written while disabled");
+  env.check_reg(kRingHead, 0, "RING_HEAD after a size write");
+
+  // write-one-to-start bits
+  env.write(kCtrl, kCtrlAbort);
+  env.check_reg(kCtrl, 0, "CTRL after ABORT");
+  env.check_reg(kJobsDone, 0, "ABORT with no job");
+  env.write(kCtrl, kCtrlEngineReset);
+  env.check_reg(kCtrl, 0, "CTRL after ENGINE_RESET");
+  uint32_t status = env.read(kStatus);
+  report.check((status & kStatResetting) != 0, "RESETTING not set by ENGINE_RESET (0x%x)", status);
+  env.until([&] { return env.read(kStatus) == kStatSweepDone; }, 2000, "engine reset");
+  report.check_eq(env.engine_resets(), 1, "engine reset pulses");
+  env.check_reg(kRingSize, 4, "RING_SIZE kept through an engine reset");
+  env.check_reg(kWatchdog, 0x2222, "WATCHDOG kept through an engine reset");
+
+  // fault interrupt, set by a logged fault and cleared by a write of one
+  env.write(kIrqEnable, kIrqFault);
+  env.inject(3, kEccSingle, kUnitSpad, 0x40);
+  env.run(4);
+  env.check_reg(kIrqStatus, 0, "a corrected event is not logged");
+  env.inject(3, kScrubDouble, kUnitScrubber, 0x100208);
+  env.expect_log({kUnitScrubber, 1, true, kScrubDouble, 0, 0x100208, 0});
+  env.run(3);
+  report.check(env.dut()->irq_fault, "irq_fault after a logged fault");
+  env.check_reg(kIrqStatus, kIrqFault, "IRQ_STATUS after a logged fault");
+  env.write(kIrqStatus, 0);
+  env.check_reg(kIrqStatus, kIrqFault, "IRQ_STATUS after writing zero");
+  env.write(kIrqStatus, kIrqDone);
+  env.check_reg(kIrqStatus, kIrqFault, "IRQ_STATUS after clearing the other bit");
+  env.write(kIrqStatus, kIrqFault);
+  env.check_reg(kIrqStatus, 0, "IRQ_STATUS after clearing FAULT");
+  report.check(!env.dut()->irq_fault, "irq_fault after the clear");
+
+  // a clear in the cycle the block sets the bit leaves it set
+  env.inject(3, kScrubDouble, kUnitScrubber, 0x100210);
+  env.expect_log({kUnitScrubber, 1, true, kScrubDouble, 0, 0x100210, 0});
+  env.cycle();
+  uint64_t logged = env.now();
+  env.write_nowait(kIrqStatus, kIrqFault);
+  env.cycle();
+  report.check(env.last_aw_accept() == logged, "clear not written in the cycle of the log");
+  env.until([&] { return !env.port_busy(); }, 100, "clear");
+  env.check_reg(kIrqStatus, kIrqFault, "IRQ_STATUS cleared in the cycle it was set");
+  env.write(kIrqStatus, kIrqFault);
+  env.check_log("scrubber fault");
+  env.write(kFaultSel, 5);
+  env.check_reg(kFaultInfo, 0, "FAULT_INFO of an unwritten entry");
+  env.check_reg(kStatus, kStatSweepDone, "STATUS after a logged fault");
+}
+
+// ring, doorbell, records, counters and coalescing
+void test_ring(Env& env) {
+  smn::Report& report = env.report();
+  unsigned size = 2 + env.rng().below(7);
+  bring_up(env, size);
+  env.write(kIrqEnable, kIrqDone | kIrqFault);
+
+  // batches that fill the ring and wrap it
+  size_t index = 0;
+  for (int batch = 0; batch < 4; ++batch) {
+    unsigned count = batch == 0 ? size - 1 : 1 + env.rng().below(size - 1);
+    std::vector<std::pair<unsigned, uint32_t>> jobs;
+    for (unsigned j = 0; j < count; ++j) {
+      uint32_t tag = next_tag(env);
+      JobPlan plan;
+      plan.run_cycles = 5 + env.rng().below(60);
+      jobs.push_back({env.tail(), tag});
+      env.submit(legal_descriptor(env.rng(), tag), plan);
+      if (env.rng().chance(50)) env.doorbell();
+    }
+    env.doorbell();
+    env.wait_retirements(index + count, 100000);
+    for (auto& job : jobs) {
+      check_retirement(env, index, kOk, job.second, 0, 0, 0, "ring job");
+      env.check_record(job.first, kOk, 0, job.second, 0, 0, 0, "ring job");
+      ++index;
+    }
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD after a batch");
+  }
+
+  // an empty ring fetches nothing
+  uint64_t fetches = env.fetch_requests();
+  env.run(200);
+  report.check_eq(env.fetch_requests(), fetches, "fetches from an empty ring");
+
+  // doorbell while a descriptor fetch is in flight
+  env.set_fetch_latency(40);
+  uint32_t tag_a = next_tag(env);
+  uint32_t tag_b = next_tag(env);
+  env.submit(legal_descriptor(env.rng(), tag_a), JobPlan());
+  env.doorbell();
+  env.until([&] { return env.dut()->job_active != 0; }, 1000, "job start");
+  env.submit(legal_descriptor(env.rng(), tag_b), JobPlan());
+  env.doorbell();
+  env.wait_retirements(index + 2, 20000);
+  check_retirement(env, index++, kOk, tag_a, 0, 0, 0, "doorbell in flight, first");
+  check_retirement(env, index++, kOk, tag_b, 0, 0, 0, "doorbell in flight, second");
+  env.set_fetch_latency(6);
+
+  // clearing ENABLE stops the next fetch
+  env.write(kCtrl, 0);
+  uint32_t tag_c = next_tag(env);
+  env.submit(legal_descriptor(env.rng(), tag_c), JobPlan());
+  env.doorbell();
+  fetches = env.fetch_requests();
+  env.run(300);
+  report.check_eq(env.fetch_requests(), fetches, "fetches while disabled");
+  env.check_reg(kStatus, kStatSweepDone, "STATUS while disabled");
+  env.write(kCtrl, kCtrlEnable);
+  env.wait_retirements(index + 1, 20000);
+  check_retirement(env, index++, kOk, tag_c, 0, 0, 0, "job after enable");
+  check_last(env, kOk, 0, 0, 0, tag_c, "LAST_STATUS");
+
+  // coalescing by count
+  env.write(kCoalCount, 3);
+  env.write(kIrqStatus, kIrqDone | kIrqFault);
+  for (int j = 0; j < 2; ++j) run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+  index += 2;
+  env.run(50);
+  report.check(!env.dut()->irq_done, "irq_done before the third completion");
+  run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+  env.run(3);
+  report.check(env.dut()->irq_done, "irq_done after the third completion");
+  report.check_eq(env.last_irq_done_rise(), env.retirements()[index].cycle + 1,
+                  "cycle of the coalesced interrupt");
+  ++index;
+  env.write(kIrqStatus, kIrqDone);
+  report.check(!env.dut()->irq_done, "irq_done after the clear");
+
+  // coalescing by time-out
+  const unsigned timeout = 40;
+  env.write(kCoalCount, 100);
+  env.write(kCoalTimeout, timeout);
+  run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+  uint64_t retired_at = env.retirements()[index++].cycle;
+  env.until([&] { return env.dut()->irq_done != 0; }, 500, "coalescing time-out");
+  env.run(1);
+  report.check_eq(env.last_irq_done_rise(), retired_at + timeout + 1, "time-out interrupt cycle");
+  env.write(kIrqStatus, kIrqDone);
+  env.write(kCoalTimeout, 0);
+  env.write(kCoalCount, 0);
+  run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+  ++index;
+  env.run(3);
+  report.check(env.dut()->irq_done, "COAL_COUNT 0 acts as 1");
+
+  // counters
+  env.set_counters(false);
+  env.run(10);
+  env.check_reg(kJobsDone, static_cast<uint32_t>(index), "JOBS_DONE");
+  env.check_reg(kSatTotal, static_cast<uint32_t>(env.sat_total()), "SAT_TOTAL");
+  env.check_reg(kEccCorr, static_cast<uint32_t>(env.ecc_total()), "ECC_CORR");
+  env.check_reg(kEccAddr, env.ecc_last_addr(), "ECC_ADDR");
+  env.check_reg(kArrayBusy, static_cast<uint32_t>(env.busy_total()), "ARRAY_BUSY");
+  env.check_reg(kGemmCycles, static_cast<uint32_t>(env.gemm_total()), "GEMM_CYCLES");
+  env.check_reg(kJobCycles, static_cast<uint32_t>(env.job_cycles_total()), "JOB_CYCLES");
+  env.check_reg(kFaultCount, 0, "FAULT_COUNT");
+}
+
+// descriptor validation
+void test_desc(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 4);
+  env.set_counters(false);
+
+  using Mutation = std::function<void(Descriptor&)>;
+  auto set_shape = [](Descriptor& desc, unsigned seq, unsigned heads) {
+    desc.word[5] = seq | (heads << 16);
+  };
+  auto set_width = [](Descriptor& desc, unsigned hidden, unsigned ffn) {
+    desc.word[6] = hidden | (ffn << 16);
+  };
+  const uint64_t odd_mask = 0x2000001000ull;
+  struct Case {
+    const char* name;
+    Mutation mutate;
+  };
+  const Case bad[] = {
+      {"program address unaligned", [](Descriptor& d) { d.word[1] |= 0x20; }},
+      {"PROG_HI reserved", [](Descriptor& d) { d.word[2] |= 0x100; }},
+      {"program length zero", [](Descriptor& d) { d.word[2] &= 0xffff; }},
+      {"mask address unaligned",
+       [&](Descriptor& d) {
+         d.word[3] = static_cast<uint32_t>(odd_mask | 0x10);
+         d.word[4] = static_cast<uint32_t>(odd_mask >> 32);
+       }},
+      {"MASK_HI reserved",
+       [&](Descriptor& d) {
+         d.word[3] = static_cast<uint32_t>(odd_mask);
+         d.word[4] = static_cast<uint32_t>(odd_mask >> 32) | 0x100;
+       }},
+      {"sequence 7", [&](Descriptor& d) { set_shape(d, 7, 1); }},
+      {"sequence 513", [&](Descriptor& d) { set_shape(d, 513, 1); }},
+      {"sequence 0", [&](Descriptor& d) { set_shape(d, 0, 1); }},
+      {"SHAPE bits 15:10", [](Descriptor& d) { d.word[5] |= 1u << 12; }},
+      {"heads 0", [&](Descriptor& d) { set_shape(d, 64, 0); }},
+      {"heads 17", [&](Descriptor& d) { set_shape(d, 64, 17); }},
+      {"SHAPE bits 31:21", [](Descriptor& d) { d.word[5] |= 1u << 25; }},
+      {"hidden 96", [&](Descriptor& d) { set_width(d, 96, 256); }},
+      {"hidden 0", [&](Descriptor& d) { set_width(d, 0, 256); }},
+      {"hidden 1088", [&](Descriptor& d) { set_width(d, 1088, 256); }},
+      {"WIDTH bits 15:11", [](Descriptor& d) { d.word[6] |= 1u << 13; }},
+      {"feed-forward 48", [&](Descriptor& d) { set_width(d, 256, 48); }},
+      {"feed-forward 0", [&](Descriptor& d) { set_width(d, 256, 0); }},
+      {"feed-forward 4128", [&](Descriptor& d) { set_width(d, 256, 4128); }},
+      {"WIDTH bits 31:29", [](Descriptor& d) { d.word[6] |= 1u << 30; }},
+      {"FLAGS", [](Descriptor& d) { d.word[7] = 1u << 17; }},
+      {"5 heads of 192", [&](Descriptor& d) {
+         set_shape(d, 64, 5);
+         set_width(d, 192, 256);
+       }},
+      {"3 heads of 64", [&](Descriptor& d) {
+         set_shape(d, 64, 3);
+         set_width(d, 64, 256);
+       }},
+      {"9 heads of 384", [&](Descriptor& d) {
+         set_shape(d, 64, 9);
+         set_width(d, 384, 256);
+       }},
+  };
+
+  size_t index = 0;
+  size_t starts = env.job_starts();
+  for (const Case& test : bad) {
+    uint32_t tag = next_tag(env);
+    Descriptor desc = legal_descriptor(env.rng(), tag);
+    set_shape(desc, 64, 4);
+    set_width(desc, 256, 1024);
+    test.mutate(desc);
+    unsigned slot = run_one(env, desc, JobPlan());
+    uint64_t slot_addr = env.slot_addr(slot);
+    check_retirement(env, index++, kRejected, tag, 0, kBadDesc, kUnitCmdq, test.name);
+    env.check_record(slot, kRejected, 0, tag, kBadDesc, kUnitCmdq, slot_addr, test.name);
+    env.expect_log({kUnitCmdq, 3, false, kBadDesc, 1, slot_addr, tag});
+  }
+  report.check_eq(env.job_starts(), starts, "job starts of malformed descriptors");
+  env.check_log("malformed descriptors");
+
+  // masks with no valid token below the sequence length
+  struct MaskCase {
+    const char* name;
+    unsigned seq;
+    int token;  // the only set token, or -1 for none
+  };
+  const MaskCase empty[] = {
+      {"mask all zero", 64, -1},
+      {"token at the sequence length", 100, 100},
+      {"token past the sequence length", 8, 300},
+      {"token 511 of 511", 511, 511},
+  };
+  for (const MaskCase& test : empty) {
+    uint32_t tag = next_tag(env);
+    Descriptor desc = legal_descriptor(env.rng(), tag);
+    set_shape(desc, test.seq, 1);
+    desc.mask.fill(0);
+    if (test.token >= 0) desc.mask[test.token / 8] = static_cast<uint8_t>(1u << (test.token % 8));
+    unsigned slot = env.tail();
+    uint64_t mask_addr = 0x7f00000000ull + 64ull * slot;
+    run_one(env, desc, JobPlan());
+    check_retirement(env, index++, kRejected, tag, 0, kMaskEmpty, kUnitCmdq, test.name);
+    env.check_record(slot, kRejected, 0, tag, kMaskEmpty, kUnitCmdq, mask_addr, test.name);
+    env.expect_log({kUnitCmdq, 3, false, kMaskEmpty, 1, mask_addr, tag});
+  }
+  report.check_eq(env.job_starts(), starts, "job starts of empty masks");
+
+  // legal edge cases
+  struct Edge {
+    const char* name;
+    unsigned seq;
+    unsigned heads;
+    unsigned hidden;
+    unsigned ffn;
+    unsigned token;
+  };
+  const Edge legal[] = {
+      {"sequence 8", 8, 1, 64, 32, 7},        {"sequence 512", 512, 16, 1024, 4096, 511},
+      {"15 heads of 960", 64, 15, 960, 256, 63}, {"token 64 of 65", 65, 3, 192, 512, 64},
+      {"7 heads of 448", 300, 7, 448, 4064, 0},
+  };
+  for (const Edge& test : legal) {
+    uint32_t tag = next_tag(env);
+    Descriptor desc = legal_descriptor(env.rng(), tag);
+    set_shape(desc, test.seq, test.heads);
+    set_width(desc, test.hidden, test.ffn);
+    desc.mask.fill(0);
+    desc.mask[test.token / 8] = static_cast<uint8_t>(1u << (test.token % 8));
+    unsigned slot = run_one(env, desc, JobPlan());
+    check_retirement(env, index++, kOk, tag, 0, 0, 0, test.name);
+    env.check_record(slot, kOk, 0, tag, 0, 0, 0, test.name);
+  }
+  report.check_eq(env.job_starts(), starts + sizeof legal / sizeof legal[0], "legal job starts");
+  env.check_log("descriptor checks");
+}
+
+Fault fault(unsigned attempt, unsigned after, unsigned source, uint8_t code, uint8_t unit,
+            uint64_t addr) {
+  return Fault{attempt, after, source, code, unit, addr};
+}
+
+// classification, retry, retirement and engine reset
+void test_errors(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  size_t index = 0;
+  auto job = [&](const JobPlan& plan, uint32_t& tag) {
+    tag = next_tag(env);
+    return run_one(env, legal_descriptor(env.rng(), tag), plan);
+  };
+  uint32_t tag;
+
+  // class 1 is logged and the job completes
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 5, 3, kScrubDouble, kUnitScrubber, 0x100040));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 0, kScrubDouble, kUnitScrubber, "class 1");
+    env.check_record(slot, kOk, 0, tag, kScrubDouble, kUnitScrubber, 0x100040, "class 1");
+  }
+
+  // class 0 is neither logged nor acted on
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 3, 3, kEccSingle, kUnitSpad, 0x40));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 0, 0, 0, "class 0");
+    env.check_record(slot, kOk, 0, tag, 0, 0, 0, "class 0");
+  }
+
+  // class 2 retries and then succeeds
+  {
+    uint64_t restarts = env.restarts();
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 4, 3, kEccDouble, kUnitSpad, 0x41238));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 1, kEccDouble, kUnitSpad, "class 2 retried");
+    env.check_record(slot, kOk, 1, tag, kEccDouble, kUnitSpad, 0x41238, "class 2 retried");
+    report.check_eq(env.restarts() - restarts, 1, "restarts of one class 2 fault");
+  }
+
+  // class 2 past the retry limit
+  {
+    JobPlan plan;
+    for (unsigned a = 1; a <= 3; ++a) {
+      plan.faults.push_back(fault(a, 2 + a, 2, kCrcMismatch, kUnitDma, 0x9000000 + a));
+    }
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kFailed, tag, 2, kCrcMismatch, kUnitDma, "class 2 failed");
+    env.check_record(slot, kFailed, 2, tag, kCrcMismatch, kUnitDma, 0x9000001, "class 2 failed");
+    env.write(kRetryLimit, 0);
+    JobPlan once;
+    once.faults.push_back(fault(1, 2, 4, kPsumParity, kUnitAccum, 0x1234));
+    slot = job(once, tag);
+    check_retirement(env, index++, kFailed, tag, 0, kPsumParity, kUnitAccum, "retry limit 0");
+    env.check_record(slot, kFailed, 0, tag, kPsumParity, kUnitAccum, 0x1234, "retry limit 0");
+    env.write(kRetryLimit, 2);
+  }
+
+  // class 3 from the command processor
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 6, 1, kBadInstr, kUnitCmdproc, 0x5500040));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kRejected, tag, 0, kBadInstr, kUnitCmdproc, "class 3");
+    env.check_record(slot, kRejected, 0, tag, kBadInstr, kUnitCmdproc, 0x5500040, "class 3");
+  }
+
+  // a second fault during the drain is secondary
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 3, 2, kRdSlverr, kUnitDma, 0x777000));
+    plan.faults.push_back(fault(1, 4, 3, kEccDouble, kUnitSpad, 0x40040));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 1, kRdSlverr, kUnitDma, "secondary");
+    env.check_record(slot, kOk, 1, tag, kRdSlverr, kUnitDma, 0x777000, "secondary");
+  }
+
+  // events of one cycle are logged in source order
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 5, 4, kPsumParity, kUnitAccum, 0x2001));
+    plan.faults.push_back(fault(1, 5, 2, kRdSlverr, kUnitDma, 0x888000));
+    plan.faults.push_back(fault(1, 5, 3, kScrubDouble, kUnitScrubber, 0x100100));
+    plan.faults.push_back(fault(1, 5, 6, kCrcMismatch, kUnitDma, 0x999000));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 1, kRdSlverr, kUnitDma, "same cycle");
+    env.check_record(slot, kOk, 1, tag, kRdSlverr, kUnitDma, 0x888000, "same cycle");
+  }
+  env.check_log("job faults");
+
+  // software abort
+  {
+    JobPlan plan;
+    plan.run_cycles = 400;
+    plan.abort_in_run = true;
+    plan.abort_after = 10;
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kAborted, tag, 0, 0, 0, "abort");
+    env.check_record(slot, kAborted, 0, tag, 0, 0, 0, "abort");
+    env.write(kCtrl, kCtrlEnable | kCtrlAbort);
+    env.run(20);
+    report.check_eq(env.retirements().size(), index, "abort with no job");
+  }
+
+  // an abort during the descriptor fetch takes effect once the job has started
+  {
+    env.set_fetch_latency(60);
+    uint32_t expected_tag = next_tag(env);
+    unsigned slot = env.tail();
+    uint64_t starts = env.job_starts();
+    JobPlan plan;
+    plan.run_cycles = 400;
+    env.submit(legal_descriptor(env.rng(), expected_tag), plan);
+    env.doorbell();
+    env.until([&] { return env.dut()->job_active != 0; }, 1000, "fetch start");
+    env.write(kCtrl, kCtrlEnable | kCtrlAbort);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kAborted, expected_tag, 0, 0, 0, "abort during the fetch");
+    env.check_record(slot, kAborted, 0, expected_tag, 0, 0, 0, "abort during the fetch");
+    report.check_eq(env.job_starts() - starts, 1, "job starts of a job aborted in its fetch");
+    env.set_fetch_latency(6);
+  }
+
+  // a fault with no job active is secondary and starts nothing
+  {
+    env.inject(4, kPsumParity, kUnitAccum, 0x3003);
+    env.expect_log({kUnitAccum, 2, true, kPsumParity, 0, 0x3003, 0});
+    env.run(30);
+    report.check_eq(env.retirements().size(), index, "retirements after a fault with no job");
+    env.check_reg(kStatus, kStatSweepDone, "STATUS after a fault with no job");
+  }
+
+  // watchdog
+  {
+    env.write(kWatchdog, 30);
+    env.write(kRetryLimit, 1);
+    JobPlan plan;
+    plan.run_cycles = 300;
+    uint32_t expected_tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), expected_tag), plan);
+    env.expect_log({kUnitErrmgr, 2, false, kWatchdogCode, 1, 0, expected_tag});
+    env.expect_log({kUnitErrmgr, 2, false, kWatchdogCode, 2, 0, expected_tag});
+    env.doorbell();
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kFailed, expected_tag, 1, kWatchdogCode, kUnitErrmgr,
+                     "watchdog");
+    env.check_record(slot, kFailed, 1, expected_tag, kWatchdogCode, kUnitErrmgr, 0, "watchdog");
+    env.write(kWatchdog, 0);
+    env.write(kRetryLimit, 2);
+  }
+
+  // read errors on the descriptor and on the mask are retried
+  {
+    env.fetch_errors().push_back(1);
+    unsigned slot = job(JobPlan(), tag);
+    check_retirement(env, index++, kOk, tag, 1, kRdSlverr, kUnitDma, "descriptor read error");
+    env.check_record(slot, kOk, 1, tag, kRdSlverr, kUnitDma, env.slot_addr(slot),
+                     "descriptor read error");
+    env.fetch_errors().push_back(0);
+    env.fetch_errors().push_back(2);
+    uint64_t mask_addr = 0x7f00000000ull + 64ull * env.tail();
+    slot = job(JobPlan(), tag);
+    check_retirement(env, index++, kOk, tag, 1, kRdSlverr, kUnitDma, "mask read error");
+    env.check_record(slot, kOk, 1, tag, kRdSlverr, kUnitDma, mask_addr, "mask read error");
+  }
+  env.check_log("abort, watchdog and fetch errors");
+
+  // class 4 halts until an engine reset
+  {
+    JobPlan plan;
+    plan.faults.push_back(fault(1, 7, 2, kAxiTimeoutCode, kUnitDma, 0x1230000));
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kEngineFault, tag, 0, kAxiTimeoutCode, kUnitDma, "class 4");
+    report.check(!env.record_written(slot), "class 4 wrote a record");
+    check_last(env, kEngineFault, 0, kAxiTimeoutCode, kUnitDma, tag, "class 4");
+    env.check_reg(kStatus, kStatSweepDone | kStatHalted, "STATUS after class 4");
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD after class 4");
+    uint32_t held_tag = next_tag(env);
+    unsigned held_slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), held_tag), JobPlan());
+    env.doorbell();
+    uint64_t fetches = env.fetch_requests();
+    env.run(300);
+    report.check_eq(env.fetch_requests(), fetches, "fetches while halted");
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, held_tag, 0, 0, 0, "job after the engine reset");
+    env.check_record(held_slot, kOk, 0, held_tag, 0, 0, 0, "job after the engine reset");
+    env.check_reg(kStatus, kStatSweepDone, "STATUS after the engine reset");
+  }
+
+  // a record write error is an engine fault, and the head still advances
+  {
+    env.record_errors().push_back(true);
+    unsigned slot = job(JobPlan(), tag);
+    check_retirement(env, index++, kEngineFault, tag, 0, 0, 0, "record error");
+    env.expect_log({kUnitCmdq, 4, true, kRecordErr, 1, env.slot_addr(slot) + 32, tag});
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD after a record error");
+    env.check_reg(kStatus, kStatSweepDone | kStatHalted, "STATUS after a record error");
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.until([&] { return env.read(kStatus) == kStatSweepDone; }, 2000, "engine reset");
+  }
+
+  // engine reset of a running job keeps the ring
+  {
+    JobPlan plan;
+    plan.run_cycles = 2000;
+    uint32_t expected_tag = next_tag(env);
+    env.submit(legal_descriptor(env.rng(), expected_tag), plan);
+    uint32_t next = next_tag(env);
+    unsigned next_slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), next), JobPlan());
+    env.doorbell();
+    env.until([&] { return env.cp_running(); }, 2000, "long job start");
+    env.run(20);
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kEngineReset, expected_tag, 0, 0, 0, "engine reset");
+    uint32_t status = env.read(kStatus);
+    report.check((status & kStatResetting) != 0, "RESETTING during the engine reset (0x%x)",
+                 status);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, next, 0, 0, 0, "job after an engine reset");
+    env.check_record(next_slot, kOk, 0, next, 0, 0, 0, "job after an engine reset");
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD kept through the engine reset");
+  }
+
+  // an engine fault during an engine reset is a reset fault and halts again
+  {
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.run(10);
+    env.inject(2, kAxiTimeoutCode, kUnitDma, 0x4440000);
+    env.expect_log({kUnitDma, 4, true, kResetFault, 0, 0x4440000, 0});
+    env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 2000, "reset end");
+    env.check_reg(kStatus, kStatSweepDone | kStatHalted, "STATUS after a reset fault");
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.until([&] { return env.read(kStatus) == kStatSweepDone; }, 2000, "engine reset");
+    run_one(env, legal_descriptor(env.rng(), tag = next_tag(env)), JobPlan());
+    check_retirement(env, index++, kOk, tag, 0, 0, 0, "job after a reset fault");
+  }
+  env.check_log("engine faults");
+  env.check_reg(kJobsDone, static_cast<uint32_t>(index), "JOBS_DONE");
+  report.check_eq(env.engine_resets(), 5, "engine reset pulses");
+}
+
+// resets in the middle of traffic
+void test_reset(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  for (int round = 0; round < 3; ++round) {
+    // full reset during a job and register traffic
+    for (int j = 0; j < 5; ++j) {
+      JobPlan plan;
+      plan.run_cycles = 30 + env.rng().below(100);
+      env.submit(legal_descriptor(env.rng(), next_tag(env)), plan);
+    }
+    env.doorbell();
+    env.run(60 + env.rng().below(200));
+    env.read_nowait(kJobCycles);
+    env.write_nowait(kWatchdog, 0x77);
+    env.run(1);
+    env.set_backpressure(0);
+    env.reset(2 + env.rng().below(4));
+    env.retirements().clear();
+    uint64_t first = env.now();
+    env.read_nowait(kRingHead);
+    env.write_nowait(kRetryLimit, 5);
+    env.cycle();
+    report.check(env.last_ar_accept() == first && env.last_aw_accept() == first,
+                 "access in the first cycle after a reset in traffic");
+    env.until([&] { return !env.port_busy(); }, 100, "first accesses");
+    report.check(!env.read_results().empty() && env.read_results().back() == 0,
+                 "RING_HEAD after reset");
+    env.read_results().clear();
+    env.check_reg(kRetryLimit, 5, "RETRY_LIMIT written in the first cycle");
+    env.check_reg(kJobsDone, 0, "JOBS_DONE after reset");
+    env.check_reg(kWatchdog, 0, "WATCHDOG after reset");
+    env.set_backpressure(30);
+    wait_sweep(env);
+    env.setup_ring(0x200000000ull + 0x1000 * round, 8);
+    env.write(kCtrl, kCtrlEnable);
+    uint32_t tag = next_tag(env);
+    unsigned slot = run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+    check_retirement(env, 0, kOk, tag, 0, 0, 0, "job after a reset in traffic");
+    env.check_record(slot, kOk, 0, tag, 0, 0, 0, "job after a reset in traffic");
+    env.retirements().clear();
+  }
+
+  // engine resets at random points of a stream of jobs
+  size_t submitted = 0;
+  for (int round = 0; round < 6; ++round) {
+    for (int j = 0; j < 3; ++j) {
+      JobPlan plan;
+      plan.run_cycles = 10 + env.rng().below(80);
+      env.submit(legal_descriptor(env.rng(), next_tag(env)), plan);
+      ++submitted;
+    }
+    env.doorbell();
+    env.run(env.rng().below(150));
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.wait_retirements(submitted, 50000);
+  }
+  env.run(100);
+  report.check_eq(env.retirements().size(), submitted, "every job retired once");
+  for (const Retirement& retired : env.retirements()) {
+    report.check(retired.status == kOk || retired.status == kEngineReset,
+                 "status %u during engine resets", retired.status);
+  }
+  env.check_reg(kRingHead, env.tail(), "RING_HEAD after engine resets");
+  env.check_reg(kFaultCount, 0, "FAULT_COUNT after engine resets");
+}
+
+// random jobs with random faults against the expected outcome
+void test_random(Env& env) {
+  smn::Report& report = env.report();
+  unsigned size = 3 + env.rng().below(14);
+  bring_up(env, size);
+  unsigned limit = env.rng().below(4);
+  env.write(kRetryLimit, limit);
+  env.set_drain_cycles(5 + env.rng().below(30));
+
+  struct Expect {
+    unsigned slot;
+    uint32_t tag;
+    uint8_t status;
+    uint8_t retries;
+    uint8_t code;
+    uint8_t unit;
+    uint64_t addr;
+  };
+  size_t index = 0;
+  for (int batch = 0; batch < 12; ++batch) {
+    env.set_backpressure(env.rng().below(60));
+    unsigned count = 1 + env.rng().below(size - 1);
+    std::vector<Expect> expects;
+    for (unsigned j = 0; j < count; ++j) {
+      uint32_t tag = next_tag(env);
+      JobPlan plan;
+      plan.run_cycles = 8 + env.rng().below(80);
+      Expect expect{env.tail(), tag, kOk, 0, 0, 0, 0};
+      unsigned kind = env.rng().below(100);
+      unsigned after = 1 + env.rng().below(plan.run_cycles - 2);
+      uint64_t addr = env.rng().next() & 0xffffffffffull;
+      if (kind < 15) {
+        plan.faults.push_back(fault(1, after, 3, kScrubDouble, kUnitScrubber, addr));
+        expect.code = kScrubDouble;
+        expect.unit = kUnitScrubber;
+        expect.addr = addr;
+      } else if (kind < 40) {
+        unsigned failing = 1 + env.rng().below(limit + 2);
+        for (unsigned a = 1; a <= failing; ++a) {
+          unsigned source = 1 + env.rng().below(kUnitSources);
+          plan.faults.push_back(
+              fault(a, 1 + env.rng().below(plan.run_cycles - 2), source, kEccDouble, kUnitSpad,
+                    a == 1 ? addr : addr + a));
+        }
+        expect.code = kEccDouble;
+        expect.unit = kUnitSpad;
+        expect.addr = addr;
+        if (failing <= limit) {
+          expect.retries = static_cast<uint8_t>(failing);
+        } else {
+          expect.status = kFailed;
+          expect.retries = static_cast<uint8_t>(limit);
+        }
+      } else if (kind < 48) {
+        plan.faults.push_back(fault(1, after, 1, kBadInstr, kUnitCmdproc, addr));
+        expect.status = kRejected;
+        expect.code = kBadInstr;
+        expect.unit = kUnitCmdproc;
+        expect.addr = addr;
+      } else if (kind < 55) {
+        plan.run_cycles += 100;
+        plan.abort_in_run = true;
+        plan.abort_after = after;
+        expect.status = kAborted;
+      } else if (kind < 62) {
+        plan.mask_errors = env.rng().chance(50) ? 1 : 3;
+        expect.code = kRdSlverr;
+        expect.unit = kUnitDma;
+        expect.addr = 0x7f00000000ull + 64ull * env.tail();
+        if (limit == 0) {
+          expect.status = kFailed;
+        } else {
+          expect.retries = 1;
+        }
+      }
+      env.submit(legal_descriptor(env.rng(), tag), plan);
+      expects.push_back(expect);
+    }
+    env.doorbell();
+    env.wait_retirements(index + count, 200000);
+    for (const Expect& expect : expects) {
+      check_retirement(env, index++, expect.status, expect.tag, expect.retries, expect.code,
+                       expect.unit, "random job");
+      env.check_record(expect.slot, expect.status, expect.retries, expect.tag, expect.code,
+                       expect.unit, expect.addr, "random job");
+    }
+    if (!report.ok()) break;
+  }
+  env.check_log("random jobs");
+  env.check_reg(kJobsDone, static_cast<uint32_t>(index), "JOBS_DONE");
+  env.check_reg(kRingHead, env.tail(), "RING_HEAD");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  smn::Report report(context.get(), "ctrl_regs");
+  auto dut = std::make_unique<Vsmn_ctrl_tb>(context.get());
+  Env env(context.get(), dut.get(), &report);
+
+  const std::string& name = report.name();
+  if (name == "ctrl_regs") {
+    test_regs(env);
+  } else if (name == "ctrl_ring") {
+    test_ring(env);
+  } else if (name == "ctrl_desc") {
+    test_desc(env);
+  } else if (name == "ctrl_errors") {
+    test_errors(env);
+  } else if (name == "ctrl_reset") {
+    test_reset(env);
+  } else if (name == "ctrl_random") {
+    test_random(env);
+  } else {
+    report.fail("unknown test %s", name.c_str());
+  }
+  env.run(5);
+  dut->final();
+  return report.finish();
+}

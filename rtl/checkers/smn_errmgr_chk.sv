@@ -1,0 +1,138 @@
+`include "smn_defs.vh"
+
+module smn_errmgr_chk #(
+    parameter NUM_EV = 7
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [       NUM_EV-1:0] in_drain_fault,
+    input wire                     watchdog_fire,
+    input wire                     job_running,
+    input wire                     job_start,
+    input wire                     job_active,
+    input wire                     job_restart,
+    input wire                     all_idle,
+    input wire                     engine_abort,
+    input wire                     write_gate_open,
+    input wire                     engine_rst_n,
+    input wire                     retire_valid,
+    input wire [`SMN_STATUS_W-1:0] retire_status,
+    input wire                     retire_record,
+    input wire                     retire_done,
+    input wire                     queue_push,
+    input wire                     queue_pop,
+    input wire [              2:0] queue_count_reg,
+    input wire                     in_any,
+    input wire                     cur_any,
+    input wire                     flog_valid
+);
+
+  localparam LOG_DEPTH = 4;
+
+  reg job_open_reg;
+  reg retired_reg;
+
+  // one retirement per accepted job
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_open_reg <= 1'b0;
+      retired_reg  <= 1'b0;
+    end else begin
+      if ($rose(job_active)) begin
+        job_open_reg <= 1'b1;
+        retired_reg  <= 1'b0;
+      end
+      if (retire_valid) begin
+        retired_reg <= 1'b1;
+      end
+      if (retire_done) begin
+        job_open_reg <= 1'b0;
+      end
+    end
+  end
+
+  retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> job_active && job_open_reg && !retired_reg);
+  job_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      job_active
+  ) |-> retired_reg || retire_valid);
+  done_follows_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_done |-> retired_reg);
+
+  // restarts and fault retirements come after a completed drain
+  restart_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) job_restart |-> $past(
+      engine_abort && all_idle
+  ));
+  fault_retire_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
+      engine_abort && all_idle
+  ));
+  engine_statuses_without_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> retire_record == (retire_status != `SMN_STATUS_ENGINE_FAULT &&
+                                         retire_status != `SMN_STATUS_ENGINE_RESET));
+
+  // write gate of a faulted attempt
+  gate_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_running && (|in_drain_fault || watchdog_fire) |=> !write_gate_open);
+  gate_stays_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_gate_open ##1 write_gate_open |-> job_restart || retire_valid);
+  gate_reopens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_restart || retire_valid |-> write_gate_open);
+  no_start_under_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !engine_abort);
+
+  // engine reset
+  engine_reset_follows_reset :
+  assert property (@(posedge clk) !rst_n |=> !engine_rst_n);
+  engine_reset_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !engine_rst_n |=> engine_rst_n);
+
+  // fault log queue
+  queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> queue_count_reg < LOG_DEPTH || queue_pop);
+  logged_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) in_any && !cur_any |=> flog_valid);
+
+  // coverage
+  log_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_push);
+  restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) job_restart);
+
+endmodule
+
+bind smn_errmgr smn_errmgr_chk #(
+    .NUM_EV(NUM_EV)
+) u_errmgr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_drain_fault (in_drain_fault),
+    .watchdog_fire  (watchdog_fire),
+    .job_running    (job_running),
+    .job_start      (job_start),
+    .job_active     (job_active),
+    .job_restart    (job_restart),
+    .all_idle       (all_idle),
+    .engine_abort   (engine_abort),
+    .write_gate_open(write_gate_open),
+    .engine_rst_n   (engine_rst_n),
+    .retire_valid   (retire_valid),
+    .retire_status  (retire_status),
+    .retire_record  (retire_record),
+    .retire_done    (retire_done),
+    .queue_push     (queue_push),
+    .queue_pop      (queue_pop),
+    .queue_count_reg(queue_count_reg),
+    .in_any         (in_any),
+    .cur_any        (cur_any),
+    .flog_valid     (flog_valid)
+);

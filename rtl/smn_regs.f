@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/smn_cmdq.v
+rtl/smn_regs.v
+rtl/smn_errmgr.v
