@@ -160,7 +160,9 @@ finished (see Resets). ``HALTED`` is set by an engine-fatal fault and cleared
 by an engine reset. ``RESETTING`` is set from an ``ENGINE_RESET`` write until
 the engine reset and its sweep have finished.
 
-The fault log keeps the last 16 faults. Fault number ``n``, counted from zero
+The fault log keeps the last 16 faults. Attempts are numbered from 1, and
+``FAULT_JOB`` is zero for a fault while no job is active or before a job's
+descriptor has been read. Fault number ``n``, counted from zero
 since ``rst_n``, is written to entry ``n mod 16``, so ``FAULT_COUNT`` tells
 which entry is the newest. ``FAULT_SEL`` selects the entry that
 ``FAULT_INFO``, ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI`` and ``FAULT_JOB`` show.
@@ -174,7 +176,8 @@ is ``IRQ_STATUS.FAULT`` and ``IRQ_ENABLE.FAULT``. ``FAULT`` is set in the cycle
 after a fault is logged. Each retired job is counted as a completion after
 its head advance. ``DONE`` is set when the completions counted since the last
 time ``DONE`` was set reach ``COAL_COUNT``, or when ``COAL_TIMEOUT`` is not
-zero and the oldest counted completion has waited that many cycles. Setting
+zero, at least one completion is counted, and ``COAL_TIMEOUT + 1`` cycles
+have passed since the oldest of them was counted. Setting
 ``DONE`` restarts the count. A write of one to a bit of ``IRQ_STATUS`` in the
 same cycle as the block sets it leaves it set.
 
@@ -223,7 +226,10 @@ register write while a job runs                  takes effect in the next cycle;
                                                  compared every cycle
 ``ABORT`` with no job active                     ignored
 ``ENGINE_RESET`` while resetting                 ignored
-``ABORT`` in the same cycle as a fault           the fault is logged, the job retires as aborted
+``ABORT`` in the same cycle as a class 2 or 3    the fault is logged, the job retires as aborted
+fault, or during its drain
+``ABORT`` in the same cycle as a class 4 fault   the fault is logged, the job retires with
+                                                 ``ENGINE_FAULT``
 ================================================ ==============================================
 
 Descriptor
@@ -334,7 +340,9 @@ Layer programs
 
 A program is a list of 64-byte instructions at a 64-byte-aligned address,
 as many as the descriptor's program length. The block fetches ahead of
-execution but never past the program length. Words are 32-bit
+execution but never past the program length. A program that reaches its
+length without END is malformed (``BAD_INSTR`` at the address after its last
+instruction). Words are 32-bit
 little-endian. Word 0 holds the opcode in [7:0], flags in [15:8] and zero in
 [31:16]. Fields not listed are reserved and must be zero. Scratchpad
 addresses are in the 21-bit space above.
@@ -412,7 +420,9 @@ The weights are ``N / NUM_PE`` blocks back to back in memory from the weight
 address, one per group of ``NUM_PE`` output columns (an N-tile). Blocks are
 loaded in sub-stages of ``blocks per sub-stage`` blocks into one 128 KiB weight
 half (``64 * SPAD_DEPTH`` bytes in a smaller build), alternating halves, while
-the array computes from the other half. A sub-stage must fit in one half.
+the array computes from the other half. A sub-stage must fit in one half. The last sub-stage of a GEMM may hold fewer
+blocks, and the fit check uses the size of the largest sub-stage the GEMM
+actually has.
 
 Weight block
 ~~~~~~~~~~~~
@@ -672,6 +682,16 @@ unit    name
 Read errors on a descriptor, mask or program fetch are class 2 like any other
 read error, and the retry fetches again.
 
+An instruction is ``BAD_INSTR`` when it breaks a rule of its format in every
+build: an unknown opcode, a reserved bit set, a misaligned address or pitch,
+a size out of range, or a range outside its region. It is ``NO_FIT`` when it
+is legal but exceeds this build: a scratchpad row at or past ``SPAD_DEPTH``, a
+sub-stage larger than a weight half, or ``K`` or ``N`` that is not a multiple
+of ``PE_MULTS`` or ``NUM_PE``. An instruction that is both is ``BAD_INSTR``. A
+legal instruction of a unit not in this build is ``NOT_BUILT``, which is
+checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release QK, AV,
+SOFTMAX and LAYERNORM are ``NOT_BUILT``.
+
 Sequencing
 ~~~~~~~~~~
 
@@ -693,6 +713,9 @@ again. Then:
   or ``ENGINE_FAULT`` (class 4, with ``HALTED`` set), and the next job may
   start unless the engine is halted.
 
+Faults that reach the error manager in the same cycle are logged in the
+order of their units in the table above, the first of them becomes the job's
+first fault if it has none, and the most severe class decides the action.
 Faults that arrive during a drain or a retirement, or while no job is
 active, are logged with the secondary bit and start nothing. A class 4 fault
 during a drain still halts the engine. The completion record write is never
@@ -701,7 +724,9 @@ The head still advances, ``LAST_STATUS`` shows ``ENGINE_FAULT`` and the engine
 halts.
 
 A software ``ABORT`` drains the same way and retires the job as ``ABORTED``
-with no retry and no log entry. The ``WATCHDOG`` counts the cycles of the
+with no retry and no log entry. The write gate is closed during every drain,
+including those of a software abort and an engine reset, and reopens at the
+restart or at the retirement. The ``WATCHDOG`` counts the cycles of the
 current attempt.
 
 Each of these holds at all times:

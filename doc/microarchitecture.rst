@@ -158,6 +158,11 @@ its context, and ``bank_free`` falls in the next cycle. It is full once the
 row with ``ac_end`` has been written back, and ``bank_full`` rises. It returns
 to free one cycle after ``release_valid`` names it.
 
+``bank_full`` stays high while the bank drains, until its release. The
+states of a bank are therefore free, filling (from ``ac_bias_valid``), full
+(a few cycles after the ``ac_end`` row), draining (from the first drain read)
+and free again one cycle after ``release_valid``.
+
 The requantizer reads a row with ``rd_valid``, ``rd_bank`` and ``rd_row``.
 ``rd_data`` and ``rd_bias`` (the bank's latched biases) follow exactly two
 cycles later. Every 32-bit partial sum carries an even parity bit, and a
@@ -195,7 +200,12 @@ is set for it. It writes each valid row of ``rc_cols_valid`` bytes at
 8-byte boundary below. It then pulses ``release_valid`` for the bank and,
 once the scratchpad has accepted the last write, ``pass_done``.
 ``sat_inc`` counts the elements written this cycle whose sum or result
-saturated.
+saturated. Only rows below ``rc_rows_valid`` are read, so a drain takes
+two cycles per valid row. ``rc_ready`` stays low for a bank until the previous
+pass of that bank has reported ``pass_done``. A context with ``rc_gelu_load``
+waits until no row is in the lanes and then reads the table, about 40 cycles,
+before its first row. While ``abort`` is high no scratchpad request is
+issued.
 
 DMA commands
 ------------

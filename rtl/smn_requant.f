@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/smn_requant.v
+rtl/smn_requant_lane.v

@@ -1,0 +1,660 @@
+`include "smn_defs.vh"
+
+module smn_requant #(
+    parameter NUM_PE    = 32,
+    parameter SAT_INC_W = 8
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // the port name is fixed by the top level
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                         abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                         idle,
+    input  wire                         rc_valid,
+    output wire                         rc_ready,
+    input  wire                         rc_bank,
+    // every mode is requantized alike
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      `SMN_MODE_W-1:0] rc_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `SMN_SPAD_AW-1:0] rc_dst_addr,
+    input  wire [                 15:0] rc_dst_pitch,
+    input  wire [    `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    input  wire [                  5:0] rc_cols_valid,
+    input  wire [                 31:0] rc_factor,
+    input  wire [                  5:0] rc_shift,
+    input  wire                         rc_gelu,
+    input  wire                         rc_gelu_load,
+    input  wire                         rc_residual,
+    input  wire [     `SMN_SPAD_AW-1:0] rc_res_addr,
+    input  wire [                  7:0] rc_res_scale,
+    input  wire [                  5:0] rc_res_shift,
+    output wire                         pass_done,
+    input  wire [                  1:0] bank_full,
+    output wire                         ps_rd_valid,
+    output wire                         ps_rd_bank,
+    output wire [  `SMN_PSUM_ROW_W-1:0] ps_rd_row,
+    input  wire [NUM_PE*`SMN_ACC_W-1:0] ps_rd_data,
+    input  wire [NUM_PE*`SMN_ACC_W-1:0] ps_rd_bias,
+    output wire                         ps_release,
+    output wire                         ps_release_bank,
+    output wire                         rqr_req_valid,
+    input  wire                         rqr_req_ready,
+    output wire [     `SMN_SPAD_AW-1:0] rqr_req_addr,
+    input  wire                         rqr_rsp_valid,
+    input  wire [      `SMN_AXI_DW-1:0] rqr_rsp_data,
+    output wire                         rqw_req_valid,
+    input  wire                         rqw_req_ready,
+    output wire [     `SMN_SPAD_AW-1:0] rqw_req_addr,
+    output wire [    2*`SMN_AXI_DW-1:0] rqw_req_wdata,
+    output wire [  2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    output wire [        SAT_INC_W-1:0] sat_inc
+);
+
+  localparam ACC_W = `SMN_ACC_W;
+  localparam SAW = `SMN_SPAD_AW;
+  localparam ROW_W = `SMN_PSUM_ROW_W;
+  localparam LANES = NUM_PE / 2;
+  localparam HALF_W = LANES * ACC_W;
+  localparam ROW_BYTES_W = NUM_PE * 8;
+  localparam HALF_BYTES_W = LANES * 8;
+  localparam WIDE_W = 2 * `SMN_AXI_DW;
+  localparam STRB_W = WIDE_W / 8;
+  localparam TABLE_W = `SMN_TABLE_BYTES * 8;
+  localparam TABLE_WORDS = `SMN_TABLE_BYTES / 8;
+  localparam TABLE_CNT_W = 6;
+  localparam RD_LAT = `SMN_SPAD_RD_LAT;
+  localparam LANE_STAGES = 8;
+
+  // residual buffer, four rows cover the read latency at one row per two cycles
+  localparam RES_DEPTH = 4;
+  localparam RES_PTR_W = 2;
+
+  // output buffer, deeper than the rows in flight between issue and write
+  localparam OUT_DEPTH = 8;
+  localparam OUT_PTR_W = 3;
+  localparam OUT_ENTRY_W = ROW_BYTES_W + SAW + 6 + 2;
+
+  localparam [1:0] IS_IDLE = 2'd0;
+  localparam [1:0] IS_TABLE_WAIT = 2'd1;
+  localparam [1:0] IS_TABLE = 2'd2;
+  localparam [1:0] IS_ROWS = 2'd3;
+
+  genvar lane;
+  integer           k;
+  integer           column;
+
+  // contexts, one per bank
+  reg     [    1:0] slot_busy_reg;
+  reg     [SAW-1:0] ctx_dst_addr_reg  [0:1];
+  reg     [   15:0] ctx_pitch_reg     [0:1];
+  reg     [ROW_W:0] ctx_rows_reg      [0:1];
+  reg     [    5:0] ctx_cols_reg      [0:1];
+  reg     [   31:0] ctx_factor_reg    [0:1];
+  reg     [    5:0] ctx_shift_reg     [0:1];
+  reg     [    1:0] ctx_gelu_reg;
+  reg     [    1:0] ctx_gelu_load_reg;
+  reg     [    1:0] ctx_residual_reg;
+  reg     [SAW-1:0] ctx_res_addr_reg  [0:1];
+  reg     [    7:0] ctx_res_scale_reg [0:1];
+  reg     [    5:0] ctx_res_shift_reg [0:1];
+
+  assign rc_ready = rst_n && !abort && !slot_busy_reg[rc_bank];
+
+  wire rc_take = rc_valid && rc_ready;
+
+  always @(posedge clk) begin
+    if (rc_take) begin
+      ctx_dst_addr_reg[rc_bank]  <= rc_dst_addr;
+      ctx_pitch_reg[rc_bank]     <= rc_dst_pitch;
+      ctx_rows_reg[rc_bank]      <= rc_rows_valid;
+      ctx_cols_reg[rc_bank]      <= rc_cols_valid;
+      ctx_factor_reg[rc_bank]    <= rc_factor;
+      ctx_shift_reg[rc_bank]     <= rc_shift;
+      ctx_gelu_reg[rc_bank]      <= rc_gelu;
+      ctx_gelu_load_reg[rc_bank] <= rc_gelu_load;
+      ctx_residual_reg[rc_bank]  <= rc_residual;
+      ctx_res_addr_reg[rc_bank]  <= rc_res_addr;
+      ctx_res_scale_reg[rc_bank] <= rc_res_scale;
+      ctx_res_shift_reg[rc_bank] <= rc_res_shift;
+    end
+  end
+
+  // drain order of the contexts
+  reg  [1:0] order_count_reg;
+  reg        order_head_reg;
+  reg        order_tail_reg;
+  wire       order_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      order_count_reg <= 2'd0;
+    end else begin
+      order_count_reg <= order_count_reg + {1'b0, rc_take} - {1'b0, order_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (order_pop) begin
+      order_head_reg <= (order_count_reg == 2'd2) ? order_tail_reg : rc_bank;
+    end else if (rc_take && (order_count_reg == 2'd0)) begin
+      order_head_reg <= rc_bank;
+    end
+    if (rc_take) begin
+      order_tail_reg <= rc_bank;
+    end
+  end
+
+  // issue control
+  reg [1:0] issue_state_reg;
+  reg act_bank_reg;
+  reg [ROW_W:0] act_rows_reg;
+  reg act_residual_reg;
+  reg [ROW_W:0] row_count_reg;
+  reg [SAW-1:0] row_addr_reg;
+  reg row_gap_reg;
+  reg [ROW_W:0] res_count_reg;
+  reg [SAW-1:0] res_addr_reg;
+  reg [TABLE_CNT_W-1:0] table_sent_reg;
+  reg [TABLE_CNT_W-1:0] table_rcvd_reg;
+
+  wire [ROW_W:0] row_next = row_count_reg + 1'b1;
+  wire row_last = (row_next == act_rows_reg);
+  wire lanes_busy;
+  wire out_room;
+  wire res_send;
+  wire res_ready;
+  wire table_rsp;
+
+  wire issue_row = (issue_state_reg == IS_ROWS) && (row_count_reg != act_rows_reg) &&
+                   bank_full[act_bank_reg] && !row_gap_reg && out_room && res_ready;
+
+  assign order_pop = (issue_state_reg == IS_ROWS) && issue_row && row_last;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      issue_state_reg <= IS_IDLE;
+      row_gap_reg     <= 1'b0;
+    end else begin
+      row_gap_reg <= issue_row;
+      case (issue_state_reg)
+        IS_IDLE: begin
+          if (order_count_reg != 2'd0) begin
+            issue_state_reg <= ctx_gelu_load_reg[order_head_reg] ? IS_TABLE_WAIT : IS_ROWS;
+          end
+        end
+        IS_TABLE_WAIT: begin
+          if (!lanes_busy) begin
+            issue_state_reg <= IS_TABLE;
+          end
+        end
+        IS_TABLE: begin
+          if (table_rsp && (table_rcvd_reg == TABLE_WORDS[TABLE_CNT_W-1:0] - 1'b1)) begin
+            issue_state_reg <= IS_ROWS;
+          end
+        end
+        default: begin
+          if (order_pop) begin
+            issue_state_reg <= IS_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((issue_state_reg == IS_IDLE) && (order_count_reg != 2'd0)) begin
+      act_bank_reg     <= order_head_reg;
+      act_rows_reg     <= ctx_rows_reg[order_head_reg];
+      act_residual_reg <= ctx_residual_reg[order_head_reg];
+      row_count_reg    <= {(ROW_W + 1) {1'b0}};
+      row_addr_reg     <= ctx_dst_addr_reg[order_head_reg];
+      res_count_reg    <= {(ROW_W + 1) {1'b0}};
+      res_addr_reg     <= ctx_res_addr_reg[order_head_reg];
+    end else begin
+      if (issue_row) begin
+        row_count_reg <= row_next;
+        row_addr_reg  <= row_addr_reg + {{(SAW - 16) {1'b0}}, ctx_pitch_reg[act_bank_reg]};
+      end
+      if (res_send) begin
+        res_count_reg <= res_count_reg + 1'b1;
+        res_addr_reg  <= res_addr_reg + {{(SAW - 16) {1'b0}}, ctx_pitch_reg[act_bank_reg]};
+      end
+    end
+  end
+
+  // read requests, gelu table words and residual rows
+  reg [RD_LAT-1:0] read_sent_reg;
+  reg [RD_LAT-1:0] read_kept_reg;
+  reg rqr_valid_reg;
+  reg [SAW-1:0] rqr_addr_reg;
+  reg rqr_table_reg;
+  reg [RD_LAT-1:0] read_table_reg;
+  wire [2:0] reads_out;
+  wire [2:0] res_held;
+
+  wire rqr_fire = rqr_req_valid && rqr_req_ready;
+  wire rqr_free = !rqr_valid_reg || rqr_req_ready;
+  wire table_want = (issue_state_reg == IS_TABLE) &&
+                    (table_sent_reg != TABLE_WORDS[TABLE_CNT_W-1:0]);
+  wire res_want = (issue_state_reg == IS_ROWS) && act_residual_reg &&
+                  (res_count_reg != act_rows_reg) &&
+                  ({1'b0, res_held} + {1'b0, reads_out} < RES_DEPTH[3:0]);
+  wire table_send = rqr_free && table_want;
+  assign res_send = rqr_free && !table_want && res_want;
+
+  assign reads_out = {2'b00, rqr_valid_reg} + read_sent_reg[0] + read_sent_reg[1] +
+                     read_sent_reg[2] + read_sent_reg[3];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      rqr_valid_reg <= 1'b0;
+    end else if (rqr_free) begin
+      rqr_valid_reg <= table_send || res_send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_send) begin
+      rqr_addr_reg <= {
+        1'b1, {(SAW - 15) {1'b0}}, `SMN_PARAM_GELU + {5'd0, table_sent_reg[TABLE_CNT_W-2:0], 3'd0}
+      };
+      rqr_table_reg <= 1'b1;
+    end else if (res_send) begin
+      rqr_addr_reg  <= res_addr_reg;
+      rqr_table_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      table_sent_reg <= {TABLE_CNT_W{1'b0}};
+    end else if (issue_state_reg == IS_TABLE_WAIT) begin
+      table_sent_reg <= {TABLE_CNT_W{1'b0}};
+    end else if (table_send) begin
+      table_sent_reg <= table_sent_reg + 1'b1;
+    end
+  end
+
+  // responses return exactly RD_LAT cycles after the handshake, and reads in
+  // flight at an abort still return, to be dropped
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_sent_reg <= {RD_LAT{1'b0}};
+      read_kept_reg <= {RD_LAT{1'b0}};
+    end else begin
+      read_sent_reg <= {read_sent_reg[RD_LAT-2:0], rqr_fire};
+      read_kept_reg <= abort ? {RD_LAT{1'b0}} : {read_kept_reg[RD_LAT-2:0], rqr_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    read_table_reg <= {read_table_reg[RD_LAT-2:0], rqr_table_reg};
+  end
+
+  wire rsp_kept = rqr_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;
+  assign table_rsp = rsp_kept && read_table_reg[RD_LAT-1];
+  wire res_push = rsp_kept && !read_table_reg[RD_LAT-1];
+
+  // gelu table
+  reg [TABLE_W-1:0] table_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || (issue_state_reg == IS_TABLE_WAIT)) begin
+      table_rcvd_reg <= {TABLE_CNT_W{1'b0}};
+    end else if (table_rsp) begin
+      table_rcvd_reg <= table_rcvd_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_rsp) begin
+      table_reg[table_rcvd_reg[TABLE_CNT_W-2:0]*64+:64] <= rqr_rsp_data[63:0];
+    end
+  end
+
+  // residual buffer
+  reg  [ROW_BYTES_W-1:0] res_mem_reg    [0:RES_DEPTH-1];
+  reg  [  RES_PTR_W-1:0] res_wr_ptr_reg;
+  reg  [  RES_PTR_W-1:0] res_rd_ptr_reg;
+  reg  [            2:0] res_fill_reg;
+  reg  [            2:0] fetch_pipe_reg;
+  wire                   res_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      res_wr_ptr_reg <= {RES_PTR_W{1'b0}};
+      res_rd_ptr_reg <= {RES_PTR_W{1'b0}};
+      res_fill_reg   <= 3'd0;
+    end else begin
+      if (res_push) begin
+        res_wr_ptr_reg <= res_wr_ptr_reg + 1'b1;
+      end
+      if (res_pop) begin
+        res_rd_ptr_reg <= res_rd_ptr_reg + 1'b1;
+      end
+      res_fill_reg <= res_fill_reg + {2'b00, res_push} - {2'b00, res_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_push) begin
+      res_mem_reg[res_wr_ptr_reg] <= rqr_rsp_data[ROW_BYTES_W-1:0];
+    end
+  end
+
+  // a row is issued only once its residual row is here and not yet claimed
+  wire [2:0] rows_fetching = {2'b00, fetch_pipe_reg[0]} + fetch_pipe_reg[1] + fetch_pipe_reg[2];
+  assign res_held  = res_fill_reg;
+  assign res_ready = !act_residual_reg || (res_fill_reg > rows_fetching);
+
+  // partial-sum read, data two cycles after the request
+  reg             rd_valid_reg;
+  reg [ROW_W-1:0] rd_row_reg;
+  reg [      2:0] fetch_bank_reg;
+  reg [      2:0] fetch_last_reg;
+  reg [      2:0] fetch_res_reg;
+  reg [  SAW-1:0] fetch_addr_reg [0:2];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      rd_valid_reg   <= 1'b0;
+      fetch_pipe_reg <= 3'd0;
+    end else begin
+      rd_valid_reg   <= issue_row;
+      fetch_pipe_reg <= {fetch_pipe_reg[1:0], issue_row};
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_row_reg        <= row_count_reg[ROW_W-1:0];
+    fetch_bank_reg    <= {fetch_bank_reg[1:0], act_bank_reg};
+    fetch_last_reg    <= {fetch_last_reg[1:0], row_last};
+    fetch_res_reg     <= {fetch_res_reg[1:0], act_residual_reg};
+    fetch_addr_reg[0] <= row_addr_reg;
+    fetch_addr_reg[1] <= fetch_addr_reg[0];
+    fetch_addr_reg[2] <= fetch_addr_reg[1];
+  end
+
+  // pulses are gated with the reset because the first cycle of a reset still
+  // shows the registers of before, or random ones at power-up
+  assign ps_rd_valid = rst_n && rd_valid_reg;
+  assign ps_rd_bank  = fetch_bank_reg[0];
+  assign ps_rd_row   = rd_row_reg;
+
+  wire arrive = fetch_pipe_reg[2];
+  assign res_pop = arrive && fetch_res_reg[2];
+
+  // bank release once its last row is read
+  reg release_reg;
+  reg release_bank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      release_reg <= 1'b0;
+    end else begin
+      release_reg <= arrive && fetch_last_reg[2];
+    end
+  end
+
+  always @(posedge clk) begin
+    release_bank_reg <= fetch_bank_reg[2];
+  end
+
+  assign ps_release      = rst_n && release_reg;
+  assign ps_release_bank = release_bank_reg;
+
+  // row split into two halves for the lanes
+  wire [ ROW_BYTES_W-1:0] res_row = res_mem_reg[res_rd_ptr_reg];
+
+  reg                     upper_valid_reg;
+  reg  [      HALF_W-1:0] upper_acc_reg;
+  reg  [      HALF_W-1:0] upper_bias_reg;
+  reg  [HALF_BYTES_W-1:0] upper_res_reg;
+  reg                     upper_bank_reg;
+  reg                     upper_last_reg;
+  reg  [         SAW-1:0] upper_addr_reg;
+
+  reg  [      HALF_W-1:0] lane_acc_reg;
+  reg  [      HALF_W-1:0] lane_bias_reg;
+  reg  [HALF_BYTES_W-1:0] lane_res_reg;
+
+  reg  [   LANE_STAGES:0] stage_valid_reg;
+  reg  [   LANE_STAGES:0] stage_bank_reg;
+  reg  [   LANE_STAGES:0] stage_upper_reg;
+  reg  [   LANE_STAGES:0] stage_last_reg;
+  reg  [         SAW-1:0] stage_addr_reg                        [0:LANE_STAGES];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      upper_valid_reg <= 1'b0;
+      stage_valid_reg <= {(LANE_STAGES + 1) {1'b0}};
+    end else begin
+      upper_valid_reg <= arrive;
+      stage_valid_reg <= {stage_valid_reg[LANE_STAGES-1:0], arrive || upper_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    upper_acc_reg  <= ps_rd_data[HALF_W+:HALF_W];
+    upper_bias_reg <= ps_rd_bias[HALF_W+:HALF_W];
+    upper_res_reg  <= res_row[HALF_BYTES_W+:HALF_BYTES_W];
+    upper_bank_reg <= fetch_bank_reg[2];
+    upper_last_reg <= fetch_last_reg[2];
+    upper_addr_reg <= fetch_addr_reg[2];
+
+    if (upper_valid_reg) begin
+      lane_acc_reg       <= upper_acc_reg;
+      lane_bias_reg      <= upper_bias_reg;
+      lane_res_reg       <= upper_res_reg;
+      stage_bank_reg[0]  <= upper_bank_reg;
+      stage_upper_reg[0] <= 1'b1;
+      stage_last_reg[0]  <= upper_last_reg;
+      stage_addr_reg[0]  <= upper_addr_reg;
+    end else begin
+      lane_acc_reg       <= ps_rd_data[HALF_W-1:0];
+      lane_bias_reg      <= ps_rd_bias[HALF_W-1:0];
+      lane_res_reg       <= res_row[HALF_BYTES_W-1:0];
+      stage_bank_reg[0]  <= fetch_bank_reg[2];
+      stage_upper_reg[0] <= 1'b0;
+      stage_last_reg[0]  <= fetch_last_reg[2];
+      stage_addr_reg[0]  <= fetch_addr_reg[2];
+    end
+
+    for (k = 1; k <= LANE_STAGES; k = k + 1) begin
+      stage_bank_reg[k]  <= stage_bank_reg[k-1];
+      stage_upper_reg[k] <= stage_upper_reg[k-1];
+      stage_last_reg[k]  <= stage_last_reg[k-1];
+      stage_addr_reg[k]  <= stage_addr_reg[k-1];
+    end
+  end
+
+  assign lanes_busy = (fetch_pipe_reg != 3'd0) || rd_valid_reg || upper_valid_reg ||
+                      (stage_valid_reg[LANE_STAGES-1:0] != {LANE_STAGES{1'b0}});
+
+  // lanes
+  wire [HALF_BYTES_W-1:0] lane_result;
+  wire [       LANES-1:0] lane_sat;
+
+  wire                    bank1 = stage_bank_reg[1];
+  wire                    bank2 = stage_bank_reg[2];
+  wire                    bank4 = stage_bank_reg[4];
+  wire                    bank5 = stage_bank_reg[5];
+  wire                    bank6 = stage_bank_reg[6];
+  wire                    bank7 = stage_bank_reg[7];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      smn_requant_lane u_lane (
+          .clk        (clk),
+          .acc        (lane_acc_reg[lane*ACC_W+:ACC_W]),
+          .bias       (lane_bias_reg[lane*ACC_W+:ACC_W]),
+          .residual   (lane_res_reg[lane*8+:8]),
+          .factor     (ctx_factor_reg[bank1]),
+          .res_scale  (ctx_res_scale_reg[bank1]),
+          .res_shift  (ctx_res_shift_reg[bank2]),
+          .round_shift(ctx_shift_reg[bank4]),
+          .shift      (ctx_shift_reg[bank5]),
+          .res_enable (ctx_residual_reg[bank6]),
+          .gelu_enable(ctx_gelu_reg[bank7]),
+          .gelu_table (table_reg),
+          .result     (lane_result[lane*8+:8]),
+          .saturated  (lane_sat[lane])
+      );
+    end
+  endgenerate
+
+  // saturation count over the written columns
+  reg  [SAT_INC_W-1:0] sat_inc_reg;
+  reg  [SAT_INC_W-1:0] sat_sum;
+  wire [          5:0] cols7 = ctx_cols_reg[bank7];
+
+  always @(*) begin
+    sat_sum = {SAT_INC_W{1'b0}};
+    for (column = 0; column < LANES; column = column + 1) begin
+      if (lane_sat[column] && ((stage_upper_reg[7] ? LANES : 0) + column < cols7)) begin
+        sat_sum = sat_sum + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      sat_inc_reg <= {SAT_INC_W{1'b0}};
+    end else begin
+      sat_inc_reg <= stage_valid_reg[7] ? sat_sum : {SAT_INC_W{1'b0}};
+    end
+  end
+
+  assign sat_inc = rst_n ? sat_inc_reg : {SAT_INC_W{1'b0}};
+
+  // row assembly and output buffer
+  reg  [HALF_BYTES_W-1:0] lower_result_reg;
+  reg  [ OUT_ENTRY_W-1:0] out_mem_reg      [0:OUT_DEPTH-1];
+  reg  [   OUT_PTR_W-1:0] out_wr_ptr_reg;
+  reg  [   OUT_PTR_W-1:0] out_rd_ptr_reg;
+  reg  [     OUT_PTR_W:0] out_fill_reg;
+  reg  [     OUT_PTR_W:0] rows_flight_reg;
+  wire                    out_push;
+  wire                    out_pop;
+
+  always @(posedge clk) begin
+    if (stage_valid_reg[LANE_STAGES] && !stage_upper_reg[LANE_STAGES]) begin
+      lower_result_reg <= lane_result;
+    end
+  end
+
+  assign out_push = stage_valid_reg[LANE_STAGES] && stage_upper_reg[LANE_STAGES];
+
+  wire [OUT_ENTRY_W-1:0] out_entry = {
+    stage_bank_reg[LANE_STAGES],
+    stage_last_reg[LANE_STAGES],
+    ctx_cols_reg[stage_bank_reg[LANE_STAGES]],
+    stage_addr_reg[LANE_STAGES],
+    lane_result,
+    lower_result_reg
+  };
+
+  always @(posedge clk) begin
+    if (out_push) begin
+      out_mem_reg[out_wr_ptr_reg] <= out_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      out_wr_ptr_reg  <= {OUT_PTR_W{1'b0}};
+      out_rd_ptr_reg  <= {OUT_PTR_W{1'b0}};
+      out_fill_reg    <= {(OUT_PTR_W + 1) {1'b0}};
+      rows_flight_reg <= {(OUT_PTR_W + 1) {1'b0}};
+    end else begin
+      if (out_push) begin
+        out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
+      end
+      out_fill_reg <= out_fill_reg + {{OUT_PTR_W{1'b0}}, out_push} - {{OUT_PTR_W{1'b0}}, out_pop};
+      rows_flight_reg <= rows_flight_reg + {{OUT_PTR_W{1'b0}}, issue_row} -
+                         {{OUT_PTR_W{1'b0}}, out_push};
+    end
+  end
+
+  assign out_room = (rows_flight_reg + out_fill_reg) < OUT_DEPTH[OUT_PTR_W:0];
+
+  // scratchpad write, a 64-byte window at the 8-byte boundary below the row
+  // requests are withdrawn while abort is high, so an aborted pass writes
+  // nothing from the first cycle of the abort on
+  wire [OUT_ENTRY_W-1:0] out_head = out_mem_reg[out_rd_ptr_reg];
+  wire [ROW_BYTES_W-1:0] head_bytes = out_head[ROW_BYTES_W-1:0];
+  wire [        SAW-1:2] head_addr = out_head[ROW_BYTES_W+2+:SAW-2];
+  wire [            5:0] head_cols = out_head[ROW_BYTES_W+SAW+:6];
+  wire                   head_last = out_head[ROW_BYTES_W+SAW+6];
+  wire                   head_bank = out_head[ROW_BYTES_W+SAW+7];
+  wire [     STRB_W-1:0] head_mask = ({{(STRB_W - 1) {1'b0}}, 1'b1} << head_cols) - 1'b1;
+  wire [     WIDE_W-1:0] head_wide = {{(WIDE_W - ROW_BYTES_W) {1'b0}}, head_bytes};
+
+  reg                    rqw_valid_reg;
+  reg  [        SAW-1:0] rqw_addr_reg;
+  reg  [     WIDE_W-1:0] rqw_data_reg;
+  reg  [     STRB_W-1:0] rqw_strb_reg;
+  reg                    rqw_last_reg;
+  reg                    rqw_bank_reg;
+
+  wire                   rqw_fire = rqw_req_valid && rqw_req_ready;
+  wire                   rqw_free = !rqw_valid_reg || rqw_req_ready;
+  assign out_pop = rqw_free && (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      rqw_valid_reg <= 1'b0;
+    end else if (rqw_free) begin
+      rqw_valid_reg <= out_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_pop) begin
+      rqw_addr_reg <= {head_addr[SAW-1:3], 3'd0};
+      rqw_data_reg <= head_addr[2] ? {head_wide[WIDE_W-33:0], 32'd0} : head_wide;
+      rqw_strb_reg <= head_addr[2] ? {head_mask[STRB_W-5:0], 4'd0} : head_mask;
+      rqw_last_reg <= head_last;
+      rqw_bank_reg <= head_bank;
+    end
+  end
+
+  assign rqr_req_valid = rst_n && !abort && rqr_valid_reg;
+  assign rqr_req_addr  = rqr_addr_reg;
+  assign rqw_req_valid = rst_n && !abort && rqw_valid_reg;
+  assign rqw_req_addr  = rqw_addr_reg;
+  assign rqw_req_wdata = rqw_data_reg;
+  assign rqw_req_wstrb = rqw_strb_reg;
+
+  // pass completion, the context is free once its last row is written
+  reg pass_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      pass_done_reg <= 1'b0;
+      slot_busy_reg <= 2'b00;
+    end else begin
+      pass_done_reg <= rqw_fire && rqw_last_reg;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (rc_take && (rc_bank == k[0])) begin
+          slot_busy_reg[k] <= 1'b1;
+        end else if (rqw_fire && rqw_last_reg && (rqw_bank_reg == k[0])) begin
+          slot_busy_reg[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pass_done = rst_n && pass_done_reg;
+
+  assign idle = (slot_busy_reg == 2'b00) && (order_count_reg == 2'd0) &&
+                (issue_state_reg == IS_IDLE) && !rqr_valid_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
+                !lanes_busy && !stage_valid_reg[LANE_STAGES] && (out_fill_reg == {(OUT_PTR_W + 1) {1'b0}}) &&
+                !rqw_valid_reg && !pass_done_reg;
+
+endmodule
