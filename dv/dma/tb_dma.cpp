@@ -1,0 +1,1550 @@
+#include "Vsmn_dma.h"
+#include "smn_tb.h"
+
+#include <zlib.h>
+
+#include <algorithm>
+#include <array>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+using namespace smn;
+
+namespace {
+
+constexpr unsigned kBeat = 32;
+constexpr unsigned kIdFetch = 0;
+constexpr unsigned kIdLoad = 1;
+constexpr unsigned kIdWeight = 2;
+constexpr unsigned kIdStore = 3;
+constexpr unsigned kIdRecord = 4;
+constexpr int kOkay = 0;
+constexpr int kSlverr = 2;
+constexpr int kDecerr = 3;
+constexpr unsigned kUnitDma = 3;
+constexpr unsigned kEvCrc = 0x22;
+constexpr unsigned kEvTag = 0x23;
+constexpr unsigned kEvRdSlverr = 0x24;
+constexpr unsigned kEvRdDecerr = 0x25;
+constexpr unsigned kEvWrSlverr = 0x26;
+constexpr unsigned kEvWrDecerr = 0x27;
+constexpr unsigned kEvTimeout = 0x40;
+constexpr uint32_t kParamBit = 1u << 20;
+constexpr unsigned kSpadLatency = 4;
+constexpr unsigned kMaxOutstanding = 32;
+constexpr uint8_t kErrorMarker = 0xe5;
+
+using Beat = std::array<uint8_t, kBeat>;
+
+template <class Wide>
+void put_beat(Wide& wide, const Beat& beat) {
+  for (unsigned word = 0; word < kBeat / 4; ++word) {
+    wide[word] = beat[4 * word] | (beat[4 * word + 1] << 8) | (beat[4 * word + 2] << 16) |
+                 (static_cast<uint32_t>(beat[4 * word + 3]) << 24);
+  }
+}
+
+template <class Wide>
+Beat get_beat(const Wide& wide) {
+  Beat beat;
+  for (unsigned word = 0; word < kBeat / 4; ++word) {
+    for (unsigned byte = 0; byte < 4; ++byte) beat[4 * word + byte] = wide[word] >> (8 * byte);
+  }
+  return beat;
+}
+
+// memory never written reads as a fixed function of its address
+uint8_t fill_byte(uint64_t address) {
+  uint64_t x = (address >> 3) * 0x9e3779b97f4a7c15ull;
+  x ^= x >> 29;
+  x *= 0xbf58476d1ce4e5b9ull;
+  x ^= x >> 32;
+  return static_cast<uint8_t>(x >> ((address & 7) * 8));
+}
+
+struct Memory {
+  std::unordered_map<uint64_t, uint8_t> written;
+  uint8_t get(uint64_t address) const {
+    auto found = written.find(address);
+    return found == written.end() ? fill_byte(address) : found->second;
+  }
+  void set(uint64_t address, uint8_t value) { written[address] = value; }
+  Beat beat(uint64_t address) const {
+    Beat out;
+    for (unsigned i = 0; i < kBeat; ++i) out[i] = get(address + i);
+    return out;
+  }
+};
+
+struct ReadBurst {
+  unsigned id;
+  uint64_t address;
+  unsigned beats;
+  unsigned sent = 0;
+  uint64_t ready_at;
+  uint64_t issued_at = 0;
+  bool mark_errors = true;
+  unsigned pause_beat = ~0u;
+  uint64_t pause_until = 0;
+  std::vector<int> resp;
+  bool orphan = false;
+};
+
+struct WriteBurst {
+  unsigned id;
+  uint64_t address;
+  unsigned beats;
+  unsigned received = 0;
+  std::vector<Beat> data;
+  uint64_t issued_at = 0;
+  bool before_reset = false;
+  bool orphan = false;
+};
+
+struct WriteResponse {
+  unsigned id;
+  uint64_t address;
+  uint64_t ready_at;
+  uint64_t issued_at = 0;
+  int resp;
+  bool orphan = false;
+};
+
+struct Event {
+  unsigned code;
+  uint64_t address;
+  bool operator==(const Event& other) const {
+    return code == other.code && address == other.address;
+  }
+  bool operator<(const Event& other) const {
+    return code != other.code ? code < other.code : address < other.address;
+  }
+};
+
+struct SlaveConfig {
+  unsigned latency_min = 0;
+  unsigned latency_max = 300;
+  unsigned stall = 20;
+  unsigned read_error = 0;
+  unsigned write_error = 0;
+  unsigned late_error_last = 0;
+};
+
+struct LoadCommand {
+  uint64_t mem;
+  uint32_t spad;
+  uint32_t row_bytes;
+  uint32_t rows;
+  uint32_t mem_stride;
+  uint32_t spad_stride;
+};
+
+struct WeightCommand {
+  uint64_t mem;
+  uint32_t spad;
+  uint32_t payload;
+  unsigned blocks;
+  uint16_t tag;
+  uint16_t first_block;
+  std::vector<int> fault;  // 0 good, 1 crc, 2 tag, 3 length, 4 read error
+};
+
+struct FetchRequest {
+  bool program;
+  uint64_t address;
+  unsigned beats;
+};
+
+struct RecordRequest {
+  uint64_t address;
+  Beat data;
+};
+
+class Harness {
+ public:
+  Harness(VerilatedContext* context, Vsmn_dma* dut, Report* report)
+      : context_(context),
+        dut_(dut),
+        report_(report),
+        bench_(context, dut, report, 4000000),
+        random_(report->seed()),
+        spad_(1u << 20),
+        param_(16384) {
+    for (auto& byte : spad_) byte = static_cast<uint8_t>(random_.next());
+    idle_inputs();
+  }
+
+  Report& report() { return *report_; }
+  Random& random() { return random_; }
+  SlaveConfig slave;
+  unsigned spad_ready = 75;
+  bool gate_open = true;
+  bool abort = false;
+  bool hold_wready = false;
+  uint32_t timeout = 0;
+
+  uint64_t cycle() const { return bench_.cycle(); }
+  bool running() const { return bench_.running() && report_->ok(); }
+
+  // one clock cycle with every model step around it
+  void step() {
+    drive();
+    dut_->eval();
+    observe();
+    bench_.tick();
+    after_tick();
+  }
+
+  void run(unsigned cycles) {
+    for (unsigned i = 0; i < cycles && running(); ++i) step();
+  }
+
+  template <class Condition>
+  bool wait(Condition done, uint64_t limit, const char* what) {
+    for (uint64_t i = 0; i < limit && running(); ++i) {
+      if (done()) return true;
+      step();
+    }
+    if (done()) return true;
+    if (running()) report_->fail("%s: not within %" PRIu64 " cycles", what, limit);
+    return false;
+  }
+
+  void power_on() {
+    dut_->rst_n = 0;
+    dut_->engine_rst_n = 0;
+    for (int i = 0; i < 8; ++i) {
+      step();
+      check_reset_quiet();
+    }
+    dut_->rst_n = 1;
+    dut_->engine_rst_n = 1;
+    sweep_left_ = 64;
+  }
+
+  // command queues
+  void load(const LoadCommand& command) { loads_.push_back(command); }
+  void store(const LoadCommand& command) { stores_.push_back(command); }
+  void weight(const WeightCommand& command) { weights_.push_back(command); }
+  void fetch(const FetchRequest& request) {
+    (request.program ? pf_queue_ : dq_queue_).push_back(request);
+  }
+  void record(const RecordRequest& request) { records_.push_back(request); }
+
+  bool quiet() const {
+    return loads_.empty() && stores_.empty() && weights_.empty() && dq_queue_.empty() &&
+           pf_queue_.empty() && records_.empty() && loads_active_.empty() &&
+           stores_active_.empty() && weights_active_.empty() && dq_active_.empty() &&
+           pf_active_.empty() && records_active_.empty();
+  }
+  bool idle() const { return dut_->idle; }
+  unsigned reads_out() const { return reads_out_; }
+  unsigned writes_out() const { return writes_out_; }
+  unsigned max_reads() const { return max_reads_; }
+  unsigned max_writes() const { return max_writes_; }
+  uint64_t r_beats() const { return r_beats_; }
+  uint64_t w_beats() const { return w_beats_; }
+  uint64_t loads_done() const { return loads_done_; }
+  uint64_t stores_done() const { return stores_done_; }
+  uint64_t blocks_ok() const { return blocks_ok_; }
+  uint64_t fetch_beats() const { return fetch_beats_; }
+  uint64_t records_done() const { return records_done_; }
+  unsigned orphans_seen() const { return orphans_seen_; }
+  const std::vector<Event>& events() const { return events_; }
+  std::multiset<Event>& expected_events() { return expected_; }
+  Memory& memory() { return memory_; }
+  std::vector<uint8_t>& spad() { return spad_; }
+  void clear_events() {
+    events_.clear();
+    expected_.clear();
+  }
+
+  // the slave keeps the response of the next matching transaction back
+  void withhold_read(unsigned id, uint64_t delay, unsigned after_beats = 0) {
+    withhold_after_ = after_beats;
+    withhold_read_id_ = static_cast<int>(id);
+    withhold_delay_ = delay;
+    withheld_address_ = ~0ull;
+  }
+  void withhold_write(unsigned id, uint64_t delay) {
+    withhold_write_id_ = static_cast<int>(id);
+    withhold_delay_ = delay;
+    withheld_address_ = ~0ull;
+  }
+  bool withheld_timed_out() const {
+    return withheld_address_ != ~0ull && timed_out_.count(withheld_address_) != 0;
+  }
+  bool orphans_pending() const {
+    for (auto& entry : reads_)
+      for (auto& burst : entry.second)
+        if (burst.orphan) return true;
+    for (auto& entry : bresp_)
+      for (auto& response : entry.second)
+        if (response.orphan) return true;
+    for (auto& burst : aw_order_)
+      if (burst.before_reset) return true;
+    return false;
+  }
+
+  void engine_reset() {
+    dut_->engine_rst_n = 0;
+    step();
+    dut_->engine_rst_n = 1;
+    // whatever was outstanding is now orphaned by the design
+    for (auto& entry : reads_)
+      for (auto& burst : entry.second) burst.orphan = true;
+    for (auto& entry : bresp_)
+      for (auto& response : entry.second) response.orphan = true;
+    for (auto& burst : aw_order_) burst.before_reset = true;
+    for (auto& pending : aw_pending_orphan_) pending = true;
+    spad_reads_.clear();
+    if (ar_presented_) ar_cancelled_ = true;
+    if (aw_presented_) aw_cancelled_ = true;
+    forget_commands();
+    sweep_left_ = 64;
+  }
+
+  void power_reset() {
+    dut_->rst_n = 0;
+    dut_->engine_rst_n = 0;
+    for (int i = 0; i < 4; ++i) {
+      step();
+      check_reset_quiet();
+    }
+    dut_->rst_n = 1;
+    dut_->engine_rst_n = 1;
+    reads_.clear();
+    bresp_.clear();
+    aw_order_.clear();
+    aw_pending_orphan_.clear();
+    spad_reads_.clear();
+    r_valid_ = false;
+    b_valid_ = false;
+    ar_presented_ = false;
+    aw_presented_ = false;
+    ar_cancelled_ = false;
+    aw_cancelled_ = false;
+    reads_out_ = 0;
+    writes_out_ = 0;
+    forget_commands();
+    sweep_left_ = 64;
+  }
+
+  void dump() const {
+    std::printf("queued: ld %zu st %zu wt %zu dq %zu pf %zu rec %zu; active: ld %zu st %zu wt %zu dq %zu pf %zu rec %zu; idle %d reads %u writes %u aw_order %zu\n",
+                loads_.size(), stores_.size(), weights_.size(), dq_queue_.size(), pf_queue_.size(),
+                records_.size(), loads_active_.size(), stores_active_.size(), weights_active_.size(),
+                dq_active_.size(), pf_active_.size(), records_active_.size(), dut_->idle, reads_out_,
+                writes_out_, aw_order_.size());
+  }
+
+  void summary() const {
+    dump();
+    std::printf("cycle %" PRIu64 ": %" PRIu64 " loads, %" PRIu64 " stores, %" PRIu64
+                " blocks ok, %" PRIu64 " fetch beats, %" PRIu64 " records, %zu events, peak %u reads %u writes\n",
+                cycle(), loads_done_, stores_done_, blocks_ok_, fetch_beats_, records_done_,
+                events_.size(), max_reads_, max_writes_);
+  }
+
+  void finish_checks() {
+    summary();
+    report_->check(quiet(), "commands left unfinished");
+    std::multiset<Event> seen(events_.begin(), events_.end());
+    if (seen != expected_) {
+      for (auto& event : expected_)
+        if (!seen.count(event))
+          report_->fail("missing event 0x%02x at 0x%010" PRIx64, event.code, event.address);
+      for (auto& event : seen)
+        if (!expected_.count(event))
+          report_->fail("unexpected event 0x%02x at 0x%010" PRIx64, event.code, event.address);
+    }
+    report_->check(true, "event list compared");
+  }
+
+ private:
+  void idle_inputs() {
+    dut_->engine_rst_n = 0;
+    dut_->cfg_axi_timeout = 0;
+    dut_->__SYM__abort = 0;
+    dut_->write_gate_open = 1;
+    dut_->m_axi_awready = 0;
+    dut_->m_axi_wready = 0;
+    dut_->m_axi_bvalid = 0;
+    dut_->m_axi_arready = 0;
+    dut_->m_axi_rvalid = 0;
+    dut_->dq_req_valid = 0;
+    dut_->pf_req_valid = 0;
+    dut_->ld_valid = 0;
+    dut_->st_valid = 0;
+    dut_->wt_valid = 0;
+    dut_->rec_valid = 0;
+    dut_->spw_req_ready = 0;
+    dut_->spr_req_ready = 0;
+    dut_->spr_rsp_valid = 0;
+  }
+
+  void forget_commands() {
+    loads_active_.clear();
+    stores_active_.clear();
+    weights_active_.clear();
+    dq_active_.clear();
+    pf_active_.clear();
+    records_active_.clear();
+    loads_.clear();
+    stores_.clear();
+    weights_.clear();
+    dq_queue_.clear();
+    pf_queue_.clear();
+    records_.clear();
+    block_index_ = 0;
+  }
+
+  void check_reset_quiet() {
+    report_->check(!dut_->m_axi_arvalid && !dut_->m_axi_awvalid && !dut_->m_axi_wvalid &&
+                       !dut_->m_axi_rready && !dut_->m_axi_bready,
+                   "bus active during reset at cycle %" PRIu64, cycle());
+  }
+
+  bool stall() { return random_.chance(slave.stall); }
+  uint64_t latency() {
+    return slave.latency_min + random_.below(slave.latency_max - slave.latency_min + 1);
+  }
+
+  void drive() {
+    bool engine_up = dut_->rst_n && dut_->engine_rst_n;
+    dut_->cfg_axi_timeout = timeout;
+    dut_->__SYM__abort = abort;
+    dut_->write_gate_open = gate_open;
+    if (sweep_left_ > 0 && engine_up) --sweep_left_;
+    bool spad_up = engine_up && sweep_left_ == 0;
+
+    // slave ready signals
+    dut_->m_axi_arready = !stall();
+    dut_->m_axi_awready = !stall();
+    dut_->m_axi_wready = !hold_wready && !stall();
+
+    // read data, interleaved across identifiers at beat level
+    if (!r_valid_ && !random_.chance(slave.stall)) {
+      std::vector<unsigned> ready;
+      for (auto& entry : reads_) {
+        if (entry.second.empty()) continue;
+        const ReadBurst& head = entry.second.front();
+        bool paused = head.sent == head.pause_beat && cycle() < head.pause_until;
+        if (head.ready_at <= cycle() && !paused) ready.push_back(entry.first);
+      }
+      if (!ready.empty()) {
+        r_id_ = ready[random_.below(ready.size())];
+        r_valid_ = true;
+        // an error on the last beat lands while the abort drains
+        ReadBurst& burst = reads_[r_id_].front();
+        if (abort && slave.late_error_last && burst.sent + 1 == burst.beats &&
+            !burst.orphan && random_.chance(slave.late_error_last)) {
+          if (burst.resp.back() == kOkay) {
+            bool earlier = false;
+            for (unsigned i = 0; i + 1 < burst.beats; ++i) earlier |= burst.resp[i] != kOkay;
+            burst.resp.back() = kSlverr;
+            if (burst.id == kIdFetch) fetch_plan_[burst.address] = burst.resp;
+            if (!earlier) expect_read_error(burst);
+          }
+        }
+      }
+    }
+    dut_->m_axi_rvalid = r_valid_;
+    if (r_valid_) {
+      ReadBurst& burst = reads_[r_id_].front();
+      dut_->m_axi_rid = r_id_;
+      // error beats, and for the scratchpad sources the rest of their burst, may carry
+      // a marker that must never reach the scratchpad
+      bool marked = burst.mark_errors && burst.resp[burst.sent] != kOkay;
+      if (burst.id != kIdFetch)
+        for (unsigned i = 0; i < burst.sent; ++i) marked |= burst.mark_errors && burst.resp[i] != kOkay;
+      Beat beat = memory_.beat(burst.address + burst.sent * kBeat);
+      if (marked) beat.fill(kErrorMarker);
+      put_beat(dut_->m_axi_rdata, beat);
+      dut_->m_axi_rresp = burst.resp[burst.sent];
+      dut_->m_axi_rlast = burst.sent + 1 == burst.beats;
+    }
+
+    if (!b_valid_ && !random_.chance(slave.stall)) {
+      std::vector<unsigned> ready;
+      for (auto& entry : bresp_)
+        if (!entry.second.empty() && entry.second.front().ready_at <= cycle())
+          ready.push_back(entry.first);
+      if (!ready.empty()) {
+        b_id_ = ready[random_.below(ready.size())];
+        b_valid_ = true;
+      }
+    }
+    dut_->m_axi_bvalid = b_valid_;
+    if (b_valid_) {
+      dut_->m_axi_bid = b_id_;
+      dut_->m_axi_bresp = bresp_[b_id_].front().resp;
+    }
+
+    // scratchpad
+    dut_->spw_req_ready = spad_up && random_.chance(spad_ready);
+    dut_->spr_req_ready = spad_up && random_.chance(spad_ready);
+    dut_->spr_rsp_valid = 0;
+    while (!spad_reads_.empty() && spad_reads_.front().first < cycle()) spad_reads_.pop_front();
+    if (!spad_reads_.empty() && spad_reads_.front().first == cycle()) {
+      uint32_t address = spad_reads_.front().second;
+      Beat beat;
+      for (unsigned i = 0; i < kBeat; ++i) beat[i] = spad_[(address + i) & 0xfffff];
+      dut_->spr_rsp_valid = 1;
+      put_beat(dut_->spr_rsp_data, beat);
+      dut_->spr_rsp_poison = poison_.count(address & ~31u) != 0;
+    }
+
+    // commands
+    dut_->ld_valid = !loads_.empty();
+    if (!loads_.empty()) {
+      const LoadCommand& command = loads_.front();
+      dut_->ld_mem_addr = command.mem;
+      dut_->ld_spad_addr = command.spad;
+      dut_->ld_row_bytes = command.row_bytes;
+      dut_->ld_rows = command.rows;
+      dut_->ld_mem_stride = command.mem_stride;
+      dut_->ld_spad_stride = command.spad_stride;
+    }
+    dut_->st_valid = !stores_.empty();
+    if (!stores_.empty()) {
+      const LoadCommand& command = stores_.front();
+      dut_->st_mem_addr = command.mem;
+      dut_->st_spad_addr = command.spad;
+      dut_->st_row_bytes = command.row_bytes;
+      dut_->st_rows = command.rows;
+      dut_->st_mem_stride = command.mem_stride;
+      dut_->st_spad_stride = command.spad_stride;
+    }
+    dut_->wt_valid = !weights_.empty();
+    if (!weights_.empty()) {
+      const WeightCommand& command = weights_.front();
+      dut_->wt_mem_addr = command.mem;
+      dut_->wt_spad_addr = command.spad;
+      dut_->wt_payload_bytes = command.payload;
+      dut_->wt_blocks = command.blocks;
+      dut_->wt_tag = command.tag;
+      dut_->wt_first_block = command.first_block;
+    }
+    dut_->dq_req_valid = !dq_queue_.empty();
+    if (!dq_queue_.empty()) {
+      dut_->dq_req_addr = dq_queue_.front().address;
+      dut_->dq_req_beats = dq_queue_.front().beats;
+    }
+    dut_->pf_req_valid = !pf_queue_.empty();
+    if (!pf_queue_.empty()) {
+      dut_->pf_req_addr = pf_queue_.front().address;
+      dut_->pf_req_beats = pf_queue_.front().beats;
+    }
+    dut_->rec_valid = !records_.empty();
+    if (!records_.empty()) {
+      dut_->rec_addr = records_.front().address;
+      put_beat(dut_->rec_data, records_.front().data);
+    }
+  }
+
+  // a block with a failed read gets no pulse and no crc event
+  void mark_weight_errors(const ReadBurst& burst) {
+    if (std::all_of(burst.resp.begin(), burst.resp.end(), [](int resp) { return resp == kOkay; }))
+      return;
+    for (auto& command : weights_active_) {
+      uint64_t size = uint64_t(command.blocks) * (command.payload + 32);
+      if (burst.address >= command.mem && burst.address < command.mem + size) {
+        unsigned block = (burst.address - command.mem) / (command.payload + 32);
+        if (command.fault[block] == 0) command.fault[block] = 4;
+      }
+    }
+  }
+
+  void expect_read_error(const ReadBurst& burst) {
+    int first = kOkay;
+    for (int resp : burst.resp)
+      if (resp != kOkay) {
+        first = resp;
+        break;
+      }
+    expected_.insert({first == kDecerr ? kEvRdDecerr : kEvRdSlverr, burst.address});
+  }
+
+  int draw_error(unsigned percent) {
+    if (!random_.chance(percent)) return kOkay;
+    return random_.chance(50) ? kSlverr : kDecerr;
+  }
+
+  void observe() {
+    uint64_t now = cycle();
+
+    // read address
+    bool ar_new = dut_->m_axi_arvalid && !ar_presented_;
+    if (ar_new) {
+      unsigned id = dut_->m_axi_arid;
+      bool orphaned = false;
+      for (auto& burst : reads_[id]) orphaned |= burst.orphan;
+      report_->check(!orphaned, "read address on identifier %u with an orphan at cycle %" PRIu64,
+                     id, now);
+      report_->check(!last_abort_ || id == kIdFetch,
+                     "read address during abort at cycle %" PRIu64, now);
+    }
+    last_abort_ = abort;
+    ar_presented_ = dut_->m_axi_arvalid && !dut_->m_axi_arready;
+    if (dut_->m_axi_arvalid && dut_->m_axi_arready) {
+      ReadBurst burst;
+      burst.id = dut_->m_axi_arid;
+      burst.address = dut_->m_axi_araddr;
+      burst.beats = dut_->m_axi_arlen + 1;
+      check_burst(burst.address, burst.beats, "read");
+      burst.ready_at = now + latency();
+      burst.issued_at = now;
+      // half of the failed bursts still carry good data
+      burst.mark_errors = random_.chance(50);
+      burst.orphan = ar_cancelled_ || !dut_->engine_rst_n;
+      ar_cancelled_ = false;
+      for (unsigned i = 0; i < burst.beats; ++i) burst.resp.push_back(draw_error(slave.read_error));
+      if (withhold_read_id_ == static_cast<int>(burst.id) && withhold_after_ > 0) {
+        // part of the burst comes in time, the rest late
+        burst.pause_beat = std::min(withhold_after_, burst.beats - 1);
+        burst.pause_until = now + withhold_delay_;
+        withheld_partial_[burst.address] = burst.pause_beat;
+        withheld_read_ = burst.address;
+        withheld_address_ = burst.address;
+        withhold_read_id_ = -1;
+      } else if (withhold_read_id_ == static_cast<int>(burst.id)) {
+        burst.ready_at = now + withhold_delay_;
+        withheld_read_ = burst.address;
+        withheld_address_ = burst.address;
+        withheld_all_.insert(burst.address);
+        withhold_read_id_ = -1;
+        expected_.insert({kEvTimeout, burst.address});
+      } else if (!burst.orphan &&
+                 std::any_of(burst.resp.begin(), burst.resp.end(),
+                             [](int resp) { return resp != kOkay; })) {
+        expect_read_error(burst);
+      }
+      if (burst.id == kIdFetch) fetch_plan_[burst.address] = burst.resp;
+      if (burst.id == kIdWeight) mark_weight_errors(burst);
+      reads_[burst.id].push_back(burst);
+      ++reads_out_;
+      max_reads_ = std::max(max_reads_, reads_out_);
+      report_->check(reads_out_ <= kMaxOutstanding, "more than 32 reads outstanding");
+    }
+
+    // read data
+    if (dut_->m_axi_rvalid && dut_->m_axi_rready) {
+      ReadBurst& burst = reads_[r_id_].front();
+      ++burst.sent;
+      ++r_beats_;
+      r_valid_ = false;
+      if (burst.sent == burst.beats) {
+        if (burst.address == withheld_read_) {
+          withheld_read_ = ~0ull;
+        }
+        reads_[r_id_].pop_front();
+        --reads_out_;
+      }
+    }
+
+    // write address; the data may only follow the address
+    bool aw_new = dut_->m_axi_awvalid && !aw_presented_;
+    if (aw_new) {
+      unsigned id = dut_->m_axi_awid;
+      report_->check(id == kIdRecord || last_gate_, "write address with the gate closed at %" PRIu64,
+                     now);
+      bool fenced = false;
+      bool orphaned = false;
+      for (auto& burst : aw_order_) {
+        fenced |= burst.before_reset || burst.orphan;
+        orphaned |= burst.id == id && (burst.before_reset || burst.orphan);
+      }
+      for (auto& response : bresp_[id]) orphaned |= response.orphan;
+      report_->check(!fenced, "write address before orphaned write data went at %" PRIu64, now);
+      report_->check(!orphaned, "write address on identifier %u with an orphan at %" PRIu64, id,
+                     now);
+    }
+    last_gate_ = gate_open;
+    aw_presented_ = dut_->m_axi_awvalid && !dut_->m_axi_awready;
+    if (dut_->m_axi_awvalid && dut_->m_axi_awready) {
+      WriteBurst burst;
+      burst.id = dut_->m_axi_awid;
+      burst.address = dut_->m_axi_awaddr;
+      burst.beats = dut_->m_axi_awlen + 1;
+      burst.issued_at = now;
+      burst.before_reset = aw_cancelled_ || !dut_->engine_rst_n;
+      aw_pending_orphan_.push_back(burst.before_reset);
+      aw_cancelled_ = false;
+      check_burst(burst.address, burst.beats, "write");
+      report_->check(!forbidden_writes_.count(burst.address),
+                     "write burst at 0x%010" PRIx64 " carries poisoned data", burst.address);
+      aw_order_.push_back(burst);
+      ++writes_out_;
+      max_writes_ = std::max(max_writes_, writes_out_);
+      report_->check(writes_out_ <= kMaxOutstanding, "more than 32 writes outstanding");
+    }
+
+    // write data
+    if (dut_->m_axi_wvalid && dut_->m_axi_wready) {
+      ++w_beats_;
+      if (aw_order_.empty()) {
+        report_->fail("write data with no address at cycle %" PRIu64, now);
+      } else {
+        WriteBurst& burst = aw_order_.front();
+        burst.data.push_back(get_beat(dut_->m_axi_wdata));
+        ++burst.received;
+        report_->check(dut_->m_axi_wlast == (burst.received == burst.beats),
+                       "wlast on beat %u of %u", burst.received, burst.beats);
+        report_->check(dut_->m_axi_wstrb == 0xffffffffu, "partial write strobes");
+        if (burst.received == burst.beats) {
+          // every burst carries what its command read, also one cut off by a reset
+          unsigned wrong = 0;
+          for (unsigned beat = 0; beat < burst.beats; ++beat)
+            for (unsigned i = 0; i < kBeat; ++i) {
+              uint64_t address = burst.address + beat * kBeat + i;
+              auto want = write_image_.find(address);
+              if (want == write_image_.end() || want->second != burst.data[beat][i]) ++wrong;
+              memory_.set(address, burst.data[beat][i]);
+            }
+          report_->check(wrong == 0, "write burst at 0x%010" PRIx64 ": %u bytes differ from the source",
+                         burst.address, wrong);
+          WriteResponse response;
+          response.id = burst.id;
+          response.address = burst.address;
+          response.ready_at = now + latency();
+          response.issued_at = burst.issued_at;
+          response.resp = draw_error(slave.write_error);
+          response.orphan = aw_pending_orphan_.front() || burst.orphan;
+          aw_pending_orphan_.pop_front();
+          if (withhold_write_id_ == static_cast<int>(burst.id)) {
+            response.ready_at = now + withhold_delay_;
+            withheld_address_ = burst.address;
+            withhold_write_id_ = -1;
+            expected_.insert({kEvTimeout, burst.address});
+          } else if (!response.orphan && response.resp != kOkay && burst.id == kIdStore) {
+            expected_.insert(
+                {response.resp == kDecerr ? kEvWrDecerr : kEvWrSlverr, burst.address});
+          }
+          bresp_[burst.id].push_back(response);
+          aw_order_.pop_front();
+        }
+      }
+    }
+
+    // write response
+    if (dut_->m_axi_bvalid && dut_->m_axi_bready) {
+      WriteResponse response = bresp_[b_id_].front();
+      bresp_[b_id_].pop_front();
+      --writes_out_;
+      b_valid_ = false;
+      if (response.id == kIdRecord && !response.orphan) expected_record_err_.push_back(response.resp);
+    }
+
+    // engine outputs mean nothing until the engine is out of reset
+    if (!dut_->rst_n || !dut_->engine_rst_n) return;
+    observe_scratchpad();
+    observe_events();
+    observe_commands();
+  }
+
+  void check_burst(uint64_t address, unsigned beats, const char* kind) {
+    report_->check(beats >= 1 && beats <= 8, "%s burst of %u beats", kind, beats);
+    report_->check((address & 31) == 0, "%s address 0x%" PRIx64 " not aligned", kind, address);
+    report_->check((address & 0xfff) + beats * kBeat <= 4096,
+                   "%s burst at 0x%" PRIx64 " crosses 4 KiB", kind, address);
+    bool read = kind[0] == 'r';
+    report_->check((read ? dut_->m_axi_arsize : dut_->m_axi_awsize) == 5, "%s size", kind);
+    report_->check((read ? dut_->m_axi_arburst : dut_->m_axi_awburst) == 1, "%s burst type", kind);
+    report_->check((read ? dut_->m_axi_arcache : dut_->m_axi_awcache) == 3, "%s cache", kind);
+    report_->check((read ? dut_->m_axi_arprot : dut_->m_axi_awprot) == 0, "%s prot", kind);
+  }
+
+  void observe_scratchpad() {
+    uint64_t now = cycle();
+    if (dut_->spw_req_valid && dut_->spw_req_ready) {
+      uint32_t address = dut_->spw_req_addr;
+      Beat beat = get_beat(dut_->spw_req_wdata);
+      report_->check((address & 7) == 0, "scratchpad write address 0x%x", address);
+      unsigned width = (address & kParamBit) ? 8 : kBeat;
+      report_->check(std::count(beat.begin(), beat.begin() + width, kErrorMarker) != int(width),
+                     "data of a failed read written to 0x%x", address);
+      if (address & kParamBit) {
+        for (unsigned i = 0; i < 8; ++i) param_[((address & 0x3fff) + i) & 0x3fff] = beat[i];
+      } else {
+        for (unsigned i = 0; i < kBeat; ++i) spad_[(address + i) & 0xfffff] = beat[i];
+      }
+    }
+    if (dut_->spr_req_valid && dut_->spr_req_ready) {
+      spad_reads_.push_back({now + kSpadLatency, dut_->spr_req_addr});
+    }
+    if (!spad_reads_.empty() && spad_reads_.front().first == now) spad_reads_.pop_front();
+  }
+
+  uint8_t spad_byte(uint32_t address) const {
+    if (address & kParamBit) return param_[address & 0x3fff];
+    return spad_[address & 0xfffff];
+  }
+
+  void observe_commands() {
+    // acceptance
+    if (dut_->ld_valid && dut_->ld_ready) {
+      loads_active_.push_back(loads_.front());
+      loads_.pop_front();
+    }
+    if (dut_->st_valid && dut_->st_ready) {
+      // the data is taken now, so later scratchpad changes do not matter
+      LoadCommand command = stores_.front();
+      std::vector<uint8_t> image;
+      for (uint32_t row = 0; row < command.rows; ++row)
+        for (uint32_t byte = 0; byte < command.row_bytes; ++byte) {
+          uint8_t value = spad_byte(command.spad + row * command.spad_stride + byte);
+          image.push_back(value);
+          write_image_[command.mem + uint64_t(row) * command.mem_stride + byte] = value;
+        }
+      stores_active_.push_back({command, image});
+      stores_.pop_front();
+    }
+    if (dut_->wt_valid && dut_->wt_ready) {
+      weights_active_.push_back(weights_.front());
+      weights_.pop_front();
+    }
+    if (dut_->dq_req_valid && dut_->dq_req_ready) {
+      dq_active_.push_back({dq_queue_.front(), 0});
+      dq_queue_.pop_front();
+    }
+    if (dut_->pf_req_valid && dut_->pf_req_ready) {
+      pf_active_.push_back({pf_queue_.front(), 0});
+      pf_queue_.pop_front();
+    }
+    if (dut_->rec_valid && dut_->rec_ready) {
+      for (unsigned i = 0; i < kBeat; ++i)
+        write_image_[records_.front().address + i] = records_.front().data[i];
+      records_active_.push_back(records_.front());
+      records_.pop_front();
+    }
+
+    // completions
+    if (dut_->ld_done) {
+      if (loads_active_.empty()) {
+        report_->fail("ld_done with no load at cycle %" PRIu64, cycle());
+      } else {
+        const LoadCommand& command = loads_active_.front();
+        if (check_data_) {
+          unsigned wrong = 0;
+          for (uint32_t row = 0; row < command.rows; ++row)
+            for (uint32_t byte = 0; byte < command.row_bytes; ++byte) {
+              uint8_t want = memory_.get(command.mem + uint64_t(row) * command.mem_stride + byte);
+              uint8_t got = spad_byte(command.spad + row * command.spad_stride + byte);
+              if (want != got && wrong++ == 0)
+                report_->fail("load 0x%" PRIx64 " row %u byte %u: got 0x%02x, expected 0x%02x",
+                              command.mem, row, byte, got, want);
+            }
+          report_->check(wrong == 0, "load data");
+        }
+        loads_active_.pop_front();
+        ++loads_done_;
+      }
+    }
+    if (dut_->st_done) {
+      if (stores_active_.empty()) {
+        report_->fail("st_done with no store at cycle %" PRIu64, cycle());
+      } else {
+        auto& entry = stores_active_.front();
+        const LoadCommand& command = entry.first;
+        if (check_data_) {
+          unsigned wrong = 0;
+          size_t index = 0;
+          for (uint32_t row = 0; row < command.rows; ++row)
+            for (uint32_t byte = 0; byte < command.row_bytes; ++byte, ++index) {
+              uint8_t got = memory_.get(command.mem + uint64_t(row) * command.mem_stride + byte);
+              if (got != entry.second[index] && wrong++ == 0)
+                report_->fail("store 0x%" PRIx64 " row %u byte %u: got 0x%02x, expected 0x%02x",
+                              command.mem, row, byte, got, entry.second[index]);
+            }
+          report_->check(wrong == 0, "store data");
+        }
+        stores_active_.pop_front();
+        ++stores_done_;
+      }
+    }
+    if (dut_->wt_block_ok) {
+      if (weights_active_.empty()) {
+        report_->fail("wt_block_ok with no weight command");
+      } else {
+        WeightCommand& command = weights_active_.front();
+        while (block_index_ < command.blocks && command.fault[block_index_] != 0) ++block_index_;
+        if (block_index_ >= command.blocks) {
+          report_->fail("wt_block_ok for a failing block");
+        } else {
+          {
+            unsigned wrong = 0;
+            uint32_t base = command.spad + block_index_ * command.payload;
+            uint64_t source = command.mem + uint64_t(block_index_) * (command.payload + 32) + 32;
+            for (uint32_t byte = 0; byte < command.payload; ++byte)
+              if (spad_byte(base + byte) != memory_.get(source + byte)) ++wrong;
+            report_->check(wrong == 0, "weight block %u payload not in the scratchpad at its pulse",
+                           block_index_);
+          }
+          ++block_index_;
+          ++blocks_ok_;
+        }
+      }
+    }
+    if (dut_->wt_done) {
+      if (weights_active_.empty()) {
+        report_->fail("wt_done with no weight command");
+      } else {
+        WeightCommand& command = weights_active_.front();
+        while (block_index_ < command.blocks && command.fault[block_index_] != 0) ++block_index_;
+        if (check_data_)
+          report_->check(block_index_ == command.blocks, "wt_done after %u of %u blocks",
+                         block_index_, command.blocks);
+        weights_active_.pop_front();
+        block_index_ = 0;
+      }
+    }
+    check_fetch(dut_->dq_rsp_valid, dut_->dq_rsp_data, dut_->dq_rsp_last, dut_->dq_rsp_err,
+                dq_active_, "dq");
+    check_fetch(dut_->pf_rsp_valid, dut_->pf_rsp_data, dut_->pf_rsp_last, dut_->pf_rsp_err,
+                pf_active_, "pf");
+    if (dut_->rec_done) {
+      if (records_active_.empty() || expected_record_err_.empty()) {
+        report_->fail("rec_done with no record");
+      } else {
+        int resp = expected_record_err_.front();
+        expected_record_err_.pop_front();
+        report_->check(dut_->rec_err == (resp != kOkay), "rec_err %u for response %d",
+                       dut_->rec_err, resp);
+        const RecordRequest& request = records_active_.front();
+        if (check_data_) {
+          unsigned wrong = 0;
+          for (unsigned i = 0; i < kBeat; ++i)
+            if (memory_.get(request.address + i) != request.data[i]) ++wrong;
+          report_->check(wrong == 0, "completion record data");
+        }
+        records_active_.pop_front();
+        ++records_done_;
+      }
+    }
+  }
+
+  void check_fetch(bool valid, const VlWide<8>& data, bool last, bool err,
+                   std::deque<std::pair<FetchRequest, unsigned>>& active, const char* port) {
+    if (!valid) return;
+    ++fetch_beats_;
+    if (active.empty()) {
+      report_->fail("%s response with no request at cycle %" PRIu64, port, cycle());
+      return;
+    }
+    auto& entry = active.front();
+    const FetchRequest& request = entry.first;
+    unsigned beat = entry.second;
+    auto plan = fetch_plan_.find(request.address);
+    bool want_err = true;
+    auto partial = withheld_partial_.find(request.address);
+    if (plan != fetch_plan_.end() && !fetch_timed_out_.count(request.address) &&
+        !withheld_all_.count(request.address))
+      want_err = plan->second[beat] != kOkay;
+    if (plan != fetch_plan_.end() && partial != withheld_partial_.end())
+      want_err = beat >= partial->second || plan->second[beat] != kOkay;
+    report_->check(err == want_err, "%s beat %u of 0x%" PRIx64 ": err %d, expected %d", port, beat,
+                   request.address, err, want_err);
+    if (!err) {
+      Beat got = get_beat(data);
+      report_->check(got == memory_.beat(request.address + beat * kBeat), "%s beat %u data", port,
+                     beat);
+    }
+    report_->check(last == (beat + 1 == request.beats), "%s last flag on beat %u of %u", port,
+                   beat, request.beats);
+    if (++entry.second == request.beats) active.pop_front();
+  }
+
+  void observe_events() {
+    if (!dut_->ev_valid) return;
+    report_->check(dut_->ev_unit == kUnitDma, "event unit %u", dut_->ev_unit);
+    Event event{dut_->ev_code, dut_->ev_addr};
+    events_.push_back(event);
+    if (event.code == kEvTimeout) {
+      ++orphans_seen_;
+      timed_out_.insert(event.address);
+      // any transaction may time out once it is old enough, not only a withheld one
+      uint64_t issued = ~0ull;
+      for (auto& entry : reads_)
+        for (auto& burst : entry.second)
+          if (burst.address == event.address && !burst.orphan) issued = burst.issued_at;
+      for (auto& burst : aw_order_)
+        if (burst.address == event.address) issued = burst.issued_at;
+      for (auto& entry : bresp_)
+        for (auto& response : entry.second)
+          if (response.address == event.address && !response.orphan) issued = response.issued_at;
+      if (issued == ~0ull) {
+        report_->fail("time-out at 0x%010" PRIx64 " of no outstanding transaction", event.address);
+      } else {
+        uint64_t age = cycle() - issued;
+        report_->check(age >= timeout && age <= timeout + 64,
+                       "time-out at 0x%010" PRIx64 " after %" PRIu64 " cycles", event.address, age);
+        if (!expected_.count(event)) expected_.insert(event);
+      }
+      // the transaction is an orphan from now on
+      for (auto& entry : reads_)
+        for (auto& burst : entry.second)
+          if (burst.address == event.address && !burst.orphan) {
+            burst.orphan = true;
+            if (burst.id == kIdFetch) fetch_timed_out_.insert(burst.address);
+          }
+      for (auto& entry : bresp_)
+        for (auto& response : entry.second)
+          if (response.address == event.address) response.orphan = true;
+      for (auto& burst : aw_order_)
+        if (burst.address == event.address) burst.orphan = true;
+    }
+  }
+
+  void after_tick() {}
+
+  VerilatedContext* context_;
+  Vsmn_dma* dut_;
+  Report* report_;
+  Bench<Vsmn_dma> bench_;
+  Random random_;
+  Memory memory_;
+  std::vector<uint8_t> spad_;
+  std::vector<uint8_t> param_;
+  std::set<uint32_t> poison_;
+  std::deque<std::pair<uint64_t, uint32_t>> spad_reads_;
+  unsigned sweep_left_ = 0;
+
+  std::map<unsigned, std::deque<ReadBurst>> reads_;
+  std::map<unsigned, std::deque<WriteResponse>> bresp_;
+  std::deque<WriteBurst> aw_order_;
+  std::deque<bool> aw_pending_orphan_;
+  bool r_valid_ = false;
+  unsigned r_id_ = 0;
+  bool b_valid_ = false;
+  unsigned b_id_ = 0;
+  bool ar_presented_ = false;
+  bool aw_presented_ = false;
+  bool ar_cancelled_ = false;
+  bool aw_cancelled_ = false;
+  bool last_gate_ = true;
+  bool last_abort_ = false;
+  unsigned reads_out_ = 0;
+  unsigned writes_out_ = 0;
+  unsigned max_reads_ = 0;
+  unsigned max_writes_ = 0;
+  uint64_t r_beats_ = 0;
+  uint64_t w_beats_ = 0;
+  int withhold_read_id_ = -1;
+  int withhold_write_id_ = -1;
+  uint64_t withhold_delay_ = 0;
+  uint64_t withheld_read_ = ~0ull;
+  std::map<uint64_t, std::vector<int>> fetch_plan_;
+  std::unordered_map<uint64_t, uint8_t> write_image_;
+  std::set<uint64_t> fetch_timed_out_;
+  std::set<uint64_t> withheld_all_;
+  std::map<uint64_t, unsigned> withheld_partial_;
+  unsigned withhold_after_ = 0;
+  std::set<uint64_t> timed_out_;
+  uint64_t withheld_address_ = ~0ull;
+  std::deque<int> expected_record_err_;
+
+  std::deque<LoadCommand> loads_;
+  std::deque<LoadCommand> loads_active_;
+  std::deque<LoadCommand> stores_;
+  std::deque<std::pair<LoadCommand, std::vector<uint8_t>>> stores_active_;
+  std::deque<WeightCommand> weights_;
+  std::deque<WeightCommand> weights_active_;
+  unsigned block_index_ = 0;
+  std::deque<FetchRequest> dq_queue_;
+  std::deque<FetchRequest> pf_queue_;
+  std::deque<std::pair<FetchRequest, unsigned>> dq_active_;
+  std::deque<std::pair<FetchRequest, unsigned>> pf_active_;
+  std::deque<RecordRequest> records_;
+  std::deque<RecordRequest> records_active_;
+  uint64_t loads_done_ = 0;
+  uint64_t stores_done_ = 0;
+  uint64_t blocks_ok_ = 0;
+  uint64_t fetch_beats_ = 0;
+  uint64_t records_done_ = 0;
+  unsigned orphans_seen_ = 0;
+  std::vector<Event> events_;
+  std::multiset<Event> expected_;
+
+ public:
+  bool check_data_ = true;
+  void poison(uint32_t address) { poison_.insert(address & ~31u); }
+  std::set<uint64_t> forbidden_writes_;
+  void clear_poison() { poison_.clear(); }
+};
+
+// random shapes
+
+uint64_t align(uint64_t value) { return value & ~uint64_t(31); }
+
+class Shapes {
+ public:
+  explicit Shapes(Random& random) : random_(random) {}
+
+  // activation transfers use their own memory and scratchpad windows
+  LoadCommand transfer(uint64_t mem_base, uint32_t spad_base, uint32_t spad_size,
+                       uint32_t& spad_next) {
+    LoadCommand command;
+    command.row_bytes = 32 * (1 + random_.below(random_.chance(30) ? 160 : 24));
+    command.rows = 1 + random_.below(6);
+    command.mem_stride = command.row_bytes + 32 * random_.below(200);
+    command.spad_stride = command.row_bytes + 32 * random_.below(4);
+    uint32_t span = command.spad_stride * command.rows;
+    if (spad_next + span > spad_size) spad_next = 0;
+    command.spad = spad_base + spad_next;
+    spad_next += span;
+    // start close below a 4 KiB boundary now and then
+    uint64_t offset = align(random_.next() % 0x400000);
+    if (random_.chance(40)) offset = (offset | 0xfff) - 32 * random_.below(4) - 31;
+    command.mem = mem_base + align(offset);
+    return command;
+  }
+
+  LoadCommand parameter(uint64_t mem_base, uint32_t& param_next) {
+    LoadCommand command;
+    command.row_bytes = 32 * (1 + random_.below(8));
+    command.rows = 1 + random_.below(3);
+    command.mem_stride = command.row_bytes + 32 * random_.below(130);
+    command.spad_stride = command.row_bytes;
+    uint32_t span = command.row_bytes * command.rows;
+    if (param_next + span > 16384) param_next = 0;
+    command.spad = kParamBit | param_next;
+    param_next += span;
+    command.mem = mem_base + align(random_.next() % 0x100000);
+    return command;
+  }
+
+ private:
+  Random& random_;
+};
+
+// weight blocks laid into memory, headers and zlib crc included
+WeightCommand make_weights(Harness& harness, uint64_t mem, uint32_t spad, unsigned blocks,
+                           uint32_t payload, uint16_t tag, unsigned fault_percent) {
+  Random& random = harness.random();
+  // the block index runs on from the command's first block and wraps at 16 bits
+  uint16_t first_block = random.chance(20) ? static_cast<uint16_t>(0x10000 - random.below(4))
+                                           : static_cast<uint16_t>(random.below(64));
+  WeightCommand command{mem, spad, payload, blocks, tag, first_block, {}};
+  for (unsigned block = 0; block < blocks; ++block) {
+    uint64_t header = mem + uint64_t(block) * (payload + 32);
+    std::vector<uint8_t> bytes(payload);
+    for (auto& byte : bytes) byte = static_cast<uint8_t>(random.next());
+    uint32_t crc = crc32(0L, Z_NULL, 0);
+    crc = crc32(crc, bytes.data(), bytes.size());
+    uint32_t length = payload;
+    uint32_t tag_word = (uint32_t(tag) << 16) | static_cast<uint16_t>(first_block + block);
+    int fault = random.chance(fault_percent) ? 1 + random.below(3) : 0;
+    if (fault == 2) tag_word ^= 1u << random.below(32);
+    if (fault == 3) length += 32 * (1 + random.below(4));
+    uint32_t words[8] = {length, tag_word, crc, 0, 0, 0, 0, 0};
+    for (unsigned i = 3; i < 8; ++i) words[i] = static_cast<uint32_t>(random.next());
+    for (unsigned word = 0; word < 8; ++word)
+      for (unsigned byte = 0; byte < 4; ++byte)
+        harness.memory().set(header + 4 * word + byte, static_cast<uint8_t>(words[word] >> (8 * byte)));
+    if (fault == 1) bytes[random.below(payload)] ^= static_cast<uint8_t>(1u << random.below(8));
+    for (uint32_t byte = 0; byte < payload; ++byte)
+      harness.memory().set(header + 32 + byte, bytes[byte]);
+    command.fault.push_back(fault);
+    if (fault == 1) harness.expected_events().insert({kEvCrc, header});
+    if (fault >= 2) harness.expected_events().insert({kEvTag, header});
+  }
+  return command;
+}
+
+FetchRequest make_fetch(Random& random, bool program, uint64_t base) {
+  static uint64_t page = 0;
+  FetchRequest request;
+  request.program = program;
+  request.beats = 1 + random.below(8);
+  uint64_t address = base + (page++ << 12) + align(random.next() % 4096);
+  // a fetch never crosses 4 KiB
+  if ((address & 0xfff) + request.beats * kBeat > 4096) address = (address & ~0xfffull) + 4096 - request.beats * kBeat;
+  request.address = address;
+  return request;
+}
+
+constexpr uint64_t kLoadBase = 0x10'0000'0000ull;
+constexpr uint64_t kStoreBase = 0x20'0000'0000ull;
+
+// every store gets memory of its own, so each write burst has one expected image
+uint64_t store_base() {
+  static uint64_t next = 0;
+  return kStoreBase + 0x1000000ull * next++;
+}
+constexpr uint64_t kWeightBase = 0x30'0000'0000ull;
+constexpr uint64_t kFetchBase = 0x40'0000'0000ull;
+constexpr uint64_t kRecordBase = 0x50'0000'0000ull;
+constexpr uint64_t kParamSource = 0x60'0000'0000ull;
+constexpr uint32_t kLoadSpad = 0x40000;
+constexpr uint32_t kStoreSpad = 0x80000;
+constexpr uint32_t kWeightSpad = 0x00000;
+
+RecordRequest make_record(Random& random) {
+  RecordRequest request;
+  request.address = kRecordBase + 32 * random.below(1u << 20);
+  for (auto& byte : request.data) byte = static_cast<uint8_t>(random.next());
+  return request;
+}
+
+// scenarios
+
+void mixed_traffic(Harness& harness, unsigned loads, unsigned stores, unsigned weights,
+                   unsigned fetches, unsigned records, unsigned fault_percent) {
+  Random& random = harness.random();
+  Shapes shapes(random);
+  uint32_t load_next = 0;
+  uint32_t store_next = 0;
+  uint32_t param_next = 0;
+  for (unsigned i = 0; i < loads; ++i) {
+    if (random.chance(20))
+      harness.load(shapes.parameter(kParamSource, param_next));
+    else
+      harness.load(shapes.transfer(kLoadBase, kLoadSpad, 0x40000, load_next));
+  }
+  for (unsigned i = 0; i < stores; ++i) {
+    LoadCommand command = shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next);
+    harness.store(command);
+  }
+  uint64_t weight_mem = kWeightBase;
+  uint32_t weight_spad = 0;
+  for (unsigned i = 0; i < weights; ++i) {
+    unsigned blocks = 1 + random.below(5);
+    uint32_t payload = 32 * (1 + random.below(random.chance(30) ? 140 : 12));
+    if (weight_spad + blocks * payload > 0x40000) weight_spad = 0;
+    harness.weight(make_weights(harness, weight_mem, kWeightSpad + weight_spad, blocks, payload,
+                                static_cast<uint16_t>(random.next()), fault_percent));
+    weight_mem += uint64_t(blocks) * (payload + 32) + 32 * random.below(64);
+    weight_spad += blocks * payload;
+  }
+  for (unsigned i = 0; i < fetches; ++i) harness.fetch(make_fetch(random, random.chance(50), kFetchBase));
+  for (unsigned i = 0; i < records; ++i) harness.record(make_record(random));
+}
+
+bool drain(Harness& harness, uint64_t limit) {
+  return harness.wait([&] { return harness.quiet() && harness.idle(); }, limit, "drain to idle");
+}
+
+void gate_closed_records(Harness& harness);
+
+void test_load(Harness& harness) {
+  mixed_traffic(harness, 60, 0, 0, 60, 0, 0);
+  drain(harness, 400000);
+  harness.report().check(harness.loads_done() == 60, "loads done %" PRIu64, harness.loads_done());
+  harness.finish_checks();
+}
+
+void test_store(Harness& harness) {
+  Random& random = harness.random();
+  mixed_traffic(harness, 0, 50, 0, 0, 20, 0);
+  // the gate closes and opens at random, records still go out
+  for (unsigned i = 0; i < 4000 && harness.running() && !harness.quiet(); ++i) {
+    if (random.chance(2)) harness.gate_open = !harness.gate_open;
+    harness.step();
+  }
+  harness.gate_open = true;
+  drain(harness, 400000);
+  gate_closed_records(harness);
+  harness.report().check(harness.stores_done() == 51, "stores done %" PRIu64, harness.stores_done());
+  harness.report().check(harness.records_done() == 23, "records done %" PRIu64,
+                         harness.records_done());
+  harness.finish_checks();
+}
+
+// the completion record passes a closed gate, a store does not
+void gate_closed_records(Harness& harness) {
+  Random& random = harness.random();
+  Shapes shapes(random);
+  uint32_t store_next = 0;
+  harness.gate_open = false;
+  uint64_t stores = harness.stores_done();
+  uint64_t records = harness.records_done();
+  harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+  for (int i = 0; i < 3; ++i) harness.record(make_record(random));
+  harness.wait([&] { return harness.records_done() == records + 3; }, 5000,
+               "records with the gate closed");
+  harness.run(500);
+  harness.report().check(harness.stores_done() == stores, "store completed with the gate closed");
+  harness.gate_open = true;
+  drain(harness, 20000);
+  harness.report().check(harness.stores_done() == stores + 1, "store after the gate opened");
+}
+
+// a poisoned scratchpad word keeps its burst off the bus until the abort drops it
+void test_poison(Harness& harness) {
+  Random& random = harness.random();
+  Shapes shapes(random);
+  uint32_t store_next = 0;
+  for (unsigned round = 0; round < 3 && harness.running(); ++round) {
+    std::vector<LoadCommand> commands;
+    for (unsigned i = 0; i < 5; ++i)
+      commands.push_back(
+          shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+    unsigned victim = 1 + random.below(4);
+    const LoadCommand& bad = commands[victim];
+    unsigned row = random.below(bad.rows);
+    unsigned beat = random.below(bad.row_bytes / kBeat);
+    harness.poison(bad.spad + row * bad.spad_stride + beat * kBeat);
+    // the burst that holds the poisoned beat never goes out
+    uint64_t row_mem = bad.mem + uint64_t(row) * bad.mem_stride;
+    uint64_t burst = row_mem;
+    for (uint64_t address = row_mem; address < row_mem + beat * kBeat + kBeat;) {
+      uint64_t to_page = (4096 - (address & 0xfff)) / kBeat;
+      uint64_t left = (row_mem + bad.row_bytes - address) / kBeat;
+      uint64_t beats = std::min<uint64_t>({8, to_page, left});
+      burst = address;
+      address += beats * kBeat;
+    }
+    harness.forbidden_writes_.insert(burst);
+    uint64_t before = harness.stores_done();
+    for (auto& command : commands) harness.store(command);
+    harness.run(6000);
+    harness.report().check(harness.stores_done() == before + victim, "%" PRIu64
+                           " stores done before the poisoned one, expected %u",
+                           harness.stores_done() - before, victim);
+    harness.abort = true;
+    harness.gate_open = false;
+    harness.wait([&] { return harness.idle(); }, 20000, "idle after poison");
+    harness.report().check(harness.writes_out() == 0, "%u writes outstanding at idle",
+                           harness.writes_out());
+    harness.abort = false;
+    harness.gate_open = true;
+    harness.engine_reset();
+    harness.clear_poison();
+  }
+  // the unit is clean again
+  mixed_traffic(harness, 5, 10, 0, 0, 2, 0);
+  drain(harness, 100000);
+  harness.finish_checks();
+}
+
+void test_weight(Harness& harness) {
+  mixed_traffic(harness, 0, 0, 24, 0, 0, 25);
+  drain(harness, 400000);
+  harness.report().check(harness.blocks_ok() > 0, "no block passed");
+  harness.finish_checks();
+}
+
+// long latency and no stalls: the port keeps one beat per cycle in each
+// direction at 200 cycles, and both directions reach 32 in flight at 300
+void test_outstanding(Harness& harness) {
+  harness.spad_ready = 100;
+  const unsigned latencies[2] = {200, 300};
+  for (unsigned pass = 0; pass < 2 && harness.running(); ++pass) {
+    harness.slave = SlaveConfig{latencies[pass], latencies[pass], 0, 0, 0, 0};
+    harness.load(LoadCommand{kLoadBase, kLoadSpad, 4096, 48, 4096, 4096});
+    harness.store(LoadCommand{store_base(), kStoreSpad, 4096, 48, 4096, 4096});
+    if (pass == 1) {
+      // a second identifier in each direction, so the shared limit is what holds
+      harness.weight(make_weights(harness, kWeightBase, kWeightSpad, 8, 4096, 0x5a5a, 0));
+      for (unsigned i = 0; i < 8; ++i) harness.record(make_record(harness.random()));
+    }
+    harness.run(400);
+    uint64_t start = harness.cycle();
+    uint64_t r_start = harness.r_beats();
+    uint64_t w_start = harness.w_beats();
+    harness.run(4000);
+    double cycles = double(harness.cycle() - start);
+    double r_rate = double(harness.r_beats() - r_start) / cycles;
+    double w_rate = double(harness.w_beats() - w_start) / cycles;
+    std::printf("latency %u: read beats per cycle %.3f, write beats per cycle %.3f\n",
+                latencies[pass], r_rate, w_rate);
+    if (pass == 0) {
+      harness.report().check(r_rate >= 0.97, "read rate %.3f beats per cycle", r_rate);
+      harness.report().check(w_rate >= 0.97, "write rate %.3f beats per cycle", w_rate);
+    }
+    drain(harness, 100000);
+  }
+  harness.report().check(harness.max_reads() == kMaxOutstanding, "peak reads %u", harness.max_reads());
+  harness.report().check(harness.max_writes() == kMaxOutstanding, "peak writes %u",
+                         harness.max_writes());
+  harness.finish_checks();
+}
+
+// error responses, then an abort in mid-traffic with late errors on last beats
+void test_errors(Harness& harness) {
+  harness.slave.read_error = 3;
+  harness.slave.write_error = 10;
+  harness.check_data_ = false;
+  mixed_traffic(harness, 30, 20, 8, 40, 10, 0);
+  drain(harness, 400000);
+  harness.finish_checks();
+  harness.report().check(harness.events().size() > 0, "no error was raised");
+
+  // abort under traffic
+  for (unsigned round = 0; round < 3 && harness.running(); ++round) {
+    harness.slave.read_error = 0;
+    harness.slave.write_error = 0;
+    harness.slave.late_error_last = 60;
+    mixed_traffic(harness, 20, 15, 6, 10, 4, 0);
+    harness.run(800 + harness.random().below(1500));
+    harness.abort = true;
+    harness.gate_open = false;
+    harness.wait([&] { return harness.idle(); }, 20000, "idle during abort");
+    harness.report().check(harness.reads_out() == 0 && harness.writes_out() == 0,
+                           "%u reads and %u writes outstanding at idle", harness.reads_out(),
+                           harness.writes_out());
+    // the drained engine is reset before the abort is released
+    harness.engine_reset();
+    harness.abort = false;
+    harness.gate_open = true;
+    harness.slave.late_error_last = 0;
+  }
+
+  // clean traffic after the aborts is exact again
+  harness.check_data_ = true;
+  mixed_traffic(harness, 15, 10, 4, 10, 4, 0);
+  drain(harness, 400000);
+  harness.finish_checks();
+}
+
+// responses withheld past the time-out, orphans, and an engine reset
+void test_timeout(Harness& harness) {
+  Random& random = harness.random();
+  Shapes shapes(random);
+  uint32_t load_next = 0;
+  uint32_t store_next = 0;
+  harness.timeout = 600;
+  harness.slave.latency_max = 100;
+
+  // a load response that comes late; the loads behind it time out as well
+  harness.withhold_read(kIdLoad, 3000);
+  for (int i = 0; i < 4; ++i) harness.load(shapes.transfer(kLoadBase, kLoadSpad, 0x40000, load_next));
+  harness.wait([&] { return harness.withheld_timed_out(); }, 5000, "load time-out");
+  harness.abort = true;
+  harness.wait([&] { return harness.idle(); }, 5000, "idle with a load orphan");
+  harness.engine_reset();
+  harness.abort = false;
+  // a new load waits behind the orphan, then lands
+  harness.load(shapes.transfer(kLoadBase, kLoadSpad, 0x40000, load_next));
+  drain(harness, 20000);
+  harness.report().check(!harness.orphans_pending(), "load orphan still pending");
+
+  // a weight block whose data comes late, then a clean weight command
+  harness.withhold_read(kIdWeight, 2500);
+  harness.weight(make_weights(harness, kWeightBase, kWeightSpad, 3, 512, 0x1234, 0));
+  harness.wait([&] { return harness.withheld_timed_out(); }, 5000, "weight time-out");
+  harness.abort = true;
+  harness.wait([&] { return harness.idle(); }, 5000, "idle with a weight orphan");
+  harness.engine_reset();
+  harness.abort = false;
+  uint64_t blocks = harness.blocks_ok();
+  harness.weight(make_weights(harness, kWeightBase + 0x100000, kWeightSpad, 3, 512, 0x4321, 0));
+  drain(harness, 20000);
+  harness.report().check(harness.blocks_ok() == blocks + 3, "weight blocks after the orphan");
+
+  // a fetch that times out returns error beats at once
+  harness.withhold_read(kIdFetch, 2500);
+  harness.fetch(make_fetch(random, false, kFetchBase));
+  harness.wait([&] { return harness.withheld_timed_out(); }, 5000, "fetch time-out");
+  harness.wait([&] { return harness.quiet(); }, 20, "fetch error beats");
+  harness.fetch(make_fetch(random, true, kFetchBase));
+  drain(harness, 20000);
+  harness.report().check(!harness.orphans_pending(), "fetch orphan still pending");
+
+  // a fetch that stops in mid-burst gets only its missing beats as errors
+  for (unsigned after = 1; after < 4 && harness.running(); ++after) {
+    harness.withhold_read(kIdFetch, 2500, after);
+    FetchRequest request = make_fetch(random, after & 1, kFetchBase);
+    request.beats = 8;
+    request.address &= ~0xfffull;
+    harness.fetch(request);
+    harness.wait([&] { return harness.withheld_timed_out(); }, 5000, "partial fetch time-out");
+    harness.wait([&] { return harness.quiet(); }, 20, "partial fetch error beats");
+    drain(harness, 20000);
+    harness.wait([&] { return !harness.orphans_pending(); }, 5000, "late fetch beats");
+  }
+
+  // write data the slave will not take, then an engine reset
+  unsigned before = harness.orphans_seen();
+  harness.hold_wready = true;
+  harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+  harness.wait([&] { return harness.orphans_seen() > before; }, 5000, "write time-out");
+  harness.run(50);
+  harness.abort = true;
+  harness.wait([&] { return harness.idle(); }, 5000, "idle with write orphans");
+  harness.engine_reset();
+  harness.abort = false;
+  // new stores and a record wait for the orphaned write data
+  harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+  harness.record(make_record(random));
+  harness.run(800);
+  harness.hold_wready = false;
+  drain(harness, 40000);
+  harness.wait([&] { return !harness.orphans_pending(); }, 20000, "late write responses");
+
+  // a record response that never comes in time
+  harness.withhold_write(kIdRecord, 2000);
+  harness.record(make_record(random));
+  harness.wait([&] { return harness.withheld_timed_out(); }, 5000, "record time-out");
+  harness.abort = true;
+  harness.wait([&] { return harness.idle(); }, 5000, "idle with a record orphan");
+  harness.engine_reset();
+  harness.abort = false;
+  harness.wait([&] { return !harness.orphans_pending(); }, 20000, "late record response");
+  // the record port works again once its orphan is gone
+  harness.record(make_record(random));
+  drain(harness, 20000);
+  harness.report().check(harness.orphans_seen() >= 4, "%u time-outs", harness.orphans_seen());
+  harness.finish_checks();
+}
+
+// engine reset and power reset in mid-traffic, then a command in the first cycle
+void test_reset(Harness& harness) {
+  Random& random = harness.random();
+  for (unsigned round = 0; round < 6 && harness.running(); ++round) {
+    mixed_traffic(harness, 10, 8, 3, 8, 3, 0);
+    harness.run(300 + random.below(2500));
+    if (round % 2 == 0) {
+      harness.engine_reset();
+    } else {
+      harness.power_reset();
+      harness.clear_events();
+    }
+    // a command in the first cycle after the reset
+    mixed_traffic(harness, 4, 3, 1, 4, 1, 0);
+    drain(harness, 400000);
+    harness.wait([&] { return !harness.orphans_pending(); }, 20000, "orphans after reset");
+  }
+  harness.report().check(harness.loads_done() > 0 && harness.stores_done() > 0, "no traffic");
+  harness.finish_checks();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto dut = std::make_unique<Vsmn_dma>(context.get());
+  Report report(context.get(), "dma");
+  Harness harness(context.get(), dut.get(), &report);
+
+  std::string test = plusarg_str(context.get(), "scenario", report.name().c_str());
+  harness.power_on();
+  if (test.find("load") != std::string::npos) {
+    test_load(harness);
+  } else if (test.find("store") != std::string::npos) {
+    test_store(harness);
+  } else if (test.find("weight") != std::string::npos) {
+    test_weight(harness);
+  } else if (test.find("outstanding") != std::string::npos) {
+    test_outstanding(harness);
+  } else if (test.find("errors") != std::string::npos) {
+    test_errors(harness);
+  } else if (test.find("timeout") != std::string::npos) {
+    test_timeout(harness);
+  } else if (test.find("poison") != std::string::npos) {
+    test_poison(harness);
+  } else if (test.find("reset") != std::string::npos) {
+    test_reset(harness);
+  } else {
+    report.fail("unknown test %s", test.c_str());
+  }
+  dut->final();
+  return report.finish();
+}

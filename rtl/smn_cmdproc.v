@@ -1,0 +1,588 @@
+`include "smn_defs.vh"
+
+module smn_cmdproc #(
+    parameter NUM_PE     = 32,
+    parameter PE_MULTS   = 32,
+    parameter SPAD_DEPTH = 2048
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       job_start,
+    input  wire [     `SMN_TAG_W-1:0] job_tag,
+    input  wire [    `SMN_AXI_AW-1:0] job_prog_addr,
+    input  wire [`SMN_PROG_LEN_W-1:0] job_prog_len,
+    input  wire [     `SMN_SEQ_W-1:0] job_seq_len,
+    input  wire [  `SMN_HIDDEN_W-1:0] job_hidden,
+    input  wire [   `SMN_HEADS_W-1:0] job_heads,
+    input  wire [     `SMN_FFN_W-1:0] job_ffn,
+    input  wire [    `SMN_MASK_W-1:0] job_mask,
+    output wire                       job_end,
+    input  wire                       job_restart,
+    // the top level fixes this name, which is also a C library symbol
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                       abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                       idle,
+    output wire                       gemm_active,
+    output wire                       pf_req_valid,
+    input  wire                       pf_req_ready,
+    output wire [    `SMN_AXI_AW-1:0] pf_req_addr,
+    output wire [                3:0] pf_req_beats,
+    input  wire                       pf_rsp_valid,
+    input  wire [    `SMN_AXI_DW-1:0] pf_rsp_data,
+    input  wire                       pf_rsp_last,
+    input  wire                       pf_rsp_err,
+    output wire                       ld_valid,
+    input  wire                       ld_ready,
+    output wire [    `SMN_AXI_AW-1:0] ld_mem_addr,
+    output wire [   `SMN_SPAD_AW-1:0] ld_spad_addr,
+    output wire [               15:0] ld_row_bytes,
+    output wire [               15:0] ld_rows,
+    output wire [               31:0] ld_mem_stride,
+    output wire [   `SMN_SPAD_AW-1:0] ld_spad_stride,
+    input  wire                       ld_done,
+    output wire                       st_valid,
+    input  wire                       st_ready,
+    output wire [    `SMN_AXI_AW-1:0] st_mem_addr,
+    output wire [   `SMN_SPAD_AW-1:0] st_spad_addr,
+    output wire [               15:0] st_row_bytes,
+    output wire [               15:0] st_rows,
+    output wire [               31:0] st_mem_stride,
+    output wire [   `SMN_SPAD_AW-1:0] st_spad_stride,
+    input  wire                       st_done,
+    output wire                       wt_valid,
+    input  wire                       wt_ready,
+    output wire [    `SMN_AXI_AW-1:0] wt_mem_addr,
+    output wire [   `SMN_SPAD_AW-1:0] wt_spad_addr,
+    output wire [     `SMN_DIM_W+4:0] wt_payload_bytes,
+    output wire [                7:0] wt_blocks,
+    output wire [               15:0] wt_tag,
+    output wire [               15:0] wt_first_block,
+    input  wire                       wt_block_ok,
+    input  wire                       wt_done,
+    output wire                       tc_valid,
+    input  wire                       tc_ready,
+    output wire [    `SMN_MODE_W-1:0] tc_mode,
+    output wire                       tc_bank,
+    output wire                       tc_first,
+    output wire                       tc_last,
+    output wire [   `SMN_SPAD_AW-1:0] tc_w_addr,
+    output wire [               15:0] tc_w_pitch,
+    output wire                       tc_bias_en,
+    output wire [   `SMN_SPAD_AW-1:0] tc_bias_addr,
+    output wire [   `SMN_SPAD_AW-1:0] tc_x_addr,
+    output wire [               15:0] tc_x_pitch,
+    output wire [  `SMN_PSUM_ROW_W:0] tc_rows,
+    output wire [  `SMN_PSUM_ROW_W:0] tc_rows_valid,
+    output wire [                5:0] tc_k_valid,
+    output wire [                5:0] tc_n_valid,
+    input  wire                       tc_loaded,
+    output wire                       rc_valid,
+    input  wire                       rc_ready,
+    output wire                       rc_bank,
+    output wire [    `SMN_MODE_W-1:0] rc_mode,
+    output wire [   `SMN_SPAD_AW-1:0] rc_dst_addr,
+    output wire [               15:0] rc_dst_pitch,
+    output wire [  `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    output wire [                5:0] rc_cols_valid,
+    output wire [               31:0] rc_factor,
+    output wire [                5:0] rc_shift,
+    output wire                       rc_gelu,
+    output wire                       rc_gelu_load,
+    output wire                       rc_residual,
+    output wire [   `SMN_SPAD_AW-1:0] rc_res_addr,
+    output wire [                7:0] rc_res_scale,
+    output wire [                5:0] rc_res_shift,
+    input  wire                       rq_pass_done,
+    output wire                       ev_valid,
+    output wire [    `SMN_CODE_W-1:0] ev_code,
+    output wire [    `SMN_UNIT_W-1:0] ev_unit,
+    output wire [    `SMN_AXI_AW-1:0] ev_addr
+);
+
+  localparam AW = `SMN_AXI_AW;
+  localparam SAW = `SMN_SPAD_AW;
+  localparam LEN_W = `SMN_PROG_LEN_W;
+  localparam PAY_W = `SMN_DIM_W + 5;
+
+  localparam KIND_LOAD = 3'd0;
+  localparam KIND_STORE = 3'd1;
+  localparam KIND_PARAM = 3'd2;
+  localparam KIND_GEMM = 3'd3;
+  localparam KIND_BOUNDARY = 3'd4;
+  localparam KIND_END = 3'd5;
+
+  localparam CLASS_LD = 2'd0;
+  localparam CLASS_ST = 2'd1;
+  localparam CLASS_GEMM = 2'd2;
+
+  // the attention, softmax and layer-norm fields of the job are not used
+  // until those steps are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`SMN_TAG_W-1:0] unused_tag = job_tag;
+  wire [`SMN_HIDDEN_W+`SMN_HEADS_W+`SMN_FFN_W-1:0] unused_shape = {job_hidden, job_heads, job_ffn};
+  wire [`SMN_MASK_W-1:0] unused_mask = job_mask;
+  wire unused_wt_done = wt_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // job state
+  reg run_reg;
+  reg loaded_reg;
+  reg launch_reg;
+  reg halted_reg;
+  reg job_end_reg;
+  reg [AW-1:0] prog_addr_reg;
+  reg [LEN_W-1:0] prog_len_reg;
+  reg [`SMN_SEQ_W-1:0] seq_len_reg;
+  reg [LEN_W-1:0] checkpoint_reg;
+
+  wire launch = launch_reg && !abort;
+  wire flush = abort || launch;
+
+  // fetch
+  wire instr_valid;
+  wire instr_ready;
+  wire [`SMN_INSTR_W-1:0] instr_data;
+  wire [LEN_W-1:0] instr_index;
+  wire [AW-1:0] instr_addr;
+  wire instr_end;
+  wire fetch_error;
+  wire fetch_idle;
+  wire end_seen;
+
+  // decoded step
+  wire err_valid;
+  wire [`SMN_CODE_W-1:0] err_code;
+  wire [AW-1:0] err_addr;
+  wire step_valid;
+  wire step_ready;
+  wire [2:0] step_kind;
+  wire [LEN_W-1:0] step_index;
+  wire step_rd0_en;
+  wire [15:0] step_rd0_lo;
+  wire [15:0] step_rd0_hi;
+  wire step_rd1_en;
+  wire [15:0] step_rd1_lo;
+  wire [15:0] step_rd1_hi;
+  wire step_wr_en;
+  wire [15:0] step_wr_lo;
+  wire [15:0] step_wr_hi;
+  wire step_mem_en;
+  wire step_mem_write;
+  wire [35:0] step_mem_lo;
+  wire [35:0] step_mem_hi;
+  wire [AW-1:0] step_mem_addr;
+  wire [SAW-1:0] step_spad_addr;
+  wire [15:0] step_row_bytes;
+  wire [15:0] step_rows;
+  wire [31:0] step_mem_stride;
+  wire [SAW-1:0] step_spad_stride;
+  wire [SAW-1:0] step_x_addr;
+  wire [SAW-1:0] step_y_addr;
+  wire [SAW-1:0] step_r_addr;
+  wire [15:0] step_x_pitch;
+  wire [15:0] step_y_pitch;
+  wire [9:0] step_k_chunks;
+  wire [9:0] step_blocks;
+  wire [7:0] step_sub_blocks;
+  wire [PAY_W-1:0] step_payload;
+  wire [PAY_W-1:0] step_bias_offset;
+  wire [31:0] step_factor;
+  wire [5:0] step_shift;
+  wire [5:0] step_res_shift;
+  wire [7:0] step_res_scale;
+  wire step_gelu;
+  wire step_residual;
+
+  // weight records
+  wire wt_push;
+  wire wt_room;
+  wire [AW-1:0] wt_push_addr;
+  wire [15:0] wt_push_tag;
+  wire [9:0] wt_push_blocks;
+  wire [7:0] wt_push_sub_blocks;
+  wire [PAY_W-1:0] wt_push_payload;
+  wire [24:0] wt_push_sub_step;
+  wire wtload_idle;
+
+  // scoreboard
+  wire sb_go;
+  wire sb_empty;
+  wire half_load;
+  wire half_load_half;
+  wire [7:0] half_load_blocks;
+  wire half_consume;
+  wire half_consume_half;
+  wire [1:0] half_empty;
+  wire [1:0] half_ready;
+  wire [7:0] half_ok0;
+  wire [7:0] half_ok1;
+  wire halves_idle;
+  wire [1:0] bank_busy;
+
+  // tile sequencer
+  wire gemm_valid;
+  wire gemm_ready;
+  wire tc_release;
+  wire tc_half;
+  wire pass_start;
+  wire pass_start_bank;
+  wire pass_end;
+  wire pass_end_bank;
+  wire gemm_done;
+  wire tile_idle;
+
+  // dispatch in program order
+  wire dispatch_ok = step_valid && run_reg && !halted_reg && !abort;
+  wire is_ld = (step_kind == KIND_LOAD) || (step_kind == KIND_PARAM);
+  wire is_st = step_kind == KIND_STORE;
+  wire is_gemm = step_kind == KIND_GEMM;
+  wire is_barrier = (step_kind == KIND_BOUNDARY) || (step_kind == KIND_END);
+  wire drained = sb_empty && tile_idle && wtload_idle && halves_idle;
+  // a job whose program fetch failed waits at END for its abort, so a
+  // retry always finds the job still running
+  wire step_fire_barrier = dispatch_ok && is_barrier && drained
+                         && ((step_kind != KIND_END) || (fetch_idle && !fetch_error));
+
+  // job control
+  reg abort_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg        <= 1'b0;
+      loaded_reg     <= 1'b0;
+      launch_reg     <= 1'b0;
+      halted_reg     <= 1'b0;
+      job_end_reg    <= 1'b0;
+      abort_seen_reg <= 1'b0;
+    end else begin
+      job_end_reg <= 1'b0;
+      abort_seen_reg <= abort;
+      if (job_start) begin
+        loaded_reg     <= 1'b1;
+        launch_reg     <= 1'b1;
+        prog_addr_reg  <= job_prog_addr;
+        prog_len_reg   <= job_prog_len;
+        seq_len_reg    <= job_seq_len;
+        checkpoint_reg <= {LEN_W{1'b0}};
+      end else if (job_restart && loaded_reg) begin
+        launch_reg <= 1'b1;
+      end else if (launch) begin
+        launch_reg <= 1'b0;
+      end
+
+      // a job-final event is never retried, so a later restart is not ours
+      if (abort) begin
+        run_reg <= 1'b0;
+        if (halted_reg) begin
+          loaded_reg <= 1'b0;
+        end
+      end else if (launch) begin
+        run_reg <= 1'b1;
+      end
+
+      // a drain that ends without a restart retired the job, so a restart
+      // after the next descriptor fetch fails must not rerun this program
+      if (abort_seen_reg && !abort && !job_restart) begin
+        loaded_reg <= 1'b0;
+      end
+
+      if (flush) begin
+        halted_reg <= 1'b0;
+      end else if (err_valid) begin
+        halted_reg <= 1'b1;
+      end
+
+      if (step_fire_barrier) begin
+        if (step_kind == KIND_END) begin
+          job_end_reg <= 1'b1;
+          run_reg     <= 1'b0;
+          loaded_reg  <= 1'b0;
+        end else begin
+          checkpoint_reg <= step_index + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ld_valid   = dispatch_ok && is_ld && sb_go;
+  assign st_valid   = dispatch_ok && is_st && sb_go;
+  assign gemm_valid = dispatch_ok && is_gemm && sb_go;
+
+  wire ld_fire = ld_valid && ld_ready;
+  wire st_fire = st_valid && st_ready;
+  wire gemm_fire = gemm_valid && gemm_ready;
+  wire alloc = ld_fire || st_fire || gemm_fire;
+  wire [1:0] alloc_class = ld_fire ? CLASS_LD : st_fire ? CLASS_ST : CLASS_GEMM;
+
+  assign step_ready = alloc || step_fire_barrier;
+
+  assign ld_mem_addr = step_mem_addr;
+  assign ld_spad_addr = step_spad_addr;
+  assign ld_row_bytes = step_row_bytes;
+  assign ld_rows = step_rows;
+  assign ld_mem_stride = step_mem_stride;
+  assign ld_spad_stride = step_spad_stride;
+  assign st_mem_addr = step_mem_addr;
+  assign st_spad_addr = step_spad_addr;
+  assign st_row_bytes = step_row_bytes;
+  assign st_rows = step_rows;
+  assign st_mem_stride = step_mem_stride;
+  assign st_spad_stride = step_spad_stride;
+
+  smn_cmdproc_fetch u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (abort),
+      .start       (launch),
+      .start_addr  (prog_addr_reg + {{(AW - LEN_W - 6) {1'b0}}, checkpoint_reg, 6'd0}),
+      .start_count (prog_len_reg - checkpoint_reg),
+      .start_index (checkpoint_reg),
+      .stop        (end_seen),
+      .pf_req_valid(pf_req_valid),
+      .pf_req_ready(pf_req_ready),
+      .pf_req_addr (pf_req_addr),
+      .pf_req_beats(pf_req_beats),
+      .pf_rsp_valid(pf_rsp_valid),
+      .pf_rsp_data (pf_rsp_data),
+      .pf_rsp_last (pf_rsp_last),
+      .pf_rsp_err  (pf_rsp_err),
+      .instr_valid (instr_valid),
+      .instr_ready (instr_ready),
+      .instr_data  (instr_data),
+      .instr_index (instr_index),
+      .instr_addr  (instr_addr),
+      .instr_end   (instr_end),
+      .fetch_error (fetch_error),
+      .fetch_idle  (fetch_idle)
+  );
+
+  smn_cmdproc_decode #(
+      .NUM_PE    (NUM_PE),
+      .PE_MULTS  (PE_MULTS),
+      .SPAD_DEPTH(SPAD_DEPTH)
+  ) u_decode (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (flush),
+      .seq_len           (seq_len_reg),
+      .instr_valid       (instr_valid),
+      .instr_ready       (instr_ready),
+      .instr_data        (instr_data),
+      .instr_index       (instr_index),
+      .instr_addr        (instr_addr),
+      .instr_end         (instr_end),
+      .end_seen          (end_seen),
+      .err_valid         (err_valid),
+      .err_code          (err_code),
+      .err_addr          (err_addr),
+      .step_valid        (step_valid),
+      .step_ready        (step_ready),
+      .step_kind         (step_kind),
+      .step_index        (step_index),
+      .step_rd0_en       (step_rd0_en),
+      .step_rd0_lo       (step_rd0_lo),
+      .step_rd0_hi       (step_rd0_hi),
+      .step_rd1_en       (step_rd1_en),
+      .step_rd1_lo       (step_rd1_lo),
+      .step_rd1_hi       (step_rd1_hi),
+      .step_wr_en        (step_wr_en),
+      .step_wr_lo        (step_wr_lo),
+      .step_wr_hi        (step_wr_hi),
+      .step_mem_en       (step_mem_en),
+      .step_mem_write    (step_mem_write),
+      .step_mem_lo       (step_mem_lo),
+      .step_mem_hi       (step_mem_hi),
+      .step_mem_addr     (step_mem_addr),
+      .step_spad_addr    (step_spad_addr),
+      .step_row_bytes    (step_row_bytes),
+      .step_rows         (step_rows),
+      .step_mem_stride   (step_mem_stride),
+      .step_spad_stride  (step_spad_stride),
+      .step_x_addr       (step_x_addr),
+      .step_y_addr       (step_y_addr),
+      .step_r_addr       (step_r_addr),
+      .step_x_pitch      (step_x_pitch),
+      .step_y_pitch      (step_y_pitch),
+      .step_k_chunks     (step_k_chunks),
+      .step_blocks       (step_blocks),
+      .step_sub_blocks   (step_sub_blocks),
+      .step_payload      (step_payload),
+      .step_bias_offset  (step_bias_offset),
+      .step_factor       (step_factor),
+      .step_shift        (step_shift),
+      .step_res_shift    (step_res_shift),
+      .step_res_scale    (step_res_scale),
+      .step_gelu         (step_gelu),
+      .step_residual     (step_residual),
+      .wt_push           (wt_push),
+      .wt_room           (wt_room),
+      .wt_push_addr      (wt_push_addr),
+      .wt_push_tag       (wt_push_tag),
+      .wt_push_blocks    (wt_push_blocks),
+      .wt_push_sub_blocks(wt_push_sub_blocks),
+      .wt_push_payload   (wt_push_payload),
+      .wt_push_sub_step  (wt_push_sub_step)
+  );
+
+  smn_cmdproc_wtload u_wtload (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (flush),
+      .push            (wt_push),
+      .room            (wt_room),
+      .push_addr       (wt_push_addr),
+      .push_tag        (wt_push_tag),
+      .push_blocks     (wt_push_blocks),
+      .push_sub_blocks (wt_push_sub_blocks),
+      .push_payload    (wt_push_payload),
+      .push_sub_step   (wt_push_sub_step),
+      .half_empty      (half_empty),
+      .wt_valid        (wt_valid),
+      .wt_ready        (wt_ready),
+      .wt_mem_addr     (wt_mem_addr),
+      .wt_spad_addr    (wt_spad_addr),
+      .wt_payload_bytes(wt_payload_bytes),
+      .wt_blocks       (wt_blocks),
+      .wt_tag          (wt_tag),
+      .wt_first_block  (wt_first_block),
+      .half_load       (half_load),
+      .half_load_half  (half_load_half),
+      .half_load_blocks(half_load_blocks),
+      .idle            (wtload_idle)
+  );
+
+  smn_scoreboard u_scoreboard (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (flush),
+      .cand_valid       (step_valid && !is_barrier),
+      .cand_take        (step_ready),
+      .cand_rd0_en      (step_rd0_en),
+      .cand_rd0_lo      (step_rd0_lo),
+      .cand_rd0_hi      (step_rd0_hi),
+      .cand_rd1_en      (step_rd1_en),
+      .cand_rd1_lo      (step_rd1_lo),
+      .cand_rd1_hi      (step_rd1_hi),
+      .cand_wr_en       (step_wr_en),
+      .cand_wr_lo       (step_wr_lo),
+      .cand_wr_hi       (step_wr_hi),
+      .cand_mem_en      (step_mem_en),
+      .cand_mem_write   (step_mem_write),
+      .cand_mem_lo      (step_mem_lo),
+      .cand_mem_hi      (step_mem_hi),
+      .alloc            (alloc),
+      .alloc_class      (alloc_class),
+      .ld_done          (ld_done && run_reg),
+      .st_done          (st_done && run_reg),
+      .gemm_done        (gemm_done),
+      .go               (sb_go),
+      .empty            (sb_empty),
+      .half_load        (half_load),
+      .half_load_half   (half_load_half),
+      .half_load_blocks (half_load_blocks),
+      .wt_block_ok      (wt_block_ok && run_reg),
+      .half_consume     (half_consume),
+      .half_consume_half(half_consume_half),
+      .tc_fire          (tc_valid && tc_ready),
+      .tc_release       (tc_release),
+      .tc_half          (tc_half),
+      .tc_loaded        (tc_loaded && run_reg),
+      .half_empty       (half_empty),
+      .half_ready       (half_ready),
+      .half_ok0         (half_ok0),
+      .half_ok1         (half_ok1),
+      .halves_idle      (halves_idle),
+      .pass_start       (pass_start),
+      .pass_start_bank  (pass_start_bank),
+      .pass_end         (pass_end),
+      .pass_end_bank    (pass_end_bank),
+      .bank_busy        (bank_busy)
+  );
+
+  smn_tile_seq #(
+      .NUM_PE  (NUM_PE),
+      .PE_MULTS(PE_MULTS)
+  ) u_tile_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (flush),
+      .seq_len          (seq_len_reg),
+      .gemm_valid       (gemm_valid),
+      .gemm_ready       (gemm_ready),
+      .gemm_x_addr      (step_x_addr),
+      .gemm_y_addr      (step_y_addr),
+      .gemm_r_addr      (step_r_addr),
+      .gemm_x_pitch     (step_x_pitch),
+      .gemm_y_pitch     (step_y_pitch),
+      .gemm_k_chunks    (step_k_chunks),
+      .gemm_blocks      (step_blocks),
+      .gemm_sub_blocks  (step_sub_blocks),
+      .gemm_payload     (step_payload),
+      .gemm_bias_offset (step_bias_offset),
+      .gemm_factor      (step_factor),
+      .gemm_shift       (step_shift),
+      .gemm_res_shift   (step_res_shift),
+      .gemm_res_scale   (step_res_scale),
+      .gemm_gelu        (step_gelu),
+      .gemm_residual    (step_residual),
+      .half_ready       (half_ready),
+      .half_ok0         (half_ok0),
+      .half_ok1         (half_ok1),
+      .half_consume     (half_consume),
+      .half_consume_half(half_consume_half),
+      .tc_valid         (tc_valid),
+      .tc_ready         (tc_ready),
+      .tc_mode          (tc_mode),
+      .tc_bank          (tc_bank),
+      .tc_first         (tc_first),
+      .tc_last          (tc_last),
+      .tc_w_addr        (tc_w_addr),
+      .tc_w_pitch       (tc_w_pitch),
+      .tc_bias_en       (tc_bias_en),
+      .tc_bias_addr     (tc_bias_addr),
+      .tc_x_addr        (tc_x_addr),
+      .tc_x_pitch       (tc_x_pitch),
+      .tc_rows          (tc_rows),
+      .tc_rows_valid    (tc_rows_valid),
+      .tc_k_valid       (tc_k_valid),
+      .tc_n_valid       (tc_n_valid),
+      .tc_release       (tc_release),
+      .tc_half          (tc_half),
+      .rc_valid         (rc_valid),
+      .rc_ready         (rc_ready),
+      .rc_bank          (rc_bank),
+      .rc_mode          (rc_mode),
+      .rc_dst_addr      (rc_dst_addr),
+      .rc_dst_pitch     (rc_dst_pitch),
+      .rc_rows_valid    (rc_rows_valid),
+      .rc_cols_valid    (rc_cols_valid),
+      .rc_factor        (rc_factor),
+      .rc_shift         (rc_shift),
+      .rc_gelu          (rc_gelu),
+      .rc_gelu_load     (rc_gelu_load),
+      .rc_residual      (rc_residual),
+      .rc_res_addr      (rc_res_addr),
+      .rc_res_scale     (rc_res_scale),
+      .rc_res_shift     (rc_res_shift),
+      .rq_pass_done     (rq_pass_done && run_reg),
+      .pass_start       (pass_start),
+      .pass_start_bank  (pass_start_bank),
+      .pass_end         (pass_end),
+      .pass_end_bank    (pass_end_bank),
+      .gemm_done        (gemm_done),
+      .gemm_active      (gemm_active),
+      .idle             (tile_idle)
+  );
+
+  // events
+  assign ev_valid = err_valid;
+  assign ev_code  = err_code;
+  assign ev_unit  = `SMN_UNIT_CMDPROC;
+  assign ev_addr  = err_addr;
+
+  assign job_end  = job_end_reg;
+  assign idle     = !run_reg && !launch_reg && fetch_idle && tile_idle && wtload_idle && sb_empty;
+
+
+endmodule

@@ -1,0 +1,129 @@
+`include "smn_defs.vh"
+
+module smn_cmdproc_wtload (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    clear,
+    input  wire                    push,
+    output wire                    room,
+    input  wire [ `SMN_AXI_AW-1:0] push_addr,
+    input  wire [            15:0] push_tag,
+    input  wire [             9:0] push_blocks,
+    input  wire [             7:0] push_sub_blocks,
+    input  wire [  `SMN_DIM_W+4:0] push_payload,
+    input  wire [            24:0] push_sub_step,
+    input  wire [             1:0] half_empty,
+    output wire                    wt_valid,
+    input  wire                    wt_ready,
+    output wire [ `SMN_AXI_AW-1:0] wt_mem_addr,
+    output wire [`SMN_SPAD_AW-1:0] wt_spad_addr,
+    output wire [  `SMN_DIM_W+4:0] wt_payload_bytes,
+    output wire [             7:0] wt_blocks,
+    output wire [            15:0] wt_tag,
+    output wire [            15:0] wt_first_block,
+    output wire                    half_load,
+    output wire                    half_load_half,
+    output wire [             7:0] half_load_blocks,
+    output wire                    idle
+);
+
+  localparam AW = `SMN_AXI_AW;
+  localparam SAW = `SMN_SPAD_AW;
+  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam DEPTH = 2;
+  localparam REC_W = AW + 16 + 10 + 8 + PAY_W + 25;
+  localparam [SAW-1:0] HALF1_BASE = 21'h20000;
+
+  // queued gemm records
+  reg  [REC_W-1:0] queue_reg                                      [0:DEPTH-1];
+  reg              queue_head_reg;
+  reg              queue_tail_reg;
+  reg  [      1:0] queue_count_reg;
+
+  // sub-stage walk of the active record
+  reg              active_reg;
+  reg  [   AW-1:0] addr_reg;
+  reg  [     15:0] tag_reg;
+  reg  [      9:0] first_reg;
+  reg  [      9:0] left_reg;
+  reg  [      7:0] sub_reg;
+  reg  [PAY_W-1:0] payload_reg;
+  reg  [     24:0] step_reg;
+  reg  [      7:0] this_reg;
+  reg              half_reg;
+
+  wire [REC_W-1:0] head_rec = queue_reg[queue_head_reg];
+  wire             pop = !active_reg && (queue_count_reg != 2'd0);
+  wire             fire = wt_valid && wt_ready;
+  wire [      9:0] left_next = left_reg - {2'd0, this_reg};
+
+  wire [   AW-1:0] head_addr;
+  wire [     15:0] head_tag;
+  wire [      9:0] head_blocks;
+  wire [      7:0] head_sub;
+  wire [PAY_W-1:0] head_payload;
+  wire [     24:0] head_step;
+
+  assign {head_addr, head_tag, head_blocks, head_sub, head_payload, head_step} = head_rec;
+
+  always @(posedge clk) begin
+    if (push) begin
+      queue_reg[queue_tail_reg] <= {
+        push_addr, push_tag, push_blocks, push_sub_blocks, push_payload, push_sub_step
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      queue_head_reg  <= 1'b0;
+      queue_tail_reg  <= 1'b0;
+      queue_count_reg <= 2'd0;
+      active_reg      <= 1'b0;
+      half_reg        <= 1'b0;
+    end else begin
+      if (push) begin
+        queue_tail_reg <= !queue_tail_reg;
+      end
+      if (pop) begin
+        queue_head_reg <= !queue_head_reg;
+      end
+      queue_count_reg <= queue_count_reg + (push ? 2'd1 : 2'd0) - (pop ? 2'd1 : 2'd0);
+
+      if (pop) begin
+        active_reg  <= 1'b1;
+        addr_reg    <= head_addr;
+        tag_reg     <= head_tag;
+        first_reg   <= 10'd0;
+        left_reg    <= head_blocks;
+        sub_reg     <= head_sub;
+        payload_reg <= head_payload;
+        step_reg    <= head_step;
+        this_reg    <= ({2'd0, head_sub} < head_blocks) ? head_sub : head_blocks[7:0];
+      end else if (fire) begin
+        half_reg  <= !half_reg;
+        addr_reg  <= addr_reg + {{(AW - 25) {1'b0}}, step_reg};
+        first_reg <= first_reg + {2'd0, this_reg};
+        left_reg  <= left_next;
+        this_reg  <= ({2'd0, sub_reg} < left_next) ? sub_reg : left_next[7:0];
+        if (left_next == 10'd0) begin
+          active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign room             = queue_count_reg != DEPTH[1:0];
+  assign wt_valid         = active_reg && half_empty[half_reg];
+  assign wt_mem_addr      = addr_reg;
+  assign wt_spad_addr     = half_reg ? HALF1_BASE : {SAW{1'b0}};
+  assign wt_payload_bytes = payload_reg;
+  assign wt_blocks        = this_reg;
+  assign wt_tag           = tag_reg;
+  assign wt_first_block   = {6'd0, first_reg};
+  assign half_load        = fire;
+  assign half_load_half   = half_reg;
+  assign half_load_blocks = this_reg;
+  assign idle             = !active_reg && (queue_count_reg == 2'd0);
+
+endmodule

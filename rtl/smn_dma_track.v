@@ -1,0 +1,149 @@
+`include "smn_defs.vh"
+
+module smn_dma_track #(
+    parameter DEPTH  = 32,
+    parameter INFO_W = 8
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       engine_rst_n,
+    input  wire                       abort_mark,
+    input  wire [               31:0] now,
+    input  wire [               31:0] cfg_timeout,
+    input  wire                       push,
+    input  wire [    `SMN_AXI_AW-1:0] push_addr,
+    input  wire [         INFO_W-1:0] push_info,
+    input  wire                       push_orphan,
+    output wire [$clog2(DEPTH+1)-1:0] count,
+    output wire                       live,
+    output wire                       orphans,
+    output wire                       head_valid,
+    output wire [    `SMN_AXI_AW-1:0] head_addr,
+    output wire [         INFO_W-1:0] head_info,
+    output wire                       head_drop,
+    output wire                       head_orphan,
+    input  wire                       pop,
+    output wire                       tmo_valid,
+    output wire [    `SMN_AXI_AW-1:0] tmo_addr,
+    output wire [         INFO_W-1:0] tmo_info,
+    output wire                       tmo_head,
+    input  wire                       tmo_take
+);
+
+  localparam AW = `SMN_AXI_AW;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam CNT_W = $clog2(DEPTH + 1);
+
+  reg  [    AW-1:0] addr_mem           [0:DEPTH-1];
+  reg  [      31:0] time_mem           [0:DEPTH-1];
+  reg  [INFO_W-1:0] info_mem           [0:DEPTH-1];
+
+  reg  [ PTR_W-1:0] head_reg;
+  reg  [ PTR_W-1:0] tail_reg;
+  reg  [ CNT_W-1:0] count_reg;
+  reg  [ CNT_W-1:0] orphan_reg;
+  reg  [ CNT_W-1:0] drop_reg;
+
+  reg               index_valid_reg;
+  reg  [ PTR_W-1:0] index_reg;
+  reg               age_valid_reg;
+  reg  [ PTR_W-1:0] age_index_reg;
+  reg  [      31:0] age_reg;
+  reg  [      31:0] limit_reg;
+
+  wire [ PTR_W-1:0] live_index;
+  wire              has_live;
+  wire              live_pops;
+  wire [ CNT_W-1:0] count_next;
+  wire [ CNT_W-1:0] orphan_mid;
+  wire [ CNT_W-1:0] drop_mid;
+  wire              push_counts_orphan;
+
+  assign live_index = head_reg + orphan_reg[PTR_W-1:0];
+  assign has_live = (count_reg != orphan_reg);
+  assign live_pops = pop && (orphan_reg == {CNT_W{1'b0}});
+
+  assign count = count_reg;
+  assign live = has_live;
+  assign orphans = (orphan_reg != {CNT_W{1'b0}});
+
+  assign head_valid = (count_reg != {CNT_W{1'b0}});
+  assign head_addr = addr_mem[head_reg];
+  assign head_info = info_mem[head_reg];
+  assign head_drop = (drop_reg != {CNT_W{1'b0}});
+  assign head_orphan = orphans;
+
+  // entries
+  always @(posedge clk) begin
+    if (push) begin
+      addr_mem[tail_reg] <= push_addr;
+      time_mem[tail_reg] <= now;
+      info_mem[tail_reg] <= push_info;
+    end
+  end
+
+  // orphans and dropped entries form a prefix of the queue
+  assign push_counts_orphan = push && push_orphan;
+  assign count_next = count_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
+  assign orphan_mid = orphan_reg - {{(CNT_W - 1) {1'b0}}, pop && orphans} +
+      {{(CNT_W - 1) {1'b0}}, tmo_take} + {{(CNT_W - 1) {1'b0}}, push_counts_orphan};
+  assign drop_mid = drop_reg - {{(CNT_W - 1) {1'b0}}, pop && head_drop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg   <= {PTR_W{1'b0}};
+      tail_reg   <= {PTR_W{1'b0}};
+      count_reg  <= {CNT_W{1'b0}};
+      orphan_reg <= {CNT_W{1'b0}};
+      drop_reg   <= {CNT_W{1'b0}};
+    end else begin
+      if (push) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (pop) begin
+        head_reg <= head_reg + 1'b1;
+      end
+      count_reg <= count_next;
+      if (!engine_rst_n) begin
+        orphan_reg <= count_next;
+        drop_reg   <= count_next;
+      end else begin
+        orphan_reg <= orphan_mid;
+        if (abort_mark) begin
+          drop_reg <= count_next;
+        end else if (orphan_mid > drop_mid) begin
+          drop_reg <= orphan_mid;
+        end else begin
+          drop_reg <= drop_mid;
+        end
+      end
+    end
+  end
+
+  // only the oldest live entry is timed because it always expires first, and its
+  // age lags by two cycles, which only delays the event
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      index_valid_reg <= 1'b0;
+      age_valid_reg <= 1'b0;
+      limit_reg <= 32'd0;
+    end else begin
+      index_valid_reg <= has_live && (cfg_timeout != 32'd0);
+      age_valid_reg <= index_valid_reg;
+      limit_reg <= cfg_timeout;
+    end
+  end
+
+  always @(posedge clk) begin
+    index_reg <= live_index;
+    age_index_reg <= index_reg;
+    age_reg <= now - time_mem[index_reg];
+  end
+
+  assign tmo_valid = age_valid_reg && (age_reg >= limit_reg) && (limit_reg != 32'd0) &&
+      has_live && (age_index_reg == live_index) && !live_pops && engine_rst_n;
+  assign tmo_addr = addr_mem[age_index_reg];
+  assign tmo_info = info_mem[age_index_reg];
+  assign tmo_head = !orphans;
+
+endmodule
