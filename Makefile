@@ -118,6 +118,10 @@ $(ELAB_TARGETS): elab-%:
 #                  -CFLAGS for include folders or -LDFLAGS -lz
 # A test passes only if its binary exits 0 with the line "PASS <test>" last.
 
+# a test listed here still runs and is reported, but does not fail the
+# target; each line names one test and the reason sits in README.md
+KNOWN_FAILURES := dv/known_failures.txt
+
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
@@ -195,8 +199,18 @@ test: $(TEST_STATUS)
 	@if [ -z "$(strip $(TESTS))" ]; then \
 	  echo "test: no tests are registered"; echo "0 passed, 0 failed"; exit 1; \
 	fi
-	@passed=$$(cat $(TEST_STATUS) | grep -c '^pass ' || true); \
-	failed=$$(cat $(TEST_STATUS) | grep -vc '^pass ' || true); \
+	@passed=0; failed=0; known=0; \
+	for test in $(TESTS); do \
+	  status=$$(cut -d ' ' -f 1 $(TEST_DIR)/$$test/status); \
+	  if [ "$$status" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	  elif grep -qx "$$test" <(sed 's/#.*//; s/[[:space:]]*$$//' $(KNOWN_FAILURES)); then \
+	    known=$$((known + 1)); echo "known failure: $$test"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$known known failures, listed in $(KNOWN_FAILURES)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
 

@@ -254,9 +254,12 @@ The command queue pulses ``job_start`` with the descriptor fields once a
 descriptor and its mask have been fetched and checked, and holds
 ``job_active`` from the start of the descriptor fetch until ``retire_done``.
 The command processor pulses ``job_end`` when END has completed. The error
-manager pulses ``job_restart`` after a drain that ends in a retry. The command
-queue then fetches the descriptor again if the job had not started, and the
-command processor restarts at its checkpoint.
+manager pulses ``job_restart`` after a drain that ends in a retry, in the
+cycle in which ``engine_abort`` falls. The command queue then fetches the
+descriptor again if the job had not started, and the command processor
+restarts at its checkpoint. A drain whose abort falls without ``job_restart``
+ended in a retirement, so the command processor drops the job and ignores a
+later restart, which belongs to the next job's descriptor fetch.
 
 The error manager alone decides how a job retires. It pulses
 ``retire_valid`` with the status, the number of attempts, whether a

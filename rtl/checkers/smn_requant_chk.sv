@@ -62,7 +62,7 @@ module smn_requant_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rc_valid |-> rc_dst_addr[1:0] == 2'd0 && rc_rows_valid != 0 &&
                                 rc_rows_valid <= `SMN_PSUM_ROWS && rc_cols_valid != 0 &&
-                                rc_cols_valid <= NUM_PE);
+                                32'(rc_cols_valid) <= NUM_PE);
 
   residual_rows_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,7 +122,7 @@ module smn_requant_chk #(
 
   // saturation count
   count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) sat_inc <= NUM_PE / 2);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sat_inc) <= NUM_PE / 2);
 
 endmodule
 
