@@ -138,10 +138,17 @@ scratchpad. The command processor uses it to release a weight half.
 
 A command starts streaming when its tile is loaded, the previous command has
 streamed its last row, and, for a ``tc_first`` command, ``bank_free[tc_bank]``
-is high. In the cycle it starts, the array asserts ``ac_bias_valid`` with
-``ac_bias_bank`` and the command's biases (zero without ``tc_bias_en``). This
-is the moment the bank is taken, so biases fetched early wait in the array
-until the requantizer has released the bank.
+is high. In the cycle after that decision, the array asserts
+``ac_bias_valid`` with ``ac_bias_bank`` and the command's biases (zero without
+``tc_bias_en``). This is the moment the bank is taken, so biases fetched early
+wait in the array until the requantizer has released the bank.
+
+The stream keeps an eight-row buffer and reserves a slot for every read it
+issues. A row reaches the ``ac_*`` outputs seven cycles after it leaves the
+buffer (issue, fan-out, operands, products, groups of four, trees A and B,
+combined sum). The next command's first row follows the current command's
+last row with no gap when its tile is loaded. ``busy`` is high for every row
+below ``tc_rows_valid`` that enters the array.
 
 Array to accumulator
 --------------------
@@ -150,7 +157,9 @@ The array delivers one row per cycle in stream order on ``ac_valid``, with
 ``ac_bank``, ``ac_row``, ``ac_first`` (copied from ``tc_first``), ``ac_end``
 (the last row of a ``tc_last`` command) and ``ac_data`` (element ``p`` in bits
 ``[32p+31:32p]``). Rows of one bank are never revisited within eight cycles.
-The array never stalls a row once it has started a command.
+Rows stay in order and the pipeline after the stream never stalls. If the
+``str`` port is refused grants for longer than the buffer's lead, a gap of
+idle cycles appears between rows of a started command.
 
 The accumulator owns the bank states. A bank is free after the sweep. It is
 filling from the cycle of ``ac_bias_valid``, when the biases are latched into

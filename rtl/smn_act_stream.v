@@ -1,0 +1,233 @@
+`include "smn_defs.vh"
+
+module smn_act_stream #(
+    parameter PE_MULTS = 32
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    // abort is the engine-wide port name, also a C library symbol in the simulation model
+    // verilator lint_off SYMRSVDWORD
+    input  wire                     abort,
+    // verilator lint_on SYMRSVDWORD
+    output wire                     idle,
+    input  wire                     start,
+    input  wire [  `SMN_MODE_W-1:0] start_mode,
+    input  wire [ `SMN_SPAD_AW-1:2] start_x_addr,
+    input  wire [             15:2] start_x_pitch,
+    input  wire [`SMN_PSUM_ROW_W:0] start_rows,
+    input  wire [`SMN_PSUM_ROW_W:0] start_rows_valid,
+    input  wire [              5:0] start_k_valid,
+    output wire                     head_ready,
+    input  wire                     pop,
+    output wire [   PE_MULTS*8-1:0] head_act,
+    output wire                     head_signed,
+    output wire                     head_wide,
+    output wire                     str_req_valid,
+    input  wire                     str_req_ready,
+    output wire [ `SMN_SPAD_AW-1:0] str_req_addr,
+    input  wire                     str_rsp_valid,
+    // small builds leave the top of the window unused
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [  `SMN_AXI_DW-1:0] str_rsp_data
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam HALF = PE_MULTS / 2;
+  localparam SAW = `SMN_SPAD_AW;
+  localparam LAT = `SMN_SPAD_RD_LAT;
+  localparam ROW_W = `SMN_PSUM_ROW_W + 1;
+  localparam WORD_SHIFT = 32;
+  // an entry keeps only the bytes a row can use
+  localparam ENTRY_W = PE_MULTS * 8 > HALF * 8 + WORD_SHIFT ? PE_MULTS * 8 : HALF * 8 + WORD_SHIFT;
+  // four cycles of latency and two of bookkeeping, plus slack for lost grants
+  localparam DEPTH = 8;
+  localparam PTR_W = 3;
+
+  // command waiting for the fetch side
+  reg                          wait_valid_reg;
+  reg  [      `SMN_MODE_W-1:0] wait_mode_reg;
+  reg  [              SAW-1:2] wait_addr_reg;
+  reg  [                 15:2] wait_pitch_reg;
+  reg  [            ROW_W-1:0] wait_rows_reg;
+  reg  [            ROW_W-1:0] wait_rows_valid_reg;
+  reg  [                  5:0] wait_k_valid_reg;
+
+  // command being fetched
+  reg                          fetch_valid_reg;
+  reg  [      `SMN_MODE_W-1:0] fetch_mode_reg;
+  reg  [              SAW-1:2] fetch_addr_reg;
+  reg  [                 15:2] fetch_pitch_reg;
+  reg  [            ROW_W-1:0] fetch_row_reg;
+  reg  [            ROW_W-1:0] fetch_rows_reg;
+  reg  [            ROW_W-1:0] fetch_rows_valid_reg;
+  reg  [                  5:0] fetch_k_valid_reg;
+
+  // row buffer, an entry is reserved when its read is issued
+  reg  [            PTR_W-1:0] write_ptr_reg;
+  reg  [            PTR_W-1:0] read_ptr_reg;
+  reg  [              PTR_W:0] used_reg;
+  reg  [            DEPTH-1:0] ready_reg;
+  reg  [            DEPTH-1:0] zero_reg;
+  reg  [            DEPTH-1:0] shift_reg;
+  reg  [DEPTH*`SMN_MODE_W-1:0] mode_reg;
+  reg  [          DEPTH*6-1:0] k_valid_reg;
+  reg  [    DEPTH*ENTRY_W-1:0] data_reg;
+
+  // reads in flight
+  reg  [              LAT-1:0] flight_valid_reg;
+  reg  [              LAT-1:0] flight_live_reg;
+  reg  [        LAT*PTR_W-1:0] flight_slot_reg;
+
+  wire                         room;
+  wire                         row_read;
+  wire                         allocate;
+  wire                         handshake;
+  wire                         fetch_last;
+  wire                         fetch_load;
+  wire                         rsp_live;
+  wire [            PTR_W-1:0] rsp_slot;
+  wire [          ENTRY_W-1:0] head_data;
+  wire [           HALF*8-1:0] head_shifted;
+  wire [      `SMN_MODE_W-1:0] head_mode;
+  wire [                  5:0] head_k_valid;
+
+  // fetch side
+  assign room = used_reg != DEPTH[PTR_W:0];
+  assign row_read = fetch_row_reg < fetch_rows_valid_reg;
+  assign str_req_valid = fetch_valid_reg && room && row_read && !abort;
+  assign str_req_addr = {fetch_addr_reg[SAW-1:3], 3'b000};
+  assign handshake = str_req_valid && str_req_ready;
+  assign allocate = handshake || (fetch_valid_reg && room && !row_read && !abort);
+  assign fetch_last = fetch_row_reg == fetch_rows_reg - 1'b1;
+
+  // the next command follows the last row of the current one with no gap
+  assign fetch_load = wait_valid_reg && (!fetch_valid_reg || (allocate && fetch_last));
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      wait_valid_reg  <= 1'b0;
+      fetch_valid_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        wait_valid_reg <= 1'b1;
+      end else if (fetch_load) begin
+        wait_valid_reg <= 1'b0;
+      end
+      if (fetch_load) begin
+        fetch_valid_reg <= 1'b1;
+      end else if (allocate && fetch_last) begin
+        fetch_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      wait_mode_reg       <= start_mode;
+      wait_addr_reg       <= start_x_addr;
+      wait_pitch_reg      <= start_x_pitch;
+      wait_rows_reg       <= start_rows;
+      wait_rows_valid_reg <= start_rows_valid;
+      wait_k_valid_reg    <= start_k_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_load) begin
+      fetch_mode_reg       <= wait_mode_reg;
+      fetch_addr_reg       <= wait_addr_reg;
+      fetch_pitch_reg      <= wait_pitch_reg;
+      fetch_row_reg        <= {ROW_W{1'b0}};
+      fetch_rows_reg       <= wait_rows_reg;
+      fetch_rows_valid_reg <= wait_rows_valid_reg;
+      fetch_k_valid_reg    <= wait_k_valid_reg;
+    end else if (allocate) begin
+      fetch_row_reg  <= fetch_row_reg + 1'b1;
+      fetch_addr_reg <= fetch_addr_reg + {{(SAW - 16) {1'b0}}, fetch_pitch_reg};
+    end
+  end
+
+  // buffer pointers
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+      used_reg      <= {(PTR_W + 1) {1'b0}};
+      ready_reg     <= {DEPTH{1'b0}};
+    end else begin
+      if (allocate) begin
+        write_ptr_reg <= write_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+      end
+      used_reg <= used_reg + {{PTR_W{1'b0}}, allocate} - {{PTR_W{1'b0}}, pop};
+      ready_reg <= (ready_reg
+                    | ({{(DEPTH - 1) {1'b0}}, allocate && !row_read} << write_ptr_reg)
+                    | ({{(DEPTH - 1) {1'b0}}, rsp_live} << rsp_slot))
+                   & ~({{(DEPTH - 1) {1'b0}}, pop} << read_ptr_reg);
+    end
+  end
+
+  // entry contents
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      localparam [PTR_W-1:0] SLOT = e;
+      always @(posedge clk) begin
+        if (allocate && write_ptr_reg == SLOT) begin
+          zero_reg[e]                          <= !row_read;
+          shift_reg[e]                         <= fetch_addr_reg[2];
+          mode_reg[e*`SMN_MODE_W+:`SMN_MODE_W] <= fetch_mode_reg;
+          k_valid_reg[e*6+:6]                  <= fetch_k_valid_reg;
+        end
+        if (rsp_live && rsp_slot == SLOT) begin
+          data_reg[e*ENTRY_W+:ENTRY_W] <= str_rsp_data[ENTRY_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // every read is answered exactly LAT cycles after its handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid_reg <= {LAT{1'b0}};
+      flight_live_reg  <= {LAT{1'b0}};
+    end else begin
+      flight_valid_reg <= {flight_valid_reg[LAT-2:0], handshake};
+      flight_live_reg  <= {flight_live_reg[LAT-2:0] & {(LAT - 1) {!abort}}, handshake};
+    end
+  end
+
+  always @(posedge clk) begin
+    flight_slot_reg <= {flight_slot_reg[(LAT-1)*PTR_W-1:0], write_ptr_reg};
+  end
+
+  assign rsp_live = str_rsp_valid && flight_live_reg[LAT-1] && !abort;
+  assign rsp_slot = flight_slot_reg[(LAT-1)*PTR_W+:PTR_W];
+
+  // head row, duplicated onto both halves in the 8x8 modes
+  assign head_ready = used_reg != {(PTR_W + 1) {1'b0}} && ready_reg[read_ptr_reg];
+  assign head_data = data_reg[read_ptr_reg*ENTRY_W+:ENTRY_W];
+  assign head_shifted = shift_reg[read_ptr_reg] ? head_data[WORD_SHIFT+:HALF*8] : head_data[HALF*8-1:0];
+  assign head_mode = mode_reg[read_ptr_reg*`SMN_MODE_W+:`SMN_MODE_W];
+  assign head_k_valid = k_valid_reg[read_ptr_reg*6+:6];
+  assign head_wide = head_mode != `SMN_MODE_8X4;
+  assign head_signed = head_mode != `SMN_MODE_AV;
+
+  genvar m;
+  generate
+    for (m = 0; m < PE_MULTS; m = m + 1) begin : g_lane
+      localparam [5:0] LANE = m;
+      localparam integer PAIR_INDEX = m % HALF;
+      localparam [5:0] PAIR = PAIR_INDEX[5:0];
+      wire keep = !zero_reg[read_ptr_reg] && (head_wide ? PAIR < head_k_valid : LANE < head_k_valid);
+      assign head_act[m*8+:8] = !keep ? 8'd0 :
+                                head_wide ? head_shifted[(m%HALF)*8+:8] : head_data[m*8+:8];
+    end
+  endgenerate
+
+  assign idle = !wait_valid_reg && !fetch_valid_reg && used_reg == {(PTR_W + 1) {1'b0}}
+                && flight_valid_reg == {LAT{1'b0}};
+
+endmodule
