@@ -516,7 +516,9 @@ module smn_errmgr #(
   assign job_restart = job_restart_reg;
   assign engine_abort = abort_reg;
   assign write_gate_open = gate_open_reg;
-  assign engine_rst_n = engine_rst_n_reg;
+  // rst_n is folded in so that the engine is in reset from the first cycle
+  // of rst_n, before the register has been reset itself
+  assign engine_rst_n = engine_rst_n_reg && rst_n;
   assign engine_halted = halted_reg;
   assign engine_resetting = resetting_reg;
 

@@ -1,0 +1,53 @@
+# model self-test, with the float and NumPy bounds on its results
+MODEL_CPP := dv/model/smn_model.cpp dv/model/smn_arith.cpp dv/model/smn_image.cpp
+DV_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/top -LDFLAGS -lz
+
+TESTS += model_selftest
+model_selftest_TOP := smn_model_shell
+model_selftest_RTL := dv/model/smn_model_shell.v
+model_selftest_CPP := dv/model/model_test.cpp $(MODEL_CPP)
+model_selftest_FLAGS := $(DV_CFLAGS)
+model_selftest_POST := python3 $(CURDIR)/dv/scripts/check_nonlinear.py nonlinear_rows.txt && \
+	python3 $(CURDIR)/dv/scripts/check_gemm.py model_gemm_*.txt
+
+# memory slave against a scripted master
+TESTS += axi_mem_selftest
+axi_mem_selftest_MODEL := model_selftest_shell
+model_selftest_shell_TOP := smn_model_shell
+model_selftest_shell_RTL := dv/model/smn_model_shell.v
+model_selftest_shell_CPP := dv/top/axi_mem_test.cpp
+model_selftest_shell_FLAGS := $(DV_CFLAGS)
+
+# top level, default build
+TOP_CPP := dv/top/smn_top_tb.cpp $(MODEL_CPP)
+TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
+	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
+	perf_layer ring_control
+GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
+
+top_default_TOP := smn_npu_top
+top_default_RTL := -f rtl/build_default.f -f rtl/smn_models.f -f rtl/smn_checkers.f
+top_default_CPP := $(TOP_CPP)
+top_default_FLAGS := $(DV_CFLAGS)
+
+TESTS += $(addprefix top_,$(TOP_CASES)) top_gemm_random_seed2
+$(foreach case,$(TOP_CASES),$(eval top_$(case)_MODEL := top_default))
+top_gemm_random_seed2_MODEL := top_default
+top_gemm_random_seed2_SEED := 2
+top_gemm_random_seed2_ARGS := +case=gemm_random
+top_gemm_random_POST := $(GEMM_CHECK)
+top_gemm_random_seed2_POST := $(GEMM_CHECK)
+top_gemm_boundary_POST := $(GEMM_CHECK)
+top_bias_latch_POST := $(GEMM_CHECK)
+top_perf_layer_POST := $(GEMM_CHECK)
+
+# top level, smallest build
+top_d256_TOP := smn_npu_top
+top_d256_RTL := -f rtl/build_pe8_m8_d256.f -f rtl/smn_models.f -f rtl/smn_checkers.f
+top_d256_CPP := $(TOP_CPP)
+top_d256_FLAGS := $(DV_CFLAGS) -CFLAGS -DSMN_NUM_PE=8 -CFLAGS -DSMN_PE_MULTS=8 -CFLAGS -DSMN_SPAD_DEPTH=256
+
+D256_CASES := nofit gemm_boundary malformed
+TESTS += $(addprefix top_d256_,$(D256_CASES))
+$(foreach case,$(D256_CASES),$(eval top_d256_$(case)_MODEL := top_d256))
+top_d256_gemm_boundary_POST := $(GEMM_CHECK)
