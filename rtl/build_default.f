@@ -1,0 +1,1 @@
+-f rtl/smn_npu.f
