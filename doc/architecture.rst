@@ -81,5 +81,6 @@ Clocking and timing
 There is one clock at 400 MHz (2.5 ns). At the slow corner a 32-bit add
 takes about 1.1 ns, so the adder trees, the requantizer's 32 x 32 multiply and
 the scratchpad crossbar are pipelined with registers around every RAM macro.
-The scratchpad uses 130 ``fakeram7_2048x39`` macros and the partial-sum banks
-34 ``fakeregfile_64x64`` macros, all reached through the RAM wrappers.
+The scratchpad uses 130 ``fakeram7_2048x39`` macros. The partial-sum banks
+use 34 ``fakeregfile_64x64`` macros, and the command processor's program buffer
+and the DMA's write buffer 4 each. All are reached through the RAM wrappers.

@@ -33,9 +33,9 @@ Ports
 -----
 
 There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
-Every output is driven from a register or from inputs of the same port
-through logic of the same cycle, and every input is sampled on the rising
-edge of ``clk``.
+Every output is driven from a register, from inputs of the same port, or
+from ``rst_n``, which holds the ready and valid outputs low in the same cycle.
+Every input is sampled on the rising edge of ``clk``.
 
 ============== ====== ========================================================
 signal         dir    meaning

@@ -1,0 +1,199 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had no part in it and
+worked from the requirements and the plan alone. They worked concrete cases
+through the plan and recomputed its budgets, and each finding below is one
+case that failed on the plan as written. A second review of the plan added
+the cases R-01 to R-06. Every finding was fixed in the plan before the RTL
+was written, or in the specification where the plan left the behaviour open.
+
+The last column names the test or run that covers the fix. The tests are
+registered under ``make test``. A finding whose unit is not built yet says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - The softmax maximum is taken over masked keys and keys past the
+       sequence length. With live scores 0 and -16 and a padding key at 100,
+       every live key looks up an exponential of zero, the sum is zero and
+       the reciprocal is undefined.
+     - high
+     - Masked keys and keys past the sequence length are forced to the
+       minimum score before the maximum, and their probability is zero. The
+       largest live key always adds the table's top entry.
+     - ``model_selftest`` checks the rule in the reference model. The softmax
+       unit is not built yet.
+   * - DR-02
+     - A STORE to memory and a later LOAD of the same memory have disjoint
+       scratchpad ranges, so the LOAD reads stale memory. The next job, or
+       software after the done interrupt, can also read a job's output before
+       it lands.
+     - high
+     - The scoreboard holds the memory ranges of LOAD and STORE. A STORE
+       completes at its last write response. END waits for every write
+       response before the completion record is written.
+     - ``top_store_load``, ``cmdproc_random``, ``top_late_slverr``
+   * - DR-03
+     - SRAM never written since power-up holds random check bits, so reads
+       and sub-word writes find double-bit errors, and the scrubber would
+       fail every job.
+     - high
+     - An initialization sweep writes every bank, the parameter store and the
+       partial-sum banks after ``rst_n`` and after each engine reset, before
+       the first descriptor fetch. A double-bit error found by the scrubber is
+       logged and aborts nothing. Rows and keys past the sequence length are
+       read as zeros.
+     - ``top_reset_random``, ``spad_sweep``, ``spad_scrub``,
+       ``requant_reset``, ``array_random_*``
+   * - DR-04
+     - Head size 8 puts two heads in one 16-lane chunk, so every score mixes
+       heads. Head size 20 starts a head in mid-word, across a 32-byte line.
+     - high
+     - Requests are windows at any 8-byte boundary, the stream and tile loader
+       shift by 4 bytes, and lanes past the head size are zero in both
+       operands. Narrow output slices use the sub-word read-modify-write.
+     - ``array_random_*`` and ``array_extremes_*`` (QK and AV with shifted
+       slices and clipped lanes), ``requant_arith`` (shifted destinations),
+       ``spad_random``. QK and AV steps are not placed at the top yet.
+   * - DR-05
+     - With hidden 64, sequence 8 and short memory latency, a later weight
+       block overwrites the biases of a block whose last bank is still being
+       drained. The CRC passed, so the wrong bias is silent.
+     - high
+     - The tile loader reads the biases with the first tile of each pass and
+       hands them to the partial-sum bank's context. The requantizer never
+       reads a weight half.
+     - ``top_bias_latch``, ``array_pending_bias_*``
+   * - DR-06
+     - The write gate is never reopened, so a retry's STOREs hang, and the
+       failed job's completion record is gated too.
+     - high
+     - The gate is per attempt. It closes when the fault is posted and reopens
+       at the restart or the retirement. The completion record is never
+       gated.
+     - ``top_slverr_read``, ``top_ecc_double``, ``ctrl_errors``,
+       ``dma_poison_*``
+   * - DR-07
+     - After a response time-out, an engine reset waits for a response that
+       never comes, or a late response on a reused ID is taken as the next
+       job's data.
+     - high
+     - Outstanding counts per ID survive the engine reset. A timed-out
+       transaction is orphaned, its late response accepted and dropped, and
+       its ID is not reused until the response has arrived.
+     - ``dma_timeout_*``, ``top_axi_timeout``
+   * - DR-08
+     - A descriptor prefetched during a job charges its fetch error to the
+       running job, and END does not wait for data write responses, so a late
+       SLVERR lands after the job reported OK.
+     - high
+     - A descriptor is fetched only after the previous job retires. END waits
+       for every write response, and faults during a retirement are logged as
+       secondary.
+     - ``top_late_slverr``, ``ctrl_ring``, ``ctrl_errors``
+   * - DR-09
+     - With ``SPAD_DEPTH`` 256 a weight half is 16 KiB, which a hidden-1,024
+       block overruns, and the parameter store shrinks below gamma and beta.
+     - high
+     - The parameter store is 16 KiB in every build. A step that does not fit
+       the build is rejected at decode with ``NO_FIT`` and no retry.
+     - ``top_d256_nofit``, ``cmdproc_small_faults``
+   * - DR-10
+     - 16 write bursts in flight at 200 cycles of latency give 62% of the
+       port, so stores run slow.
+     - medium
+     - 32 write bursts in flight, like reads.
+     - ``dma_outstanding_*`` (32 reached, never exceeded, one beat per cycle
+       at 200 cycles)
+   * - DR-11
+     - Start-up is three latencies in series plus input, about 1,450 cycles,
+       and a first sub-stage of many blocks holds the array for thousands of
+       cycles.
+     - medium
+     - Each block is usable as soon as its own CRC passes. The budget is
+       revised to 1,450 cycles.
+     - ``dma_weight_*``, ``cmdproc_perf``, ``top_perf_layer``
+   * - DR-12
+     - Softmax and layer norm with two rows in flight take about 9 cycles per
+       64-key row, so attention times V waits for softmax.
+     - medium
+     - Both units are a pipeline of passes with a row buffer each and a
+       pipelined reciprocal or inverse square root, at a stated rate.
+     - Not built yet.
+   * - DR-13
+     - At 16 tokens, headers and biases push weight traffic above the port,
+       and Q and K in one group make the stream and the tile loader share
+       banks.
+     - medium
+     - The claim is restated with the overhead, and programs place the
+       stream source, the stationary operand and the destination in
+       different groups.
+     - ``top_perf_layer`` measures the busy fraction.
+   * - DR-14
+     - A 32-lane requantizer costs as many partial-product bits as the array
+       while busy an eighth of the time, and its rounding shift has no stage.
+     - medium
+     - ``NUM_PE/2`` lanes drain a row in two cycles, the multiply is 32 x 32
+       in three stages, and rounding and saturation have a stage of their
+       own.
+     - ``requant_arith``, ``make synth``
+   * - R-01
+     - With hidden 64 and sequence 64, the first tile of pass 2 is preloaded
+       while bank 0 still drains, and its biases enter bank 0's latch, so the
+       last rows of pass 0 get the wrong biases.
+     - high
+     - Preloaded biases wait in the array with the shadow tile and enter a
+       bank's context only when the array takes the released bank.
+     - ``array_pending_bias_*``, ``top_bias_latch``
+   * - R-02
+     - An engine reset cuts off an orphaned write burst after three of eight
+       beats, and the next write's data is taken as the old burst's beats.
+     - high
+     - The W channel and the beats of issued bursts are outside the engine
+       reset, and no write address is issued until every orphaned burst has
+       sent its last beat.
+     - ``dma_timeout_*``, ``dma_reset_*``
+   * - R-03
+     - After an engine reset the interrupted job is fetched again and retires
+       twice, or never retires.
+     - high
+     - An engine reset or an engine-fatal fault retires the running job once
+       with its status in the registers, and the head advances. Head and tail
+       survive the engine reset.
+     - ``top_engine_reset``, ``top_axi_timeout``, ``ctrl_errors``,
+       ``ctrl_reset``
+   * - R-04
+     - A sub-word write to a word with a double-bit error either hides the
+       error or leaves the word bad, so every retry fails.
+     - high
+     - The read half raises the job-fatal event and the word is still
+       written, with zeros in the bytes not written and valid check bits, so
+       the retry finds it clean.
+     - ``spad_random`` (double-bit flips under partial writes). Top-level
+       head slices are not built yet.
+   * - R-05
+     - A head of 36 dimensions starts 4 bytes into a word, so 32 dimensions
+       span five words, more than a 32-byte window.
+     - high
+     - The tile loader reads 64-byte windows for V, and the requantizer
+       writes each output row as one 64-byte window with byte strobes.
+     - ``array_random_*`` (AV with shifted slices), ``requant_arith``. QK and
+       AV steps are not placed at the top yet.
+   * - R-06
+     - Program prefetch reads past END into memory that answers DECERR, so a
+       correct job always fails.
+     - high
+     - The descriptor carries the program length, nothing past it is fetched,
+       and END waits until no program fetch is outstanding.
+     - ``top_end_decerr``
