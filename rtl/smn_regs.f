@@ -1,4 +1,3 @@
 +incdir+rtl
 rtl/smn_cmdq.v
 rtl/smn_regs.v
-rtl/smn_errmgr.v

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/smn_errmgr.v
