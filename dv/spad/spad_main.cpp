@@ -1,0 +1,985 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <set>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vsmn_spad_tb.h"
+#include "ram_hook.h"
+#include "spad_ref.h"
+#include "verilated.h"
+
+#ifndef SPAD_DEPTH
+#define SPAD_DEPTH 2048
+#endif
+
+using spad_ref::Event;
+using spad_ref::kNumPorts;
+using spad_ref::Outcome;
+using spad_ref::Request;
+
+namespace {
+
+constexpr int kReadLatency = 4;
+constexpr int kArbBound = 32;
+constexpr int kSweepCycles = 2048;
+constexpr uint64_t kEventDeadline = 200;
+constexpr uint64_t kQuietCycles = 7;
+const char* kPortName[kNumPorts] = {"str", "tld", "rqr", "rqw", "smx", "lnm", "dmar", "dmaw"};
+
+std::string g_test = "spad";
+
+[[noreturn]] void fail(const std::string& reason) {
+  std::printf("FAIL %s: %s\n", g_test.c_str(), reason.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+template <size_t N>
+void put_bytes(VlWide<N>& port, const uint8_t* bytes, int count) {
+  for (size_t word = 0; word < N; ++word) {
+    uint32_t value = 0;
+    for (int index = 0; index < 4; ++index) {
+      int position = static_cast<int>(word) * 4 + index;
+      if (position < count) value |= static_cast<uint32_t>(bytes[position]) << (8 * index);
+    }
+    port[word] = value;
+  }
+}
+
+template <size_t N>
+void get_bytes(const VlWide<N>& port, uint8_t* bytes) {
+  for (size_t word = 0; word < N; ++word) {
+    for (int index = 0; index < 4; ++index) {
+      bytes[word * 4 + index] = static_cast<uint8_t>(port[word] >> (8 * index));
+    }
+  }
+}
+
+struct Traffic {
+  double start[kNumPorts] = {};
+  double param = 0.05;
+  double write = 0.5;
+  double partial = 0.3;
+  double wide = 0.5;
+  bool hot = false;
+  int hot_group = 2;
+  int hot_rows = 2;
+  double flip_rate = 0.0;
+  double double_share = 0.3;
+  bool flip_param = false;
+};
+
+struct Expected {
+  uint64_t due;
+  Request request;
+  Outcome outcome;
+};
+
+struct PendingEvent {
+  Event event;
+  uint64_t deadline;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv, uint32_t seed) : model_(SPAD_DEPTH), rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->fatalOnError(false);
+    top_ = std::make_unique<Vsmn_spad_tb>(context_.get());
+    top_->clk = 0;
+    top_->rst_n = 0;
+    clear_inputs();
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Vsmn_spad_tb* top() { return top_.get(); }
+  spad_ref::Model& model() { return model_; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  Traffic& traffic() { return traffic_; }
+  uint64_t corrections_seen() const { return corr_seen_; }
+  uint64_t handshakes() const { return handshakes_; }
+  uint64_t flips() const { return flips_; }
+  uint64_t events_seen() const { return events_seen_; }
+
+  // scope of the macro that holds codeword bit 0..71 of a word
+  std::string macro_of(uint32_t word_addr, int bit_index) const {
+    std::string wrapper;
+    if (spad_ref::is_param(word_addr)) {
+      wrapper = "TOP.smn_spad_tb.u_dut.u_param_bank.u_ram";
+    } else {
+      int group = (word_addr >> 17) & 7;
+      int lane = (word_addr >> 3) & 7;
+      wrapper = "TOP.smn_spad_tb.u_dut.g_group[" + std::to_string(group) + "].g_bank[" +
+                std::to_string(lane) + "].u_bank.u_ram";
+    }
+    return ram_hook::scope_of(wrapper, 0, bit_index / ram_hook::kSramBits);
+  }
+
+  static int row_of(uint32_t word_addr) {
+    return spad_ref::is_param(word_addr) ? (word_addr >> 3) & 0x7ff : (word_addr >> 6) & 0x7ff;
+  }
+
+  void flip(uint32_t word_addr, int bit_index) {
+    std::string name = macro_of(word_addr, bit_index);
+    if (!ram_hook::flip_sram(name, row_of(word_addr), bit_index % ram_hook::kSramBits))
+      fail("no macro scope " + name);
+    ++flips_;
+  }
+
+  // raw 72-bit codeword, low 64 bits and check byte
+  void peek(uint32_t word_addr, uint64_t* data, uint32_t* check) {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    if (!ram_hook::peek_sram(macro_of(word_addr, 0), row_of(word_addr), &low) ||
+        !ram_hook::peek_sram(macro_of(word_addr, 71), row_of(word_addr), &high))
+      fail("no macro scope for " + hex(word_addr));
+    *data = (low & ((1ull << 39) - 1)) | (high << 39);
+    *check = static_cast<uint32_t>((high >> 25) & 0xff);
+  }
+
+  void fill_all(int seed) {
+    for (int group = 0; group < spad_ref::kGroups; ++group) {
+      for (int lane = 0; lane < spad_ref::kLanes; ++lane) {
+        uint32_t word = (group << 17) | (lane << 3);
+        for (int col = 0; col < 2; ++col) {
+          if (!ram_hook::fill_sram(macro_of(word, col * 39), seed++)) fail("fill failed");
+        }
+      }
+    }
+    for (int col = 0; col < 2; ++col) {
+      if (!ram_hook::fill_sram(macro_of(1u << 20, col * 39), seed++)) fail("fill failed");
+    }
+  }
+
+  void clear_inputs() {
+    top_->str_req_valid = 0;
+    top_->tld_req_valid = 0;
+    top_->rqr_req_valid = 0;
+    top_->rqw_req_valid = 0;
+    top_->smx_req_valid = 0;
+    top_->lnm_req_valid = 0;
+    top_->dmar_req_valid = 0;
+    top_->dmaw_req_valid = 0;
+  }
+
+  void drive(int port, const Request* request) {
+    static const Request idle;
+    const Request& value = request ? *request : idle;
+    uint8_t valid = request ? 1 : 0;
+    switch (port) {
+      case spad_ref::kStr:
+        top_->str_req_valid = valid;
+        top_->str_req_addr = value.addr;
+        break;
+      case spad_ref::kTld:
+        top_->tld_req_valid = valid;
+        top_->tld_req_addr = value.addr;
+        top_->tld_req_wide = value.wide;
+        break;
+      case spad_ref::kRqr:
+        top_->rqr_req_valid = valid;
+        top_->rqr_req_addr = value.addr;
+        break;
+      case spad_ref::kRqw:
+        top_->rqw_req_valid = valid;
+        top_->rqw_req_addr = value.addr;
+        put_bytes(top_->rqw_req_wdata, value.data, 64);
+        top_->rqw_req_wstrb = value.strobes;
+        break;
+      case spad_ref::kSmx:
+        top_->smx_req_valid = valid;
+        top_->smx_req_write = value.write;
+        top_->smx_req_addr = value.addr;
+        put_bytes(top_->smx_req_wdata, value.data, 32);
+        top_->smx_req_wstrb = static_cast<uint32_t>(value.strobes);
+        break;
+      case spad_ref::kLnm:
+        top_->lnm_req_valid = valid;
+        top_->lnm_req_write = value.write;
+        top_->lnm_req_addr = value.addr;
+        put_bytes(top_->lnm_req_wdata, value.data, 32);
+        top_->lnm_req_wstrb = static_cast<uint32_t>(value.strobes);
+        break;
+      case spad_ref::kDmar:
+        top_->dmar_req_valid = valid;
+        top_->dmar_req_addr = value.addr;
+        break;
+      default:
+        top_->dmaw_req_valid = valid;
+        top_->dmaw_req_addr = value.addr;
+        put_bytes(top_->dmaw_req_wdata, value.data, 32);
+        break;
+    }
+  }
+
+  bool ready(int port) const {
+    switch (port) {
+      case spad_ref::kStr: return top_->str_req_ready;
+      case spad_ref::kTld: return top_->tld_req_ready;
+      case spad_ref::kRqr: return top_->rqr_req_ready;
+      case spad_ref::kRqw: return top_->rqw_req_ready;
+      case spad_ref::kSmx: return top_->smx_req_ready;
+      case spad_ref::kLnm: return top_->lnm_req_ready;
+      case spad_ref::kDmar: return top_->dmar_req_ready;
+      default: return top_->dmaw_req_ready;
+    }
+  }
+
+  // response of a read port, false for the write-only ports
+  bool response(int port, uint8_t* bytes, bool* poison) const {
+    switch (port) {
+      case spad_ref::kStr:
+        get_bytes(top_->str_rsp_data, bytes);
+        *poison = top_->str_rsp_poison;
+        return top_->str_rsp_valid;
+      case spad_ref::kTld:
+        get_bytes(top_->tld_rsp_data, bytes);
+        *poison = top_->tld_rsp_poison;
+        return top_->tld_rsp_valid;
+      case spad_ref::kRqr:
+        get_bytes(top_->rqr_rsp_data, bytes);
+        *poison = top_->rqr_rsp_poison;
+        return top_->rqr_rsp_valid;
+      case spad_ref::kSmx:
+        get_bytes(top_->smx_rsp_data, bytes);
+        *poison = top_->smx_rsp_poison;
+        return top_->smx_rsp_valid;
+      case spad_ref::kLnm:
+        get_bytes(top_->lnm_rsp_data, bytes);
+        *poison = top_->lnm_rsp_poison;
+        return top_->lnm_rsp_valid;
+      case spad_ref::kDmar:
+        get_bytes(top_->dmar_rsp_data, bytes);
+        *poison = top_->dmar_rsp_poison;
+        return top_->dmar_rsp_valid;
+      default:
+        return false;
+    }
+  }
+
+  static int port_bytes(int port) { return (port == spad_ref::kTld || port == spad_ref::kRqw) ? 64 : 32; }
+
+  static bool can_write(int port) {
+    return port == spad_ref::kRqw || port == spad_ref::kSmx || port == spad_ref::kLnm ||
+           port == spad_ref::kDmaw;
+  }
+
+  static bool can_read(int port) { return port != spad_ref::kRqw && port != spad_ref::kDmaw; }
+
+  Request random_request(int port) {
+    Request request;
+    request.port = port;
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    if (port == spad_ref::kRqw || port == spad_ref::kDmaw) {
+      request.write = true;
+    } else if (port == spad_ref::kSmx || port == spad_ref::kLnm) {
+      request.write = unit(rng_) < traffic_.write;
+    }
+    request.wide = port == spad_ref::kRqw || (port == spad_ref::kTld && unit(rng_) < traffic_.wide);
+    bool param = unit(rng_) < traffic_.param;
+    if (param) {
+      uint32_t word = traffic_.hot ? rng_() % 8 : rng_() % spad_ref::kParamWords;
+      request.addr = (1u << 20) | (word << 3);
+    } else {
+      int lanes = request.wide ? 8 : 4;
+      uint32_t group = traffic_.hot ? traffic_.hot_group : rng_() % spad_ref::kGroups;
+      uint32_t lane = rng_() % spad_ref::kLanes;
+      bool wraps = lane + lanes > 8;
+      uint32_t rows = static_cast<uint32_t>(SPAD_DEPTH) - (wraps ? 1 : 0);
+      uint32_t row = traffic_.hot ? rng_() % traffic_.hot_rows : rng_() % rows;
+      if (traffic_.hot && rng_() % 4 == 0) row = rows - 1 - rng_() % traffic_.hot_rows;
+      request.addr = (group << 17) | (row << 6) | (lane << 3);
+    }
+    if (request.write) {
+      for (int index = 0; index < 64; ++index) request.data[index] = static_cast<uint8_t>(rng_());
+      int bytes = port_bytes(port);
+      for (int slot = 0; slot < bytes / 8; ++slot) {
+        uint64_t strobes = 0xff;
+        if (port != spad_ref::kDmaw && unit(rng_) < traffic_.partial) {
+          switch (rng_() % 4) {
+            case 0: strobes = 0; break;
+            case 1: strobes = 0x0f << (4 * (rng_() % 2)); break;
+            default: strobes = rng_() & 0xff; break;
+          }
+        }
+        request.strobes |= strobes << (8 * slot);
+      }
+    }
+    return request;
+  }
+
+  // one clock cycle: drive, sample handshakes, clock, check outputs
+  void step(bool generate = true) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    for (int port = 0; port < kNumPorts; ++port) {
+      if (!active_[port] && generate && top_->rst_n && unit(rng_) < traffic_.start[port]) {
+        pending_[port] = random_request(port);
+        active_[port] = true;
+        waited_[port] = 0;
+      }
+      drive(port, active_[port] ? &pending_[port] : nullptr);
+    }
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+
+    for (int port = 0; port < kNumPorts; ++port) {
+      bool granted = ready(port);
+      if (granted && !top_->sweep_done) fail(std::string(kPortName[port]) + " ready before sweep_done");
+      if (granted && !top_->rst_n) fail(std::string(kPortName[port]) + " ready in reset");
+      if (!active_[port]) {
+        if (granted) fail(std::string(kPortName[port]) + " ready without valid");
+        continue;
+      }
+      if (!granted) {
+        if (top_->sweep_done && top_->rst_n) {
+          ++waited_[port];
+          max_wait_[port] = std::max(max_wait_[port], waited_[port]);
+          bool excused = cycle_ < event_quiet_until_;
+          if (waited_[port] > kArbBound && !excused)
+            fail(std::string(kPortName[port]) + " waited " + std::to_string(waited_[port]) + " cycles");
+        }
+        continue;
+      }
+      accept(port);
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+    if (context_->gotError()) fail("assertion failed at cycle " + std::to_string(cycle_));
+    check_outputs();
+    if (traffic_.flip_rate > 0 && unit(rng_) < traffic_.flip_rate) random_flip();
+  }
+
+  void accept(int port) {
+    const Request& request = pending_[port];
+    ++handshakes_;
+    if (first_grant_cycle_ == 0 && top_->sweep_done) first_grant_cycle_ = cycle_;
+    for (uint32_t word : model_.words_of(request)) {
+      last_touch_[word] = cycle_;
+      recent_words_[recent_next_++ % recent_words_.size()] = word;
+    }
+    Outcome outcome = model_.apply(request);
+    if (!request.write) expected_[port].push_back({cycle_ + kReadLatency, request, outcome});
+    if (outcome.has_event) {
+      events_.push_back({outcome.event, cycle_ + kEventDeadline});
+      event_quiet_until_ = cycle_ + 64;
+    }
+    corr_expected_ += outcome.corrections;
+    for (uint32_t word : outcome.corrected_words) recent_corr_[word] = cycle_;
+    active_[port] = false;
+    accepted_[port] = true;
+  }
+
+  void check_outputs() {
+    for (int port = 0; port < kNumPorts; ++port) {
+      uint8_t bytes[64];
+      bool poison = false;
+      bool valid = response(port, bytes, &poison);
+      auto& queue = expected_[port];
+      if (!queue.empty() && queue.front().due < cycle_) fail(std::string(kPortName[port]) + " response missing");
+      if (!valid) {
+        continue;
+      }
+      if (!top_->rst_n) continue;
+      if (queue.empty() || queue.front().due != cycle_)
+        fail(std::string(kPortName[port]) + " unexpected response at cycle " + std::to_string(cycle_));
+      const Expected& expect = queue.front();
+      if (poison != expect.outcome.poison)
+        fail(std::string(kPortName[port]) + " poison " + std::to_string(poison) + " for " +
+             hex(expect.request.addr));
+      for (int index = 0; index < port_bytes(port); ++index) {
+        bool in_range = index < expect.outcome.bytes;
+        if (in_range && expect.outcome.known[index] && bytes[index] != expect.outcome.data[index])
+          fail(std::string(kPortName[port]) + " data byte " + std::to_string(index) + " of " +
+               hex(expect.request.addr) + " is " + hex(bytes[index]) + ", expected " +
+               hex(expect.outcome.data[index]));
+        if (!in_range && bytes[index] != 0)
+          fail(std::string(kPortName[port]) + " byte " + std::to_string(index) + " outside the request is not zero");
+      }
+      ++responses_;
+      queue.pop_front();
+    }
+
+    if (top_->ev_valid && top_->rst_n) {
+      ++events_seen_;
+      Event seen{static_cast<uint8_t>(top_->ev_code), static_cast<uint8_t>(top_->ev_unit),
+                 static_cast<uint32_t>(top_->ev_addr)};
+      if ((top_->ev_addr >> 21) != 0) fail("event address not zero-extended");
+      auto match = std::find_if(events_.begin(), events_.end(), [&](const PendingEvent& item) {
+        return item.event.code == seen.code && item.event.unit == seen.unit && item.event.addr == seen.addr;
+      });
+      if (match == events_.end()) {
+        if (!accept_scrub_event(seen))
+          fail("unexpected event code " + hex(seen.code) + " unit " + std::to_string(seen.unit) + " addr " +
+               hex(seen.addr));
+      } else {
+        events_.erase(match);
+      }
+    }
+    for (const auto& item : events_) {
+      if (item.deadline < cycle_) fail("event for " + hex(item.event.addr) + " never reported");
+    }
+
+    if (top_->rst_n && top_->ecc_corr_inc) {
+      corr_seen_ += top_->ecc_corr_inc;
+      uint32_t addr = top_->ecc_corr_addr;
+      auto found = recent_corr_.find(addr);
+      bool recent = found != recent_corr_.end() && cycle_ - found->second < 40;
+      if (!recent && !accept_scrub_correction(addr))
+        fail("ecc_corr_addr " + hex(addr) + " names no corrected word");
+    }
+  }
+
+  // the scrub test overrides these two
+  std::function<bool(const Event&)> scrub_event_filter;
+  std::function<bool(uint32_t)> scrub_correction_filter;
+
+  bool accept_scrub_event(const Event& seen) { return scrub_event_filter && scrub_event_filter(seen); }
+  bool accept_scrub_correction(uint32_t addr) { return scrub_correction_filter && scrub_correction_filter(addr); }
+
+  uint32_t random_word(bool param) {
+    if (param) return (1u << 20) | ((static_cast<uint32_t>(rng_() % (traffic_.hot ? 8 : spad_ref::kParamWords))) << 3);
+    uint32_t group = traffic_.hot ? traffic_.hot_group : rng_() % spad_ref::kGroups;
+    uint32_t row = traffic_.hot ? rng_() % traffic_.hot_rows : rng_() % SPAD_DEPTH;
+    if (traffic_.hot && rng_() % 4 == 0) row = SPAD_DEPTH - 1 - rng_() % traffic_.hot_rows;
+    uint32_t lane = rng_() % spad_ref::kLanes;
+    return (group << 17) | (row << 6) | (lane << 3);
+  }
+
+  bool quiet(uint32_t word) const {
+    auto found = last_touch_.find(word);
+    return found == last_touch_.end() || cycle_ - found->second > kQuietCycles;
+  }
+
+  // single or double error on a word no request is working on
+  bool random_flip() {
+    // half the errors go to words in use, so requests find them
+    uint32_t word = random_word(traffic_.flip_param && rng_() % 4 == 0);
+    if (recent_next_ > 0 && rng_() % 2 == 0) {
+      uint32_t candidate = recent_words_[rng_() % std::min<size_t>(recent_next_, recent_words_.size())];
+      if (!spad_ref::is_param(candidate) || traffic_.flip_param) word = candidate;
+    }
+    if (!quiet(word)) return false;
+    int flips = model_.flips_of(word);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    if (flips == 2) return false;
+    int count = (flips == 0 && unit(rng_) < traffic_.double_share) ? 2 : 1;
+    for (int index = 0; index < count; ++index) {
+      int bit_index = rng_() % spad_ref::kCodeBits;
+      if (!model_.add_flip(word, bit_index)) continue;
+      flip(word, bit_index);
+    }
+    return true;
+  }
+
+  void set_reset(bool asserted) { top_->rst_n = asserted ? 0 : 1; }
+
+  // drop what a reset throws away
+  void forget_in_flight() {
+    for (auto& queue : expected_) queue.clear();
+    events_.clear();
+    for (int port = 0; port < kNumPorts; ++port) active_[port] = false;
+    model_.clear();
+    last_touch_.clear();
+    recent_corr_.clear();
+    recent_next_ = 0;
+    corr_expected_ = corr_seen_;
+    first_grant_cycle_ = 0;
+  }
+
+  void idle(int cycles) {
+    for (int index = 0; index < cycles; ++index) step(false);
+  }
+
+  void hold_port(int port, const Request& request) {
+    pending_[port] = request;
+    active_[port] = true;
+    waited_[port] = 0;
+  }
+
+  bool port_busy(int port) const { return active_[port]; }
+
+  bool take_accepted(int port) {
+    bool value = accepted_[port];
+    accepted_[port] = false;
+    return value;
+  }
+
+  uint64_t first_grant_cycle() const { return first_grant_cycle_; }
+
+  void expect_corrections(uint64_t count) { corr_expected_ += count; }
+
+  void drain() {
+    for (int guard = 0; guard < 2000; ++guard) {
+      bool busy = false;
+      for (int port = 0; port < kNumPorts; ++port) busy = busy || active_[port] || !expected_[port].empty();
+      if (!busy && events_.empty()) break;
+      step(false);
+    }
+    idle(32);
+    for (int port = 0; port < kNumPorts; ++port) {
+      if (active_[port]) fail(std::string(kPortName[port]) + " request never accepted");
+      if (!expected_[port].empty()) fail(std::string(kPortName[port]) + " responses missing at the end");
+    }
+    if (!events_.empty()) fail("events missing at the end");
+    if (corr_seen_ != corr_expected_)
+      fail("ecc_corr_inc counted " + std::to_string(corr_seen_) + ", expected " + std::to_string(corr_expected_));
+  }
+
+  void reset_and_sweep(int reset_cycles) {
+    set_reset(true);
+    forget_in_flight();
+    for (int index = 0; index < reset_cycles; ++index) step(false);
+    set_reset(false);
+    uint64_t start = cycle_;
+    while (!top_->sweep_done) {
+      step(false);
+      if (cycle_ - start > kSweepCycles + 8) fail("sweep_done did not rise");
+    }
+    if (cycle_ - start < kSweepCycles) fail("sweep_done rose after " + std::to_string(cycle_ - start) + " cycles");
+  }
+
+  int max_wait(int port) const { return max_wait_[port]; }
+  uint64_t responses() const { return responses_; }
+  uint64_t corrections_expected() const { return corr_expected_; }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vsmn_spad_tb> top_;
+  spad_ref::Model model_;
+  std::mt19937_64 rng_;
+  Traffic traffic_;
+  uint64_t cycle_ = 0;
+  Request pending_[kNumPorts];
+  bool active_[kNumPorts] = {};
+  bool accepted_[kNumPorts] = {};
+  int waited_[kNumPorts] = {};
+  int max_wait_[kNumPorts] = {};
+  std::deque<Expected> expected_[kNumPorts];
+  std::vector<PendingEvent> events_;
+  std::unordered_map<uint32_t, uint64_t> last_touch_;
+  std::unordered_map<uint32_t, uint64_t> recent_corr_;
+  uint64_t corr_expected_ = 0;
+  uint64_t corr_seen_ = 0;
+  uint64_t handshakes_ = 0;
+  uint64_t responses_ = 0;
+  uint64_t flips_ = 0;
+  uint64_t events_seen_ = 0;
+  uint64_t event_quiet_until_ = 0;
+  uint64_t first_grant_cycle_ = 0;
+  std::vector<uint32_t> recent_words_ = std::vector<uint32_t>(256, 0);
+  size_t recent_next_ = 0;
+};
+
+void set_all(Traffic& traffic, double rate) {
+  for (double& start : traffic.start) start = rate;
+}
+
+void report(Bench& bench) {
+  std::printf("cycles %llu handshakes %llu responses %llu flips %llu events %llu corrections %llu\n",
+              static_cast<unsigned long long>(bench.cycle()), static_cast<unsigned long long>(bench.handshakes()),
+              static_cast<unsigned long long>(bench.responses()), static_cast<unsigned long long>(bench.flips()),
+              static_cast<unsigned long long>(bench.events_seen()),
+              static_cast<unsigned long long>(bench.corrections_seen()));
+  std::printf("longest wait:");
+  for (int port = 0; port < kNumPorts; ++port) std::printf(" %s %d", kPortName[port], bench.max_wait(port));
+  std::printf("\n");
+}
+
+// random traffic from every port, errors injected on the groups
+void test_random(Bench& bench, uint64_t cycles) {
+  bench.reset_and_sweep(4);
+  Traffic& traffic = bench.traffic();
+  uint64_t phase_length = cycles / 4;
+  for (int phase = 0; phase < 4; ++phase) {
+    set_all(traffic, 0.15 + 0.25 * phase);
+    traffic.hot = phase == 3;
+    traffic.param = phase == 1 ? 0.3 : 0.05;
+    traffic.partial = 0.2 + 0.2 * (phase % 2);
+    traffic.flip_rate = 0.05;
+    for (uint64_t index = 0; index < phase_length; ++index) bench.step();
+  }
+  traffic.flip_rate = 0;
+  bench.drain();
+  if (bench.flips() == 0 || bench.events_seen() == 0 || bench.corrections_seen() == 0)
+    fail("no error was injected or seen");
+}
+
+// every port asks every cycle for a handful of words in one group
+void test_contention(Bench& bench, uint64_t cycles) {
+  bench.reset_and_sweep(3);
+  Traffic& traffic = bench.traffic();
+  set_all(traffic, 1.0);
+  traffic.hot = true;
+  traffic.hot_rows = 2;
+  traffic.param = 0.1;
+  traffic.partial = 0.5;
+  traffic.flip_rate = 0.02;
+  for (uint64_t index = 0; index < cycles; ++index) {
+    traffic.hot_group = 2 + static_cast<int>((index / 5000) % 6);
+    bench.step();
+  }
+  traffic.flip_rate = 0;
+  bench.drain();
+  for (int port = 0; port < kNumPorts; ++port) {
+    if (bench.max_wait(port) == 0) fail(std::string(kPortName[port]) + " never waited under contention");
+  }
+}
+
+// read every word of every bank and of the parameter store
+void read_everything(Bench& bench) {
+  const int readers[] = {spad_ref::kTld, spad_ref::kStr, spad_ref::kRqr, spad_ref::kDmar};
+  std::deque<uint32_t> rows;
+  for (uint32_t group = 0; group < spad_ref::kGroups; ++group) {
+    for (uint32_t row = 0; row < static_cast<uint32_t>(SPAD_DEPTH); ++row) rows.push_back((group << 17) | (row << 6));
+  }
+  uint32_t next_param = 0;
+  std::deque<Request> followup[kNumPorts];
+  while (!rows.empty() || next_param < spad_ref::kParamWords) {
+    for (int port : readers) {
+      if (bench.port_busy(port)) continue;
+      Request request;
+      request.port = port;
+      if (!followup[port].empty()) {
+        request = followup[port].front();
+        followup[port].pop_front();
+      } else if (port == spad_ref::kDmar) {
+        if (next_param >= spad_ref::kParamWords) continue;
+        request.addr = (1u << 20) | (next_param++ << 3);
+      } else {
+        if (rows.empty()) continue;
+        request.addr = rows.front();
+        rows.pop_front();
+        request.wide = port == spad_ref::kTld;
+        if (!request.wide) {
+          Request second = request;
+          second.addr |= 4u << 3;
+          followup[port].push_back(second);
+        }
+      }
+      bench.hold_port(port, request);
+    }
+    bench.step(false);
+  }
+  for (int guard = 0; guard < 4; ++guard) {
+    for (int port : readers) {
+      if (!bench.port_busy(port) && !followup[port].empty()) {
+        bench.hold_port(port, followup[port].front());
+        followup[port].pop_front();
+      }
+    }
+    bench.step(false);
+  }
+  bench.drain();
+}
+
+// sweep from random contents, with requests waiting through it
+void test_sweep(Bench& bench) {
+  bench.set_reset(true);
+  bench.idle(2);
+  bench.fill_all(static_cast<int>(bench.rng()() & 0x7fffffff));
+  Request early;
+  early.port = spad_ref::kStr;
+  early.addr = (3u << 17) | (5u << 6) | (2u << 3);
+  bench.hold_port(spad_ref::kStr, early);
+  Request early_write;
+  early_write.port = spad_ref::kDmaw;
+  early_write.write = true;
+  early_write.addr = (4u << 17) | (7u << 6);
+  early_write.strobes = 0xffffffffull;
+  for (int index = 0; index < 32; ++index) early_write.data[index] = static_cast<uint8_t>(index + 1);
+  bench.reset_and_sweep(3);
+  bench.hold_port(spad_ref::kStr, early);
+  bench.hold_port(spad_ref::kDmaw, early_write);
+  uint64_t done_cycle = bench.cycle();
+  bench.step(false);
+  if (bench.first_grant_cycle() != done_cycle)
+    fail("no request accepted in the first cycle after sweep_done");
+  if (!bench.take_accepted(spad_ref::kStr) || !bench.take_accepted(spad_ref::kDmaw))
+    fail("waiting requests not accepted in the first cycle after sweep_done");
+  bench.drain();
+  read_everything(bench);
+  if (bench.events_seen() != 0 || bench.corrections_seen() != 0) fail("swept contents report errors");
+}
+
+// engine reset in the middle of traffic, several times
+void test_reset(Bench& bench, uint64_t cycles) {
+  bench.reset_and_sweep(2);
+  Traffic& traffic = bench.traffic();
+  for (int round = 0; round < 4; ++round) {
+    set_all(traffic, 0.5);
+    traffic.flip_rate = 0.05;
+    traffic.partial = 0.4;
+    uint64_t run = cycles / 4 + bench.rng()() % 500;
+    for (uint64_t index = 0; index < run; ++index) bench.step();
+    traffic.flip_rate = 0;
+    // requests stay valid through reset and sweep
+    bench.set_reset(true);
+    bench.forget_in_flight();
+    int length = 1 + static_cast<int>(bench.rng()() % 4);
+    for (int index = 0; index < length; ++index) bench.step(false);
+    Request probe;
+    probe.port = spad_ref::kSmx;
+    probe.addr = (static_cast<uint32_t>(2 + round) << 17) | (3u << 6) | (6u << 3);
+    bench.hold_port(spad_ref::kSmx, probe);
+    bench.set_reset(false);
+    while (!bench.top()->sweep_done) bench.step(false);
+    uint64_t done_cycle = bench.cycle();
+    bench.step(false);
+    if (bench.first_grant_cycle() != done_cycle || !bench.take_accepted(spad_ref::kSmx))
+      fail("probe not accepted in the first cycle after the sweep");
+    bench.drain();
+  }
+  read_everything(bench);
+}
+
+}  // namespace
+
+void test_scrub(Bench& bench);
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  std::string test = "spad_random";
+  for (int index = 1; index < argc; ++index) {
+    std::string arg = argv[index];
+    if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+  }
+  g_test = test;
+  Bench bench(argc, argv, seed * 2654435761u + 12345u);
+  std::printf("test %s seed %u depth %d\n", test.c_str(), seed, SPAD_DEPTH);
+
+  std::string kind = test;
+  size_t suffix = kind.find("_d256");
+  if (suffix != std::string::npos) kind = kind.substr(0, suffix);
+  if (kind == "spad_random") {
+    test_random(bench, 120000);
+  } else if (kind == "spad_contention") {
+    test_contention(bench, 60000);
+  } else if (kind == "spad_sweep") {
+    test_sweep(bench);
+  } else if (kind == "spad_reset") {
+    test_reset(bench, 40000);
+  } else if (kind == "spad_scrub") {
+    test_scrub(bench);
+  } else {
+    fail("unknown test");
+  }
+  report(bench);
+  std::printf("PASS %s\n", test.c_str());
+  return 0;
+}
+
+namespace {
+
+constexpr int kScrubCheckWait = 1;
+constexpr int kScrubFix = 2;
+
+uint32_t param_word(uint32_t index) { return (1u << 20) | (index << 3); }
+
+}  // namespace
+
+// scrubber: corrections, logged double-bit errors, and races with writes
+void test_scrub(Bench& bench) {
+  bench.reset_and_sweep(3);
+  auto& rng = bench.rng();
+  auto& model = bench.model();
+
+  // plant single and double errors in the parameter store
+  std::set<uint32_t> singles;
+  std::set<uint32_t> doubles;
+  std::unordered_map<uint32_t, std::pair<uint64_t, uint32_t>> golden;
+  while (singles.size() + doubles.size() < 48) {
+    uint32_t word = param_word(rng() % spad_ref::kParamWords);
+    if (singles.count(word) || doubles.count(word)) continue;
+    uint64_t data = 0;
+    uint32_t check = 0;
+    bench.peek(word, &data, &check);
+    if (data != 0 || check != 0) fail("swept word " + hex(word) + " is not zero");
+    golden[word] = {data, check};
+    int first = rng() % spad_ref::kCodeBits;
+    model.add_flip(word, first);
+    bench.flip(word, first);
+    if (doubles.size() < 16) {
+      int second = (first + 1 + rng() % (spad_ref::kCodeBits - 1)) % spad_ref::kCodeBits;
+      model.add_flip(word, second);
+      bench.flip(word, second);
+      doubles.insert(word);
+    } else {
+      singles.insert(word);
+    }
+  }
+
+  std::unordered_map<uint32_t, int> scrub_events;
+  std::set<uint32_t> fixed;
+  bench.scrub_event_filter = [&](const Event& seen) {
+    if (seen.code != spad_ref::kEvScrubDouble || seen.unit != spad_ref::kUnitScrubber) return false;
+    if (!doubles.count(seen.addr) || model.flips_of(seen.addr) != 2) return false;
+    ++scrub_events[seen.addr];
+    return true;
+  };
+  bench.scrub_correction_filter = [&](uint32_t addr) {
+    if (!singles.count(addr) || fixed.count(addr)) return false;
+    fixed.insert(addr);
+    return true;
+  };
+
+  // two passes with no traffic
+  bench.expect_corrections(singles.size());
+  uint64_t start = bench.cycle();
+  while (fixed.size() < singles.size() || scrub_events.size() < doubles.size()) {
+    bench.step(false);
+    if (bench.cycle() - start > 60000) fail("scrubber did not visit every planted error");
+  }
+  bench.idle(16);
+  if (bench.corrections_seen() != singles.size())
+    fail("scrub counted " + std::to_string(bench.corrections_seen()) + " corrections for " +
+         std::to_string(singles.size()) + " single-bit errors");
+  for (uint32_t word : singles) {
+    uint64_t data = 0;
+    uint32_t check = 0;
+    bench.peek(word, &data, &check);
+    if (data != golden[word].first || check != golden[word].second) fail("scrub left " + hex(word) + " uncorrected");
+    model.clear_flips(word);
+  }
+  for (uint32_t word : doubles) {
+    uint64_t data = 0;
+    uint32_t check = 0;
+    bench.peek(word, &data, &check);
+    if (data == golden[word].first && check == golden[word].second) fail("scrub rewrote double-bit word " + hex(word));
+  }
+  std::printf("scrub pass: %zu corrected, %zu double-bit words logged in %llu cycles\n", fixed.size(),
+              scrub_events.size(), static_cast<unsigned long long>(bench.cycle() - start));
+
+  // functional reads of the double-bit words fault for the reader
+  const int readers[] = {spad_ref::kRqr, spad_ref::kSmx, spad_ref::kLnm, spad_ref::kDmar, spad_ref::kStr};
+  int turn = 0;
+  for (uint32_t word : doubles) {
+    int port = readers[turn++ % 5];
+    while (bench.port_busy(port)) bench.step(false);
+    Request request;
+    request.port = port;
+    request.addr = word;
+    bench.hold_port(port, request);
+    bench.step(false);
+  }
+  bench.drain();
+
+  // then every double-bit word is rewritten, whole or in part
+  turn = 0;
+  for (uint32_t word : doubles) {
+    int port = (turn++ % 2) ? spad_ref::kDmaw : spad_ref::kSmx;
+    while (bench.port_busy(port)) bench.step(false);
+    Request request;
+    request.port = port;
+    request.write = true;
+    request.addr = word;
+    for (int index = 0; index < 32; ++index) request.data[index] = static_cast<uint8_t>(rng());
+    request.strobes = port == spad_ref::kDmaw ? 0xffffffffull : 0x3c;
+    bench.hold_port(port, request);
+    bench.step(false);
+  }
+  bench.drain();
+
+  // a write that lands between the scrubber's check and its fix
+  int races = 0;
+  for (int trial = 0; trial < 24; ++trial) {
+    uint32_t target_index = (bench.top()->scrub_word + 4) % spad_ref::kParamWords;
+    uint32_t target = param_word(target_index);
+    uint64_t corrections_before = bench.corrections_seen();
+    int bit_index = rng() % spad_ref::kCodeBits;
+    model.add_flip(target, bit_index);
+    bench.flip(target, bit_index);
+    int wanted = (trial % 2) ? kScrubFix : kScrubCheckWait;
+    uint64_t wait_start = bench.cycle();
+    while (!(bench.top()->scrub_word == target_index && bench.top()->scrub_state == wanted)) {
+      bench.step(false);
+      if (bench.cycle() - wait_start > 2000) fail("scrubber never reached " + hex(target));
+    }
+    Request request;
+    request.port = (trial % 4 < 2) ? spad_ref::kDmaw : spad_ref::kLnm;
+    request.write = true;
+    request.addr = target;
+    for (int index = 0; index < 32; ++index) request.data[index] = static_cast<uint8_t>(rng());
+    request.strobes = request.port == spad_ref::kDmaw ? 0xffffffffull : 0xf0;
+    bench.hold_port(request.port, request);
+    Request blocker;
+    blocker.port = spad_ref::kRqr;
+    blocker.addr = param_word((target_index + 100) % spad_ref::kParamWords);
+    bench.hold_port(spad_ref::kRqr, blocker);
+    bench.step(false);
+    if (!bench.take_accepted(request.port)) bench.step(false);
+    if (bench.top()->scrub_word == target_index) ++races;
+    bench.drain();
+    Request check;
+    check.port = spad_ref::kDmar;
+    check.addr = target;
+    bench.hold_port(spad_ref::kDmar, check);
+    bench.drain();
+    uint64_t counted = bench.corrections_seen() - corrections_before;
+    uint64_t allowed = request.port == spad_ref::kLnm ? 1 : 0;
+    if (counted != allowed)
+      fail("race on " + hex(target) + " counted " + std::to_string(counted) + " corrections, expected " +
+           std::to_string(allowed));
+  }
+  if (races < 20) fail("only " + std::to_string(races) + " writes raced the scrubber");
+  std::printf("scrub races: %d\n", races);
+
+  // a second error that arrives between the check and the fix stays visible
+  for (int trial = 0; trial < 8; ++trial) {
+    uint32_t target_index = (bench.top()->scrub_word + 4) % spad_ref::kParamWords;
+    uint32_t target = param_word(target_index);
+    int first = rng() % spad_ref::kCodeBits;
+    model.add_flip(target, first);
+    bench.flip(target, first);
+    uint64_t wait_start = bench.cycle();
+    while (!(bench.top()->scrub_word == target_index && bench.top()->scrub_state == kScrubFix)) {
+      bench.step(false);
+      if (bench.cycle() - wait_start > 2000) fail("scrubber never reached " + hex(target));
+    }
+    Request blocker;
+    blocker.port = spad_ref::kRqr;
+    blocker.addr = param_word((target_index + 100) % spad_ref::kParamWords);
+    bench.hold_port(spad_ref::kRqr, blocker);
+    bench.step(false);
+    int second = (first + 1 + rng() % (spad_ref::kCodeBits - 1)) % spad_ref::kCodeBits;
+    model.add_flip(target, second);
+    bench.flip(target, second);
+    doubles.insert(target);
+    bench.drain();
+    Request check;
+    check.port = spad_ref::kDmar;
+    check.addr = target;
+    bench.hold_port(spad_ref::kDmar, check);
+    bench.drain();
+    Request repair;
+    repair.port = spad_ref::kDmaw;
+    repair.write = true;
+    repair.addr = target;
+    repair.strobes = 0xffffffffull;
+    bench.hold_port(spad_ref::kDmaw, repair);
+    bench.drain();
+  }
+}

@@ -1,0 +1,192 @@
+#pragma once
+
+#include <cstdint>
+#include <unordered_map>
+#include <vector>
+
+// reference scratchpad, written from the port contract, with the bytes, the
+// injected bit errors of every word and the outcome of each request
+namespace spad_ref {
+
+constexpr int kGroups = 8;
+constexpr int kLanes = 8;
+constexpr int kParamWords = 2048;
+constexpr int kCodeBits = 72;
+
+constexpr uint8_t kEvEccDouble = 0x20;
+constexpr uint8_t kEvScrubDouble = 0x10;
+constexpr uint8_t kUnitDma = 3;
+constexpr uint8_t kUnitArray = 5;
+constexpr uint8_t kUnitRequant = 7;
+constexpr uint8_t kUnitSoftmax = 8;
+constexpr uint8_t kUnitLayernorm = 9;
+constexpr uint8_t kUnitScrubber = 11;
+
+enum Port { kStr, kTld, kRqr, kRqw, kSmx, kLnm, kDmar, kDmaw, kNumPorts };
+
+inline uint8_t unit_of(int port) {
+  switch (port) {
+    case kStr:
+    case kTld:
+      return kUnitArray;
+    case kRqr:
+    case kRqw:
+      return kUnitRequant;
+    case kSmx:
+      return kUnitSoftmax;
+    case kLnm:
+      return kUnitLayernorm;
+    default:
+      return kUnitDma;
+  }
+}
+
+struct Request {
+  int port = 0;
+  bool write = false;
+  bool wide = false;
+  uint32_t addr = 0;
+  uint8_t data[64] = {};
+  uint64_t strobes = 0;
+};
+
+struct Event {
+  uint8_t code = 0;
+  uint8_t unit = 0;
+  uint32_t addr = 0;
+};
+
+struct Outcome {
+  uint8_t data[64] = {};
+  uint8_t known[64] = {};  // byte is checked
+  int bytes = 0;
+  bool poison = false;
+  bool has_event = false;
+  Event event;
+  int corrections = 0;
+  std::vector<uint32_t> corrected_words;
+};
+
+inline bool is_param(uint32_t addr) { return (addr >> 20) & 1; }
+
+class Model {
+ public:
+  explicit Model(int depth) : depth_(depth) { clear(); }
+
+  int depth() const { return depth_; }
+
+  void clear() {
+    group_mem_.assign(static_cast<size_t>(kGroups) * depth_ * kLanes * 8, 0);
+    param_mem_.assign(static_cast<size_t>(kParamWords) * 8, 0);
+    flips_.clear();
+  }
+
+  // byte addresses of the words a request covers, in request order
+  std::vector<uint32_t> words_of(const Request& request) const {
+    std::vector<uint32_t> words;
+    if (is_param(request.addr)) {
+      words.push_back(request.addr & ~7u);
+      return words;
+    }
+    int count = (request.port == kRqw || (request.port == kTld && request.wide)) ? 8 : 4;
+    uint32_t group = (request.addr >> 17) & 7;
+    uint32_t row = (request.addr >> 6) & 0x7ff;
+    uint32_t lane = (request.addr >> 3) & 7;
+    for (int slot = 0; slot < count; ++slot) {
+      uint32_t position = lane + slot;
+      uint32_t word_row = row + position / kLanes;
+      uint32_t word_lane = position % kLanes;
+      words.push_back((group << 17) | (word_row << 6) | (word_lane << 3));
+    }
+    return words;
+  }
+
+  uint8_t* bytes_of(uint32_t word_addr) {
+    if (is_param(word_addr)) {
+      uint32_t word = (word_addr >> 3) & 0x7ff;
+      return &param_mem_[word * 8];
+    }
+    uint32_t group = (word_addr >> 17) & 7;
+    uint32_t row = (word_addr >> 6) & 0x7ff;
+    uint32_t lane = (word_addr >> 3) & 7;
+    size_t index = ((static_cast<size_t>(group) * depth_ + row) * kLanes + lane) * 8;
+    return &group_mem_[index];
+  }
+
+  int flips_of(uint32_t word_addr) const {
+    auto found = flips_.find(word_addr);
+    return found == flips_.end() ? 0 : static_cast<int>(found->second.size());
+  }
+
+  // a second distinct bit makes the word uncorrectable, a third is refused
+  bool add_flip(uint32_t word_addr, int bit_index) {
+    auto& bits = flips_[word_addr];
+    for (int bit : bits) {
+      if (bit == bit_index) return false;
+    }
+    if (bits.size() >= 2) return false;
+    bits.push_back(bit_index);
+    return true;
+  }
+
+  void clear_flips(uint32_t word_addr) { flips_.erase(word_addr); }
+
+  Outcome apply(const Request& request) {
+    Outcome outcome;
+    std::vector<uint32_t> words = words_of(request);
+    outcome.bytes = static_cast<int>(words.size()) * 8;
+    for (size_t slot = 0; slot < words.size(); ++slot) {
+      uint32_t word = words[slot];
+      uint8_t* bytes = bytes_of(word);
+      int flips = flips_of(word);
+      if (!request.write) {
+        if (flips == 2) {
+          outcome.poison = true;
+          note_event(outcome, request.port, word);
+        } else {
+          if (flips == 1) note_correction(outcome, word);
+          for (int index = 0; index < 8; ++index) {
+            outcome.data[slot * 8 + index] = bytes[index];
+            outcome.known[slot * 8 + index] = 1;
+          }
+        }
+        continue;
+      }
+      uint8_t strobes = static_cast<uint8_t>(request.strobes >> (slot * 8));
+      if (strobes == 0) continue;
+      if (strobes != 0xff) {
+        if (flips == 1) note_correction(outcome, word);
+        if (flips == 2) {
+          note_event(outcome, request.port, word);
+          for (int index = 0; index < 8; ++index) bytes[index] = 0;
+        }
+      }
+      for (int index = 0; index < 8; ++index) {
+        if ((strobes >> index) & 1) bytes[index] = request.data[slot * 8 + index];
+      }
+      clear_flips(word);
+    }
+    return outcome;
+  }
+
+ private:
+  void note_event(Outcome& outcome, int port, uint32_t word) {
+    if (outcome.has_event) return;
+    outcome.has_event = true;
+    outcome.event.code = kEvEccDouble;
+    outcome.event.unit = unit_of(port);
+    outcome.event.addr = word;
+  }
+
+  void note_correction(Outcome& outcome, uint32_t word) {
+    ++outcome.corrections;
+    outcome.corrected_words.push_back(word);
+  }
+
+  int depth_;
+  std::vector<uint8_t> group_mem_;
+  std::vector<uint8_t> param_mem_;
+  std::unordered_map<uint32_t, std::vector<int>> flips_;
+};
+
+}  // namespace spad_ref

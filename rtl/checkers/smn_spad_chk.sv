@@ -1,0 +1,188 @@
+`include "smn_defs.vh"
+
+module smn_spad_chk #(
+    parameter SPAD_DEPTH = 2048,
+    parameter NUM_PORTS  = 8,
+    parameter NUM_SRC    = 8,
+    parameter EVQ_DEPTH  = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  sweep_done,
+    input logic [                 NUM_PORTS-1:0] port_valid,
+    input logic [                 NUM_PORTS-1:0] port_write,
+    input logic [                 NUM_PORTS-1:0] port_wide,
+    input logic [    NUM_PORTS*`SMN_SPAD_AW-1:0] port_addr,
+    input logic [                 NUM_PORTS-1:0] port_eligible,
+    input logic [                 NUM_PORTS-1:0] port_grant,
+    input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
+    input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
+    input logic [                   NUM_SRC-1:0] ev_push,
+    input logic [                 NUM_SRC*3-1:0] evq_count,
+    input logic                                  scrub_grant,
+    input logic [                 NUM_PORTS-1:0] param_grant,
+    input logic [                          15:0] corr_pending_reg,
+    input logic                                  ev_valid,
+    input logic [               `SMN_CODE_W-1:0] ev_code,
+    input logic [               `SMN_UNIT_W-1:0] ev_unit
+);
+
+  localparam GROUPS = `SMN_SPAD_GROUPS;
+  localparam LANES = `SMN_SPAD_LANES;
+  localparam SAW = `SMN_SPAD_AW;
+
+  // a requester first in line waits at most three cycles for a
+  // read-modify-write to release its banks, and at most seven requesters are
+  // served before it
+  localparam ARB_BOUND = 32;
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      logic [SAW-1:0] addr;
+      logic [10:0] row;
+      logic [7:0] lanes_end;
+      logic [5:0] wait_count;
+      logic held_reg;
+      logic [SAW-1:0] held_addr_reg;
+      logic [1:0] held_kind_reg;
+
+      assign addr = port_addr[port*SAW+:SAW];
+      assign row = addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
+      assign lanes_end = {5'd0, addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]} +
+          (port_wide[port] ? 8'd8 : 8'd4);
+
+      // requests
+      a_ready_needs_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) port_grant[port] |-> port_valid[port]);
+
+      a_no_ready_before_sweep :
+      assert property (@(posedge clk) port_grant[port] |-> sweep_done && rst_n);
+
+      a_word_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n) port_valid[port] |-> addr[2:0] == 3'd0);
+
+      a_row_exists :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
+          (int'(row) < SPAD_DEPTH) && ((lanes_end <= 8'd8) || (int'(row) + 1 < SPAD_DEPTH)));
+
+      a_param_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_valid[port] && addr[`SMN_SPAD_PARAM_BIT] |->
+          addr[`SMN_SPAD_GROUP_MSB:`SMN_PARAM_WORD_MSB+1] == '0);
+
+      // a waiting request stays as it is
+      always_ff @(posedge clk) begin
+        held_reg <= rst_n && port_valid[port] && !port_grant[port];
+        held_addr_reg <= addr;
+        held_kind_reg <= {port_write[port], port_wide[port]};
+      end
+
+      a_request_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_reg |-> port_valid[port] && (addr == held_addr_reg) &&
+          ({port_write[port], port_wide[port]} == held_kind_reg));
+
+      // starvation bound
+      always_ff @(posedge clk) begin
+        if (!rst_n || !port_eligible[port] || port_grant[port]) begin
+          wait_count <= '0;
+        end else begin
+          wait_count <= wait_count + 1'b1;
+        end
+      end
+
+      a_starvation :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_count < ARB_BOUND);
+
+      a_one_target :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {group_grant[port*GROUPS+:GROUPS], param_grant[port]}
+      ));
+
+      c_waited_long :
+      cover property (@(posedge clk) disable iff (!rst_n) wait_count == 6'd8);
+    end
+  endgenerate
+
+  // bank ownership
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      logic [LANES-1:0] owners[NUM_PORTS];
+      logic [LANES-1:0] overlap;
+      logic [NUM_PORTS-1:0] owners_any;
+
+      always_comb begin
+        logic [LANES-1:0] seen;
+        seen = '0;
+        overlap = '0;
+        for (int index = 0; index < NUM_PORTS; index++) begin
+          owners[index] = group_grant[index*GROUPS+group] ? port_lanes[index*LANES+:LANES] : '0;
+          owners_any[index] = group_grant[index*GROUPS+group];
+          overlap |= seen & owners[index];
+          seen |= owners[index];
+        end
+      end
+
+      a_one_owner_per_bank :
+      assert property (@(posedge clk) disable iff (!rst_n) overlap == '0);
+
+      c_group_shared :
+      cover property (@(posedge clk) disable iff (!rst_n) $countones(owners_any) >= 2);
+    end
+  endgenerate
+
+  a_param_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({param_grant, scrub_grant}));
+
+  // event queues never overflow
+  genvar source;
+  generate
+    for (source = 0; source < NUM_SRC; source = source + 1) begin : g_source
+      a_queue_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_push[source] |-> evq_count[source*3+:3] < EVQ_DEPTH);
+
+      c_queue_backlog :
+      cover property (@(posedge clk) disable iff (!rst_n) evq_count[source*3+:3] >= 2);
+    end
+  endgenerate
+
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |->
+      (ev_code == `SMN_EV_ECC_DOUBLE && ev_unit != `SMN_UNIT_SCRUBBER) ||
+      (ev_code == `SMN_EV_SCRUB_DOUBLE && ev_unit == `SMN_UNIT_SCRUBBER));
+
+  a_corr_pending_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_pending_reg != 16'hffff);
+
+  a_sweep_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |=> sweep_done);
+
+endmodule
+
+bind smn_spad smn_spad_chk #(
+    .SPAD_DEPTH(SPAD_DEPTH)
+) u_spad_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sweep_done      (sweep_done),
+    .port_valid      (port_valid),
+    .port_write      (port_write),
+    .port_wide       (port_wide),
+    .port_addr       (port_addr),
+    .port_eligible   (port_eligible),
+    .port_grant      (port_grant),
+    .group_grant     (group_grant),
+    .port_lanes      (port_lanes),
+    .ev_push         (ev_push),
+    .evq_count       (evq_count),
+    .scrub_grant     (scrub_grant),
+    .param_grant     (param_grant),
+    .corr_pending_reg(u_corr.corr_pending_reg),
+    .ev_valid        (ev_valid),
+    .ev_code         (ev_code),
+    .ev_unit         (ev_unit)
+);

@@ -1,0 +1,10 @@
+rtl/checkers/smn_accum_chk.sv
+rtl/checkers/smn_array_chk.sv
+rtl/checkers/smn_requant_chk.sv
+rtl/checkers/smn_cmdproc_chk.sv
+rtl/checkers/smn_cmdq_chk.sv
+rtl/checkers/smn_dma_chk.sv
+rtl/checkers/smn_errmgr_chk.sv
+rtl/checkers/smn_regs_chk.sv
+rtl/checkers/smn_spad_bank_chk.sv
+rtl/checkers/smn_spad_chk.sv

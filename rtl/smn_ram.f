@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/smn_ram_1r1w.v
+rtl/smn_ram_sp.v

@@ -1,0 +1,666 @@
+`include "smn_defs.vh"
+
+module smn_spad #(
+    parameter SPAD_DEPTH = 2048
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    output wire                       sweep_done,
+    input  wire                       str_req_valid,
+    output wire                       str_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] str_req_addr,
+    output wire                       str_rsp_valid,
+    output wire [    `SMN_AXI_DW-1:0] str_rsp_data,
+    output wire                       str_rsp_poison,
+    input  wire                       tld_req_valid,
+    output wire                       tld_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] tld_req_addr,
+    input  wire                       tld_req_wide,
+    output wire                       tld_rsp_valid,
+    output wire [  2*`SMN_AXI_DW-1:0] tld_rsp_data,
+    output wire                       tld_rsp_poison,
+    input  wire                       rqr_req_valid,
+    output wire                       rqr_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] rqr_req_addr,
+    output wire                       rqr_rsp_valid,
+    output wire [    `SMN_AXI_DW-1:0] rqr_rsp_data,
+    output wire                       rqr_rsp_poison,
+    input  wire                       rqw_req_valid,
+    output wire                       rqw_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] rqw_req_addr,
+    input  wire [  2*`SMN_AXI_DW-1:0] rqw_req_wdata,
+    input  wire [2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    input  wire                       smx_req_valid,
+    output wire                       smx_req_ready,
+    input  wire                       smx_req_write,
+    input  wire [   `SMN_SPAD_AW-1:0] smx_req_addr,
+    input  wire [    `SMN_AXI_DW-1:0] smx_req_wdata,
+    input  wire [  `SMN_AXI_DW/8-1:0] smx_req_wstrb,
+    output wire                       smx_rsp_valid,
+    output wire [    `SMN_AXI_DW-1:0] smx_rsp_data,
+    output wire                       smx_rsp_poison,
+    input  wire                       lnm_req_valid,
+    output wire                       lnm_req_ready,
+    input  wire                       lnm_req_write,
+    input  wire [   `SMN_SPAD_AW-1:0] lnm_req_addr,
+    input  wire [    `SMN_AXI_DW-1:0] lnm_req_wdata,
+    input  wire [  `SMN_AXI_DW/8-1:0] lnm_req_wstrb,
+    output wire                       lnm_rsp_valid,
+    output wire [    `SMN_AXI_DW-1:0] lnm_rsp_data,
+    output wire                       lnm_rsp_poison,
+    input  wire                       dmaw_req_valid,
+    output wire                       dmaw_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] dmaw_req_addr,
+    input  wire [    `SMN_AXI_DW-1:0] dmaw_req_wdata,
+    input  wire                       dmar_req_valid,
+    output wire                       dmar_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] dmar_req_addr,
+    output wire                       dmar_rsp_valid,
+    output wire [    `SMN_AXI_DW-1:0] dmar_rsp_data,
+    output wire                       dmar_rsp_poison,
+    output wire [                3:0] ecc_corr_inc,
+    output wire [   `SMN_SPAD_AW-1:0] ecc_corr_addr,
+    output wire                       ev_valid,
+    output wire [    `SMN_CODE_W-1:0] ev_code,
+    output wire [    `SMN_UNIT_W-1:0] ev_unit,
+    output wire [    `SMN_AXI_AW-1:0] ev_addr
+);
+
+  localparam SAW = `SMN_SPAD_AW;
+  localparam GROUPS = `SMN_SPAD_GROUPS;
+  localparam LANES = `SMN_SPAD_LANES;
+  localparam BANKS = GROUPS * LANES;
+  localparam WORD_W = `SMN_SPAD_WORD_W;
+  localparam WIDE_W = 2 * `SMN_AXI_DW;
+  localparam ROW_W = $clog2(SPAD_DEPTH);
+  localparam PARAM_ROW_W = $clog2(`SMN_PARAM_DEPTH);
+  localparam SWEEP_LAST = `SMN_PARAM_DEPTH - 1;
+
+  // requesters, in arbitration and event-source order
+  localparam NUM_PORTS = 8;
+  localparam P_STR = 0;
+  localparam P_TLD = 1;
+  localparam P_RQR = 2;
+  localparam P_RQW = 3;
+  localparam P_SMX = 4;
+  localparam P_LNM = 5;
+  localparam P_DMAR = 6;
+  localparam P_DMAW = 7;
+  localparam [NUM_PORTS-1:0] WRITE_PORTS = 8'b1011_1000;
+  localparam NUM_SRC = 8;
+  localparam SRC_SCRUB = 7;
+  localparam EVQ_DEPTH = 4;
+  localparam EVQ_COUNT_W = 3;
+
+  localparam [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {
+    `SMN_UNIT_SCRUBBER,
+    `SMN_UNIT_DMA,
+    `SMN_UNIT_LAYERNORM,
+    `SMN_UNIT_SOFTMAX,
+    `SMN_UNIT_REQUANT,
+    `SMN_UNIT_REQUANT,
+    `SMN_UNIT_ARRAY,
+    `SMN_UNIT_ARRAY
+  };
+  localparam [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {
+    `SMN_EV_SCRUB_DOUBLE, {(NUM_SRC - 1) {`SMN_EV_ECC_DOUBLE}}
+  };
+
+  localparam [2:0] OP_IDLE = 3'd0;
+  localparam [2:0] OP_READ = 3'd1;
+  localparam [2:0] OP_WRITE = 3'd2;
+  localparam [2:0] OP_MERGE = 3'd3;
+  localparam [2:0] OP_CHECK = 3'd4;
+  localparam [2:0] OP_FIX = 3'd5;
+
+  // normalized requests
+  wire [         NUM_PORTS-1:0] port_valid;
+  wire [         NUM_PORTS-1:0] port_write;
+  wire [         NUM_PORTS-1:0] port_wide;
+  wire [     NUM_PORTS*SAW-1:0] port_addr;
+  // read ports carry no write data
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  NUM_PORTS*WIDE_W-1:0] port_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_PORTS*WIDE_W/8-1:0] port_wstrb;
+
+  assign port_valid = {
+    dmaw_req_valid,
+    dmar_req_valid,
+    lnm_req_valid,
+    smx_req_valid,
+    rqw_req_valid,
+    rqr_req_valid,
+    tld_req_valid,
+    str_req_valid
+  };
+  assign port_write = {1'b1, 1'b0, lnm_req_write, smx_req_write, 1'b1, 1'b0, 1'b0, 1'b0};
+  assign port_wide = {1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, tld_req_wide, 1'b0};
+  assign port_addr = {
+    dmaw_req_addr,
+    dmar_req_addr,
+    lnm_req_addr,
+    smx_req_addr,
+    rqw_req_addr,
+    rqr_req_addr,
+    tld_req_addr,
+    str_req_addr
+  };
+  assign port_wdata = {
+    {`SMN_AXI_DW{1'b0}},
+    dmaw_req_wdata,
+    {WIDE_W{1'b0}},
+    {`SMN_AXI_DW{1'b0}},
+    lnm_req_wdata,
+    {`SMN_AXI_DW{1'b0}},
+    smx_req_wdata,
+    rqw_req_wdata,
+    {3 * WIDE_W{1'b0}}
+  };
+  assign port_wstrb = {
+    {`SMN_AXI_DW / 8{1'b0}},
+    {`SMN_AXI_DW / 8{1'b1}},
+    {WIDE_W / 8{1'b0}},
+    {`SMN_AXI_DW / 8{1'b0}},
+    lnm_req_wstrb,
+    {`SMN_AXI_DW / 8{1'b0}},
+    smx_req_wstrb,
+    rqw_req_wstrb,
+    {3 * WIDE_W / 8{1'b0}}
+  };
+
+  // sweep
+  reg                   sweep_active_reg;
+  reg [PARAM_ROW_W-1:0] sweep_row_reg;
+  reg                   sweep_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_active_reg <= 1'b1;
+      sweep_row_reg    <= {PARAM_ROW_W{1'b0}};
+      sweep_done_reg   <= 1'b0;
+    end else if (sweep_active_reg) begin
+      sweep_row_reg <= sweep_row_reg + 1'b1;
+      if (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]) begin
+        sweep_active_reg <= 1'b0;
+        sweep_done_reg   <= 1'b1;
+      end
+    end
+  end
+
+  assign sweep_done = sweep_done_reg;
+
+  // request decode
+  wire [             NUM_PORTS-1:0] port_param;
+  wire [           NUM_PORTS*3-1:0] port_group;
+  // the write-only DMA port has no return path and leaves some bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_PORTS*3-1:0] port_lane;
+  wire [           NUM_PORTS*8-1:0] port_slots;
+  wire [           NUM_PORTS*2-1:0] port_inflight;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          NUM_PORTS*11-1:0] port_row;
+  wire [       NUM_PORTS*LANES-1:0] port_lanes;
+  wire [     NUM_PORTS*LANES*3-1:0] port_lane_op;
+  wire [    NUM_PORTS*LANES*11-1:0] port_lane_row;
+  wire [NUM_PORTS*LANES*WORD_W-1:0] port_lane_wdata;
+  wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
+  wire [             NUM_PORTS-1:0] port_eligible;
+  wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
+
+  genvar port;
+  genvar lane;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_decode
+      // bits [2:0] of a request address are zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SAW-1:0] addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire           param;
+      wire [    7:0] slots;
+      wire [    2:0] start;
+      wire [   10:0] row;
+      wire [    7:0] wraps;
+
+      assign addr = port_addr[port*SAW+:SAW];
+      assign param = addr[`SMN_SPAD_PARAM_BIT];
+      assign start = addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB];
+      assign row = param ? addr[`SMN_PARAM_WORD_MSB:3] : addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
+      assign slots = param ? 8'h01 : (port_wide[port] ? 8'hff : 8'h0f);
+      assign wraps = ~(8'hff << start);
+
+      assign port_param[port] = param;
+      assign port_group[port*3+:3] = addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB];
+      assign port_lane[port*3+:3] = param ? 3'd0 : start;
+      assign port_slots[port*8+:8] = slots;
+      assign port_row[port*11+:11] = row;
+
+      // lanes in bank order; lanes below the start lane fall in the next row
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        wire [2:0] slot;
+        wire [7:0] strobes;
+        wire       used;
+
+        assign slot = param ? 3'd0 : lane[2:0] - start;
+        assign used = param ? (lane == 0) : slots[slot];
+        assign strobes = port_wstrb[port*WIDE_W/8+slot*8+:8];
+
+        assign port_lanes[port*LANES+lane] = used;
+        assign port_lane_row[(port*LANES+lane)*11+:11] = (!param && wraps[lane]) ? row + 11'd1 : row;
+        assign port_lane_op[(port*LANES+lane)*3+:3] =
+            !used ? OP_IDLE :
+            !port_write[port] ? OP_READ :
+            (&strobes) ? OP_WRITE :
+            (|strobes) ? OP_MERGE : OP_IDLE;
+      end
+
+      // a port may only start what its event queue can still take
+      if (port < NUM_SRC - 1) begin : g_credit
+        wire [EVQ_COUNT_W:0] pending;
+
+        assign pending = {1'b0, evq_count[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
+            {2'b00, port_inflight[port*2+:2]};
+        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg &&
+            (pending < EVQ_DEPTH);
+      end else begin : g_no_credit
+        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg;
+      end
+    end
+  endgenerate
+
+  // arbitration
+  wire [BANKS-1:0] bank_busy;
+  wire [NUM_PORTS*GROUPS-1:0] group_grant;
+  wire [NUM_PORTS-1:0] param_req;
+  wire [NUM_PORTS-1:0] param_grant;
+  wire param_busy;
+  wire [NUM_PORTS-1:0] port_grant;
+  wire scrub_req;
+  wire scrub_fix;
+  wire [PARAM_ROW_W-1:0] scrub_row;
+  wire scrub_grant;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
+      wire [NUM_PORTS-1:0] req;
+      wire [NUM_PORTS-1:0] grant;
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
+        assign req[port] = port_eligible[port] && !port_param[port] &&
+            (port_group[port*3+:3] == group);
+        assign group_grant[port*GROUPS+group] = grant[port];
+      end
+
+      smn_spad_arb #(
+          .NUM_REQ(NUM_PORTS),
+          .LANES  (LANES)
+      ) u_arb (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req      (req),
+          .req_lanes(port_lanes),
+          .busy     (bank_busy[group*LANES+:LANES]),
+          .grant    (grant)
+      );
+    end
+  endgenerate
+
+  assign param_req = port_eligible & port_param;
+
+  smn_spad_arb #(
+      .NUM_REQ(NUM_PORTS),
+      .LANES  (1)
+  ) u_param_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (param_req),
+      .req_lanes({NUM_PORTS{1'b1}}),
+      .busy     (param_busy),
+      .grant    (param_grant)
+  );
+
+  // the scrubber takes only cycles no port asks for
+  assign scrub_grant = scrub_req && (param_req == {NUM_PORTS{1'b0}}) && !param_busy;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_grant
+      assign port_grant[port] = (|group_grant[port*GROUPS+:GROUPS]) || param_grant[port];
+    end
+  endgenerate
+
+  assign str_req_ready  = port_grant[P_STR];
+  assign tld_req_ready  = port_grant[P_TLD];
+  assign rqr_req_ready  = port_grant[P_RQR];
+  assign rqw_req_ready  = port_grant[P_RQW];
+  assign smx_req_ready  = port_grant[P_SMX];
+  assign lnm_req_ready  = port_grant[P_LNM];
+  assign dmar_req_ready = port_grant[P_DMAR];
+  assign dmaw_req_ready = port_grant[P_DMAW];
+
+  // write data is registered per port as it arrives and steered to the banks
+  // in the request stage, so only the narrow grant decode precedes the
+  // request register
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_wdata
+      if (WRITE_PORTS[port]) begin : g_write
+        reg [  WIDE_W-1:0] wdata_reg;
+        reg [WIDE_W/8-1:0] wstrb_reg;
+        reg [         2:0] start_reg;
+
+        always @(posedge clk) begin
+          if (port_grant[port]) begin
+            wdata_reg <= port_wdata[port*WIDE_W+:WIDE_W];
+            wstrb_reg <= port_wstrb[port*WIDE_W/8+:WIDE_W/8];
+            start_reg <= port_lane[port*3+:3];
+          end
+        end
+
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+          wire [2:0] slot;
+
+          assign slot = lane[2:0] - start_reg;
+          assign port_lane_wdata[(port*LANES+lane)*WORD_W+:WORD_W] = wdata_reg[slot*WORD_W+:WORD_W];
+          assign port_lane_wstrb[(port*LANES+lane)*8+:8] = wstrb_reg[slot*8+:8];
+        end
+      end else begin : g_read
+        assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
+        assign port_lane_wstrb[port*LANES*8+:LANES*8] = {LANES * 8{1'b0}};
+      end
+    end
+  endgenerate
+
+  // banks
+  wire [BANKS*WORD_W-1:0] bank_data;
+  wire [       BANKS-1:0] bank_double;
+  wire [       BANKS-1:0] bank_corr;
+  wire [    BANKS*11-1:0] bank_row;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
+        reg     [          2:0] op_next;
+        reg     [         10:0] row_next;
+        reg     [NUM_PORTS-1:0] owner_next;
+        reg     [          2:0] op1_reg;
+        reg     [    ROW_W-1:0] row1_reg;
+        reg     [NUM_PORTS-1:0] owner1_reg;
+        reg     [   WORD_W-1:0] wdata1;
+        reg     [          7:0] wstrb1;
+        wire    [    ROW_W-1:0] rd_row;
+        // only the parameter store serves the scrubber
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire    [          2:0] rd_op;
+        wire                    rd_single;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        // request register
+        integer                 source;
+        always @(*) begin
+          op_next = OP_IDLE;
+          row_next = 11'd0;
+          owner_next = {NUM_PORTS{1'b0}};
+          if (sweep_active_reg) begin
+            op_next = ({{(32 - PARAM_ROW_W) {1'b0}}, sweep_row_reg} < SPAD_DEPTH) ? OP_WRITE : OP_IDLE;
+            row_next = sweep_row_reg;
+          end else begin
+            for (source = 0; source < NUM_PORTS; source = source + 1) begin
+              if (group_grant[source*GROUPS+group] && port_lanes[source*LANES+lane]) begin
+                op_next = op_next | port_lane_op[(source*LANES+lane)*3+:3];
+                row_next = row_next | port_lane_row[(source*LANES+lane)*11+:11];
+                owner_next[source] = 1'b1;
+              end
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            op1_reg <= OP_IDLE;
+          end else begin
+            op1_reg <= op_next;
+          end
+        end
+
+        always @(posedge clk) begin
+          row1_reg   <= row_next[ROW_W-1:0];
+          owner1_reg <= owner_next;
+        end
+
+        always @(*) begin
+          wdata1 = {WORD_W{1'b0}};
+          wstrb1 = 8'd0;
+          for (source = 0; source < NUM_PORTS; source = source + 1) begin
+            if (owner1_reg[source]) begin
+              wdata1 = wdata1 | port_lane_wdata[(source*LANES+lane)*WORD_W+:WORD_W];
+              wstrb1 = wstrb1 | port_lane_wstrb[(source*LANES+lane)*8+:8];
+            end
+          end
+        end
+
+        smn_spad_bank #(
+            .DEPTH(SPAD_DEPTH)
+        ) u_bank (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .op1      (op1_reg),
+            .row1     (row1_reg),
+            .wdata1   (wdata1),
+            .wstrb1   (wstrb1),
+            .busy     (bank_busy[group*LANES+lane]),
+            .rd_op    (rd_op),
+            .rd_row   (rd_row),
+            .rd_data  (bank_data[(group*LANES+lane)*WORD_W+:WORD_W]),
+            .rd_single(rd_single),
+            .rd_double(bank_double[group*LANES+lane]),
+            .corr     (bank_corr[group*LANES+lane])
+        );
+
+        assign bank_row[(group*LANES+lane)*11+:11] = {{(11 - ROW_W) {1'b0}}, rd_row};
+      end
+    end
+  endgenerate
+
+  // parameter store
+  reg     [            2:0] param_op_next;
+  reg     [PARAM_ROW_W-1:0] param_row_next;
+  reg     [  NUM_PORTS-1:0] param_owner_next;
+  reg     [            2:0] param_op1_reg;
+  reg     [PARAM_ROW_W-1:0] param_row1_reg;
+  reg     [  NUM_PORTS-1:0] param_owner1_reg;
+  reg     [     WORD_W-1:0] param_wdata1;
+  reg     [            7:0] param_wstrb1;
+  wire    [            2:0] param_rd_op;
+  wire    [PARAM_ROW_W-1:0] param_rd_row;
+  wire    [     WORD_W-1:0] param_data;
+  wire                      param_single;
+  wire                      param_double;
+  wire                      param_corr;
+
+  integer                   param_source;
+  always @(*) begin
+    param_op_next = OP_IDLE;
+    param_row_next = {PARAM_ROW_W{1'b0}};
+    param_owner_next = {NUM_PORTS{1'b0}};
+    if (sweep_active_reg) begin
+      param_op_next  = OP_WRITE;
+      param_row_next = sweep_row_reg;
+    end else if (scrub_grant) begin
+      param_op_next  = scrub_fix ? OP_FIX : OP_CHECK;
+      param_row_next = scrub_row;
+    end else begin
+      for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
+        if (param_grant[param_source]) begin
+          param_op_next = param_op_next | port_lane_op[(param_source*LANES)*3+:3];
+          param_row_next = param_row_next | port_row[param_source*11+:PARAM_ROW_W];
+          param_owner_next[param_source] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      param_op1_reg <= OP_IDLE;
+    end else begin
+      param_op1_reg <= param_op_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    param_row1_reg   <= param_row_next;
+    param_owner1_reg <= param_owner_next;
+  end
+
+  always @(*) begin
+    param_wdata1 = {WORD_W{1'b0}};
+    param_wstrb1 = 8'd0;
+    for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
+      if (param_owner1_reg[param_source]) begin
+        param_wdata1 = param_wdata1 | port_lane_wdata[(param_source*LANES)*WORD_W+:WORD_W];
+        param_wstrb1 = param_wstrb1 | port_lane_wstrb[(param_source*LANES)*8+:8];
+      end
+    end
+  end
+
+  smn_spad_bank #(
+      .DEPTH(`SMN_PARAM_DEPTH)
+  ) u_param_bank (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .op1      (param_op1_reg),
+      .row1     (param_row1_reg),
+      .wdata1   (param_wdata1),
+      .wstrb1   (param_wstrb1),
+      .busy     (param_busy),
+      .rd_op    (param_rd_op),
+      .rd_row   (param_rd_row),
+      .rd_data  (param_data),
+      .rd_single(param_single),
+      .rd_double(param_double),
+      .corr     (param_corr)
+  );
+
+  // scrubber
+  wire                   scrub_ev_push;
+  wire [        SAW-1:0] scrub_ev_addr;
+  wire [    NUM_SRC-1:0] ev_push;
+  wire [NUM_SRC*SAW-1:0] ev_push_addr;
+
+  smn_scrubber u_scrubber (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (sweep_done_reg),
+      .ev_room     (evq_count[SRC_SCRUB*EVQ_COUNT_W+:EVQ_COUNT_W] < EVQ_DEPTH),
+      .req_valid   (scrub_req),
+      .req_fix     (scrub_fix),
+      .req_row     (scrub_row),
+      .grant       (scrub_grant),
+      .check_done  (param_rd_op == OP_CHECK),
+      .check_single(param_single),
+      .check_double(param_double),
+      .fix_done    (param_rd_op == OP_FIX),
+      .ev_push     (scrub_ev_push),
+      .ev_addr     (scrub_ev_addr)
+  );
+
+  assign ev_push[SRC_SCRUB] = scrub_ev_push;
+  assign ev_push_addr[SRC_SCRUB*SAW+:SAW] = scrub_ev_addr;
+
+  // return paths; the requantizer write port has no response
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NUM_SRC-2:0] port_rsp_valid;
+  wire [(NUM_SRC-1)*WIDE_W-1:0] port_rsp_data;
+  wire [           NUM_SRC-2:0] port_rsp_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (port = 0; port < NUM_SRC - 1; port = port + 1) begin : g_port
+      localparam DATA_W = ((port == P_TLD) || (port == P_RQW)) ? WIDE_W : `SMN_AXI_DW;
+
+      wire [DATA_W-1:0] rsp_data;
+
+      smn_spad_port #(
+          .DATA_W(DATA_W)
+      ) u_port (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .accept      (port_grant[port]),
+          .accept_read (!port_write[port]),
+          .accept_param(port_param[port]),
+          .accept_group(port_group[port*3+:3]),
+          .accept_lane (port_lane[port*3+:3]),
+          .accept_slots(port_slots[port*8+:8]),
+          .accept_row  (port_row[port*11+:11]),
+          .bank_data   (bank_data),
+          .bank_double (bank_double),
+          .param_data  (param_data),
+          .param_double(param_double),
+          .rsp_valid   (port_rsp_valid[port]),
+          .rsp_data    (rsp_data),
+          .rsp_poison  (port_rsp_poison[port]),
+          .inflight    (port_inflight[port*2+:2]),
+          .ev_push     (ev_push[port]),
+          .ev_addr     (ev_push_addr[port*SAW+:SAW])
+      );
+
+      if (DATA_W < WIDE_W) begin : g_narrow
+        assign port_rsp_data[port*WIDE_W+:WIDE_W] = {{(WIDE_W - DATA_W) {1'b0}}, rsp_data};
+      end else begin : g_wide
+        assign port_rsp_data[port*WIDE_W+:WIDE_W] = rsp_data;
+      end
+    end
+  endgenerate
+
+  assign port_inflight[P_DMAW*2+:2] = 2'd0;
+
+  assign str_rsp_valid = port_rsp_valid[P_STR];
+  assign str_rsp_data = port_rsp_data[P_STR*WIDE_W+:`SMN_AXI_DW];
+  assign str_rsp_poison = port_rsp_poison[P_STR];
+  assign tld_rsp_valid = port_rsp_valid[P_TLD];
+  assign tld_rsp_data = port_rsp_data[P_TLD*WIDE_W+:WIDE_W];
+  assign tld_rsp_poison = port_rsp_poison[P_TLD];
+  assign rqr_rsp_valid = port_rsp_valid[P_RQR];
+  assign rqr_rsp_data = port_rsp_data[P_RQR*WIDE_W+:`SMN_AXI_DW];
+  assign rqr_rsp_poison = port_rsp_poison[P_RQR];
+  assign smx_rsp_valid = port_rsp_valid[P_SMX];
+  assign smx_rsp_data = port_rsp_data[P_SMX*WIDE_W+:`SMN_AXI_DW];
+  assign smx_rsp_poison = port_rsp_poison[P_SMX];
+  assign lnm_rsp_valid = port_rsp_valid[P_LNM];
+  assign lnm_rsp_data = port_rsp_data[P_LNM*WIDE_W+:`SMN_AXI_DW];
+  assign lnm_rsp_poison = port_rsp_poison[P_LNM];
+  assign dmar_rsp_valid = port_rsp_valid[P_DMAR];
+  assign dmar_rsp_data = port_rsp_data[P_DMAR*WIDE_W+:`SMN_AXI_DW];
+  assign dmar_rsp_poison = port_rsp_poison[P_DMAR];
+
+  // events
+  smn_spad_events #(
+      .NUM_SRC (NUM_SRC),
+      .DEPTH   (EVQ_DEPTH),
+      .SRC_UNIT(SRC_UNIT),
+      .SRC_CODE(SRC_CODE)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ev_push),
+      .push_addr(ev_push_addr),
+      .count    (evq_count),
+      .ev_valid (ev_valid),
+      .ev_code  (ev_code),
+      .ev_unit  (ev_unit),
+      .ev_addr  (ev_addr)
+  );
+
+  // corrected-error count
+  smn_spad_corr u_corr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bank_corr    (bank_corr),
+      .bank_row     (bank_row),
+      .param_corr   (param_corr),
+      .param_row    (param_rd_row),
+      .ecc_corr_inc (ecc_corr_inc),
+      .ecc_corr_addr(ecc_corr_addr)
+  );
+
+endmodule

@@ -1,0 +1,147 @@
+`include "smn_defs.vh"
+
+module smn_spad_port #(
+    parameter DATA_W = 256
+) (
+    input  wire                                           clk,
+    input  wire                                           rst_n,
+    input  wire                                           accept,
+    input  wire                                           accept_read,
+    input  wire                                           accept_param,
+    input  wire [                                    2:0] accept_group,
+    input  wire [                                    2:0] accept_lane,
+    input  wire [                                    7:0] accept_slots,
+    input  wire [                                   10:0] accept_row,
+    input  wire [`SMN_SPAD_GROUPS*`SMN_SPAD_LANES*64-1:0] bank_data,
+    input  wire [   `SMN_SPAD_GROUPS*`SMN_SPAD_LANES-1:0] bank_double,
+    input  wire [                                   63:0] param_data,
+    input  wire                                           param_double,
+    output wire                                           rsp_valid,
+    output wire [                             DATA_W-1:0] rsp_data,
+    output wire                                           rsp_poison,
+    output wire [                                    1:0] inflight,
+    output wire                                           ev_push,
+    output reg  [                       `SMN_SPAD_AW-1:0] ev_addr
+);
+
+  localparam LANES = `SMN_SPAD_LANES;
+  localparam SLOTS = DATA_W / 64;
+  localparam GROUP_BITS = LANES * 64;
+
+  reg  [           2:0] valid_reg;
+  reg  [           2:0] read_reg;
+  reg  [           2:0] param_reg;
+  reg  [           8:0] group_reg;
+  reg  [           8:0] lane_reg;
+  reg  [          23:0] slots_reg;
+  reg  [          32:0] row_reg;
+
+  reg                   rsp_valid_reg;
+  reg  [    DATA_W-1:0] rsp_data_reg;
+  reg                   rsp_poison_reg;
+
+  wire [           2:0] group3;
+  wire [           2:0] lane3;
+  wire [           7:0] slots3;
+  wire [          10:0] row3;
+  wire [GROUP_BITS-1:0] group_data;
+  wire [     LANES-1:0] group_double;
+  wire [    DATA_W-1:0] slot_data;
+  wire [     LANES-1:0] slot_double;
+  wire [     LANES-1:0] slot_wraps;
+
+  // request information, three stages to the check stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= 3'd0;
+    end else begin
+      valid_reg <= {valid_reg[1:0], accept};
+    end
+  end
+
+  always @(posedge clk) begin
+    read_reg  <= {read_reg[1:0], accept_read};
+    param_reg <= {param_reg[1:0], accept_param};
+    group_reg <= {group_reg[5:0], accept_group};
+    lane_reg  <= {lane_reg[5:0], accept_lane};
+    slots_reg <= {slots_reg[15:0], accept_slots};
+    row_reg   <= {row_reg[21:0], accept_row};
+  end
+
+  assign group3 = group_reg[8:6];
+  assign lane3 = lane_reg[8:6];
+  assign slots3 = slots_reg[23:16];
+  assign row3 = row_reg[32:22];
+
+  // gather the lanes in request order
+  assign group_data = bank_data[group3*GROUP_BITS+:GROUP_BITS];
+  assign group_double = bank_double[group3*LANES+:LANES];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < LANES; slot = slot + 1) begin : g_slot
+      wire [2:0] lane;
+
+      assign lane = lane3 + slot[2:0];
+      assign slot_wraps[slot] = lane < lane3;
+
+      if (slot == 0) begin : g_first
+        assign slot_double[0] = slots3[0] && (param_reg[2] ? param_double : group_double[lane]);
+        assign slot_data[63:0] = !slots3[0] ? 64'd0 : param_reg[2] ? param_data :
+            group_data[lane*64+:64];
+      end else begin : g_other
+        assign slot_double[slot] = slots3[slot] && !param_reg[2] && group_double[lane];
+        if (slot < SLOTS) begin : g_data
+          assign slot_data[slot*64+:64] = (slots3[slot] && !param_reg[2]) ?
+              group_data[lane*64+:64] : 64'd0;
+        end
+      end
+    end
+  endgenerate
+
+  // byte address of the first failing word
+  integer index;
+  reg found;
+  always @(*) begin
+    found   = 1'b0;
+    ev_addr = {`SMN_SPAD_AW{1'b0}};
+    for (index = 0; index < LANES; index = index + 1) begin
+      if (slot_double[index] && !found) begin
+        found = 1'b1;
+        if (param_reg[2]) begin
+          ev_addr[`SMN_SPAD_PARAM_BIT]   = 1'b1;
+          ev_addr[`SMN_PARAM_WORD_MSB:3] = row3;
+        end else begin
+          ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] = group3;
+          ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = row3 + {10'd0, slot_wraps[index]};
+          ev_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = lane3 + index[2:0];
+        end
+      end
+    end
+  end
+
+  assign ev_push = valid_reg[2] && (|slot_double);
+
+  // return register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg  <= 1'b0;
+      rsp_poison_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg  <= valid_reg[2] && read_reg[2];
+      rsp_poison_reg <= valid_reg[2] && read_reg[2] && (|slot_double);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_reg[2] && read_reg[2]) begin
+      rsp_data_reg <= slot_data;
+    end
+  end
+
+  assign rsp_valid  = rsp_valid_reg;
+  assign rsp_data   = rsp_data_reg;
+  assign rsp_poison = rsp_poison_reg;
+  assign inflight   = {1'b0, valid_reg[0]} + {1'b0, valid_reg[1]} + {1'b0, valid_reg[2]};
+
+endmodule
