@@ -121,6 +121,14 @@ module smn_scoreboard (
     end
   end
 
+  function automatic [ENTRIES-1:0] retire_mask;
+    input done;
+    input [ID_W-1:0] id;
+    begin
+      retire_mask = done ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << id) : {ENTRIES{1'b0}};
+    end
+  endfunction
+
   // lowest free entry
   reg [ID_W-1:0] free_id;
   always @(*) begin
@@ -132,7 +140,30 @@ module smn_scoreboard (
     end
   end
 
-  // the check is registered, so a new candidate waits one cycle for it
+  // completion order per class
+  reg [ID_W-1:0] ld_ids_reg[0:ENTRIES-1];
+  reg [ID_W-1:0] st_ids_reg[0:ENTRIES-1];
+  reg [ID_W-1:0] gemm_ids_reg[0:ENTRIES-1];
+  reg [ID_W-1:0] ld_head_reg;
+  reg [ID_W-1:0] ld_tail_reg;
+  reg [ID_W-1:0] st_head_reg;
+  reg [ID_W-1:0] st_tail_reg;
+  reg [ID_W-1:0] gemm_head_reg;
+  reg [ID_W-1:0] gemm_tail_reg;
+
+  wire [ID_W-1:0] ld_retire_id = ld_ids_reg[ld_head_reg];
+  wire [ID_W-1:0] st_retire_id = st_ids_reg[st_head_reg];
+  wire [ID_W-1:0] gemm_retire_id = gemm_ids_reg[gemm_head_reg];
+
+  // the check is registered, so a new candidate waits one cycle for it.
+  // Entries that retire in this cycle are left out of it, so a step held
+  // back by one is dispatched in the cycle after that completion.
+  wire [ENTRIES-1:0] ld_retiring = retire_mask(ld_done, ld_retire_id);
+  wire [ENTRIES-1:0] st_retiring = retire_mask(st_done, st_retire_id);
+  wire [ENTRIES-1:0] gemm_retiring = retire_mask(gemm_done, gemm_retire_id);
+  wire [ENTRIES-1:0] retiring = ld_retiring | st_retiring | gemm_retiring;
+  wire [ENTRIES-1:0] staying = valid_reg & ~retiring;
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       check_valid_reg <= 1'b0;
@@ -140,29 +171,15 @@ module smn_scoreboard (
       free_reg        <= 1'b0;
     end else begin
       check_valid_reg <= cand_valid && !cand_take;
-      conflict_reg    <= |hit;
-      free_reg        <= !(&valid_reg);
+      conflict_reg    <= |(hit & ~retiring);
+      free_reg        <= !(&staying);
     end
   end
 
   assign go = check_valid_reg && !conflict_reg && free_reg;
   assign empty = valid_reg == {ENTRIES{1'b0}};
 
-  // completion order per class
-  reg  [ID_W-1:0] ld_ids_reg                                   [0:ENTRIES-1];
-  reg  [ID_W-1:0] st_ids_reg                                   [0:ENTRIES-1];
-  reg  [ID_W-1:0] gemm_ids_reg                                 [0:ENTRIES-1];
-  reg  [ID_W-1:0] ld_head_reg;
-  reg  [ID_W-1:0] ld_tail_reg;
-  reg  [ID_W-1:0] st_head_reg;
-  reg  [ID_W-1:0] st_tail_reg;
-  reg  [ID_W-1:0] gemm_head_reg;
-  reg  [ID_W-1:0] gemm_tail_reg;
-
-  wire [ID_W-1:0] ld_retire_id = ld_ids_reg[ld_head_reg];
-  wire [ID_W-1:0] st_retire_id = st_ids_reg[st_head_reg];
-  wire [ID_W-1:0] gemm_retire_id = gemm_ids_reg[gemm_head_reg];
-
+  // allocate and retire
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_reg     <= {ENTRIES{1'b0}};

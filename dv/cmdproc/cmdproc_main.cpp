@@ -77,6 +77,8 @@ class Harness {
   uint64_t array_busy = 0, gemm_cycles = 0;
   bool trace = false;
   unsigned restarts = 0, restarts_past_zero = 0, fetch_errors = 0;
+  // cycles from the last load or pass completion to each store command
+  std::vector<uint64_t> store_waits;
 
   void reset(unsigned cycles) {
     dut_->rst_n = 0;
@@ -201,6 +203,8 @@ class Harness {
   std::deque<Timed> load_done_, store_done_, block_ok_, pass_done_;
   std::deque<int> block_half_;
   uint64_t wt_free_at_ = 0;
+  uint64_t last_completion_ = 0;
+  bool st_valid_seen_ = false;
   ArraySlot shadow_, active_;
   BankState bank_[2] = {kBankFree, kBankFree};
   std::deque<ref::Context> held_contexts_;
@@ -385,6 +389,9 @@ class Harness {
     }
     if (dut_->gemm_active) ++gemm_cycles;
     if (active_.valid) ++array_busy;
+    if (dut_->st_valid && !st_valid_seen_) store_waits.push_back(now - last_completion_);
+    st_valid_seen_ = dut_->st_valid;
+    if (dut_->ld_done || dut_->rq_pass_done) last_completion_ = now;
 
     // program fetch
     if (dut_->pf_req_valid && dut_->pf_req_ready) {
@@ -1133,6 +1140,42 @@ void test_perf(Harness& h, smn::Report& r) {
   r.check(busy >= 0.95, "array busy %.3f of the GEMM cycles, below 0.95", busy);
 }
 
+// a store held back by a load or a GEMM is dispatched in the cycle after
+// that step completes
+void test_dispatch(Harness& h, smn::Report& r) {
+  h.timing.fixed = true;
+  h.timing.pf_latency_min = h.timing.pf_latency_max = 20;
+  h.timing.wt_latency_min = h.timing.wt_latency_max = 40;
+  h.timing.xfer_latency_min = h.timing.xfer_latency_max = 60;
+  Harness::JobSetup job;
+  job.seq_len = 16;
+  job.prog_addr = 0x600000000ull;
+  Builder b{h.rng(), job.seq_len, {}, 0};
+  ref::GemmArgs g;
+  g.k = 2 * ref::kPeMults;
+  g.n = 2 * ref::kNumPe;
+  g.x_pitch = 256;
+  g.y_pitch = 256;
+  g.x = 0x60000;
+  g.y = 0x80000;
+  g.weights = 0x2002000000ull;
+  g.tag = 9;
+  g.sub_blocks = 1;
+  b.program.push_back(ref::make_load(0x1000200000ull, 0x40000, 256, 16, 256, 256));
+  b.program.push_back(ref::make_store(0x1000300000ull, 0x40000, 256, 16, 256, 256));
+  b.program.push_back(ref::make_load(0x1000400000ull, 0x60000, 256, 16, 256, 256));
+  b.program.push_back(ref::make_gemm(g));
+  b.program.push_back(ref::make_store(0x1000500000ull, 0x80000, 256, 16, 256, 256));
+  b.program.push_back(ref::make_plain(ref::kOpEnd));
+  job.program = b.program;
+  Harness::Outcome outcome = h.run_job(job, false);
+  r.check(outcome == Harness::Outcome::kEnd, "dispatch program did not end");
+  if (r.check(h.store_waits.size() == 2, "%zu store commands seen, expected 2", h.store_waits.size())) {
+    r.check(h.store_waits[0] == 1, "store after a load waited %" PRIu64 " cycles, expected 1", h.store_waits[0]);
+    r.check(h.store_waits[1] == 1, "store after a GEMM waited %" PRIu64 " cycles, expected 1", h.store_waits[1]);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1161,6 +1204,8 @@ int main(int argc, char** argv) {
     test_errors(h, report);
   } else if (mode == "perf") {
     test_perf(h, report);
+  } else if (mode == "dispatch") {
+    test_dispatch(h, report);
   } else {
     report.fail("unknown mode %s", mode.c_str());
   }

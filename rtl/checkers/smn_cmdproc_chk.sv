@@ -49,6 +49,8 @@ module smn_cmdproc_chk (
     input wire                     fetch_idle,
     input wire                     fetch_error,
     input wire                     sb_empty,
+    input wire [              7:0] sb_valid,
+    input wire [              7:0] sb_retiring,
     input wire [              1:0] half_empty,
     input wire [              1:0] half_ready,
     input wire [              1:0] bank_busy
@@ -114,6 +116,11 @@ module smn_cmdproc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rc_valid |-> (rc_rows_valid != 0) && (rc_rows_valid <= `SMN_PSUM_ROWS))
   else $error("requantizer context row count out of range");
+
+  // the dispatch check leaves out retiring entries, so each must be a live step
+  a_sb_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) (sb_retiring & ~sb_valid) == 8'd0)
+  else $error("scoreboard retired an entry that holds no step");
 
   // weight halves
   a_wt_empty :
@@ -197,6 +204,8 @@ bind smn_cmdproc smn_cmdproc_chk u_cmdproc_chk (
     .fetch_idle    (fetch_idle),
     .fetch_error   (fetch_error),
     .sb_empty      (sb_empty),
+    .sb_valid      (u_scoreboard.valid_reg),
+    .sb_retiring   (u_scoreboard.retiring),
     .half_empty    (half_empty),
     .half_ready    (half_ready),
     .bank_busy     (bank_busy)
