@@ -67,7 +67,10 @@ needs the flag where data could leave the block (the DMA).
 
 A write lane whose eight strobes are all set is written directly. A lane with
 some strobes set is merged by an atomic read-modify-write inside the bank
-controller, and a lane with no strobe set is left alone. If the read half of a
+controller. A lane with no strobe set is not part of the request at all, so
+it is neither granted nor wrapped into the next row. A requester holds
+``*_req_valid`` and its address, data and strobes until the request is
+accepted. An eligible request is accepted within 32 cycles. If the read half of a
 read-modify-write finds a double-bit error, the bank raises the event for the
 requester and still writes the word, with the new bytes, zeros in the other
 bytes and valid check bits. The retry then finds a clean word.
@@ -227,7 +230,9 @@ bytes, with row ``r`` at ``ld_mem_addr + r * ld_mem_stride`` in memory and
 ``ld_spad_addr + r * ld_spad_stride`` in the scratchpad. Addresses, row bytes
 and strides are multiples of 32. ``ld_done`` pulses when the last byte has
 been written into the scratchpad. ``st_done`` pulses when the last write
-response has returned.
+response has returned. Both are held back while a DMA event is pending, so
+the fault of a transfer's own response reaches the error manager before its
+completion can let END retire the job.
 
 ``wt`` loads ``wt_blocks`` weight blocks that lie back to back in memory from
 ``wt_mem_addr``, each a 32-byte header and ``wt_payload_bytes`` of payload.

@@ -246,6 +246,7 @@ module smn_cmdproc #(
 
   // job control
   reg abort_seen_reg;
+  reg end_check_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -255,9 +256,11 @@ module smn_cmdproc #(
       halted_reg     <= 1'b0;
       job_end_reg    <= 1'b0;
       abort_seen_reg <= 1'b0;
+      end_check_reg  <= 1'b0;
     end else begin
       job_end_reg <= 1'b0;
       abort_seen_reg <= abort;
+      end_check_reg <= job_end_reg;
       if (job_start) begin
         loaded_reg     <= 1'b1;
         launch_reg     <= 1'b1;
@@ -293,11 +296,17 @@ module smn_cmdproc #(
         halted_reg <= 1'b1;
       end
 
+      // a fault that meets job_end at the error manager still drains and
+      // retries, so the program stays loaded until the cycle after job_end
+      // shows that no abort followed
+      if (end_check_reg && !abort) begin
+        loaded_reg <= 1'b0;
+      end
+
       if (step_fire_barrier) begin
         if (step_kind == KIND_END) begin
           job_end_reg <= 1'b1;
           run_reg     <= 1'b0;
-          loaded_reg  <= 1'b0;
         end else begin
           checkpoint_reg <= step_index + 1'b1;
         end

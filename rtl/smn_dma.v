@@ -139,6 +139,8 @@ module smn_dma (
   /* verilator lint_on UNUSEDSIGNAL */
   wire                       rd_idle;
   wire                       wr_idle;
+  wire                       rd_ld_done;
+  wire                       wr_st_done;
 
   wire    [   NUM_SLOTS-1:0] slot_pending;
   wire    [NUM_SLOTS*CW-1:0] slot_code;
@@ -202,7 +204,7 @@ module smn_dma (
       .ld_rows         (ld_rows),
       .ld_mem_stride   (ld_mem_stride),
       .ld_spad_stride  (ld_spad_stride),
-      .ld_done         (ld_done),
+      .ld_done         (rd_ld_done),
       .wt_valid        (wt_valid),
       .wt_ready        (wt_ready),
       .wt_mem_addr     (wt_mem_addr),
@@ -255,7 +257,7 @@ module smn_dma (
       .st_rows        (st_rows),
       .st_mem_stride  (st_mem_stride),
       .st_spad_stride (st_spad_stride),
-      .st_done        (st_done),
+      .st_done        (wr_st_done),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
       .rec_addr       (rec_addr),
@@ -321,11 +323,41 @@ module smn_dma (
     ev_addr_reg <= pick_addr;
   end
 
+  // a done waits while an event is pending, so the fault of a failed transfer
+  // reaches the error manager before END can complete on that done
+  localparam DONE_W = 3;
+
+  reg  [DONE_W-1:0] ld_held_reg;
+  reg  [DONE_W-1:0] st_held_reg;
+  wire              event_hold;
+  wire              ld_release;
+  wire              st_release;
+
+  assign event_hold = (slot_pending != {NUM_SLOTS{1'b0}}) || ev_valid_reg;
+  assign ld_release = (ld_held_reg != {DONE_W{1'b0}}) && !event_hold && !abort;
+  assign st_release = (st_held_reg != {DONE_W{1'b0}}) && !event_hold && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n || !engine_rst_n || abort) begin
+      ld_held_reg <= {DONE_W{1'b0}};
+      st_held_reg <= {DONE_W{1'b0}};
+    end else begin
+      ld_held_reg <= ld_held_reg + {{(DONE_W - 1) {1'b0}}, rd_ld_done} -
+          {{(DONE_W - 1) {1'b0}}, ld_release};
+      st_held_reg <= st_held_reg + {{(DONE_W - 1) {1'b0}}, wr_st_done} -
+          {{(DONE_W - 1) {1'b0}}, st_release};
+    end
+  end
+
+  assign ld_done = ld_release;
+  assign st_done = st_release;
+
   assign ev_valid = ev_valid_reg;
   assign ev_code = ev_code_reg;
   assign ev_unit = `SMN_UNIT_DMA;
   assign ev_addr = ev_addr_reg;
 
-  assign idle = rd_idle && wr_idle && !ev_valid_reg;
+  assign idle = rd_idle && wr_idle && !ev_valid_reg && (ld_held_reg == {DONE_W{1'b0}}) &&
+      (st_held_reg == {DONE_W{1'b0}});
 
 endmodule

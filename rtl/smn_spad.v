@@ -221,12 +221,19 @@ module smn_spad #(
       wire [    2:0] start;
       wire [   10:0] row;
       wire [    7:0] wraps;
+      wire [    7:0] written;
+
+      // a write lane without strobes is not part of the request, so a
+      // window that ends past the last row of a group never touches it
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_written
+        assign written[lane] = !port_write[port] || (|port_wstrb[port*WIDE_W/8+lane*8+:8]);
+      end
 
       assign addr = port_addr[port*SAW+:SAW];
       assign param = addr[`SMN_SPAD_PARAM_BIT];
       assign start = addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB];
       assign row = param ? addr[`SMN_PARAM_WORD_MSB:3] : addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
-      assign slots = param ? 8'h01 : (port_wide[port] ? 8'hff : 8'h0f);
+      assign slots = (param ? 8'h01 : (port_wide[port] ? 8'hff : 8'h0f)) & written;
       assign wraps = ~(8'hff << start);
 
       assign port_param[port] = param;

@@ -77,6 +77,7 @@ class Harness {
   uint64_t array_busy = 0, gemm_cycles = 0;
   bool trace = false;
   unsigned restarts = 0, restarts_past_zero = 0, fetch_errors = 0;
+  unsigned end_aborts = 0;
   // cycles from the last load or pass completion to each store command
   std::vector<uint64_t> store_waits;
 
@@ -97,6 +98,7 @@ class Harness {
     int abort_after = -1;        // cycles into the attempt, -1 for none
     int error_beat = -1;         // program beat answered with an error
     int reset_after = -1;        // cycles into the attempt
+    bool abort_at_end = false;   // a fault meets job_end, so the error manager drains and retries
   };
 
   // runs a job to its end, an event followed by an abort, or a reset
@@ -127,8 +129,20 @@ class Harness {
 
     uint64_t attempt_start = bench_.cycle();
     int abort_after = setup.abort_after;
+    bool end_abort = setup.abort_at_end;
     for (;;) {
       if (!bench_.running()) return Outcome::kTimeout;
+      // the abort rises in the cycle after job_end, as the error manager raises it
+      if (ended_ && end_abort) {
+        end_abort = false;
+        ended_ = false;
+        ++end_aborts;
+        restart_at_release_ = true;
+        do_abort();
+        restart();
+        attempt_start = bench_.cycle();
+        continue;
+      }
       if (ended_) {
         check_complete();
         // the unit must stay quiet and idle after its END
@@ -985,6 +999,26 @@ void test_abort(Harness& h, smn::Report& r, unsigned jobs) {
   r.check(h.fetch_errors > 0, "no program fetch error was injected");
 }
 
+// a fault that reaches the error manager with job_end is retried, so the job runs again
+void test_end_abort(Harness& h, smn::Report& r, unsigned jobs) {
+  for (unsigned j = 0; j < jobs && r.ok(); ++j) {
+    Harness::JobSetup job;
+    job.seq_len = pick_seq_len(h.rng());
+    job.prog_addr = pick_prog_addr(h.rng());
+    Builder b{h.rng(), job.seq_len, {}, 0};
+    b.add_random(3 + h.rng().below(6), max_dim(), max_dim());
+    if (h.rng().chance(50)) b.program.insert(b.program.begin() + 1, ref::make_plain(ref::kOpBoundary));
+    b.add_tail(h.rng().below(4));
+    job.program = b.program;
+    job.abort_at_end = true;
+    Harness::Outcome outcome = h.run_job(job, true);
+    r.check(outcome == Harness::Outcome::kEnd, "job %u: job aborted at its end did not end again (outcome %d)", j,
+            static_cast<int>(outcome));
+  }
+  std::printf("jobs %u, aborted at the end %u, restarts %u\n", jobs, h.end_aborts, h.restarts);
+  r.check(h.end_aborts == jobs, "%u of %u jobs aborted at their end", h.end_aborts, jobs);
+}
+
 void test_reset(Harness& h, smn::Report& r, unsigned jobs) {
   for (unsigned j = 0; j < jobs && r.ok(); ++j) {
     Harness::JobSetup job;
@@ -1200,6 +1234,8 @@ int main(int argc, char** argv) {
     test_abort(h, report, jobs);
   } else if (mode == "reset") {
     test_reset(h, report, jobs);
+  } else if (mode == "end_abort") {
+    test_end_abort(h, report, jobs);
   } else if (mode == "errors") {
     test_errors(h, report);
   } else if (mode == "perf") {

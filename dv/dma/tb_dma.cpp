@@ -301,6 +301,7 @@ class Harness {
     for (auto& entry : bresp_)
       for (auto& response : entry.second) response.orphan = true;
     for (auto& burst : aw_order_) burst.before_reset = true;
+    unposted_.clear();
     for (auto& pending : aw_pending_orphan_) pending = true;
     spad_reads_.clear();
     if (ar_presented_) ar_cancelled_ = true;
@@ -739,6 +740,8 @@ class Harness {
       --writes_out_;
       b_valid_ = false;
       if (response.id == kIdRecord && !response.orphan) expected_record_err_.push_back(response.resp);
+      if (response.id == kIdStore && !response.orphan && response.resp != kOkay)
+        unposted_.insert({response.address, cycle()});
     }
 
     // engine outputs mean nothing until the engine is out of reset
@@ -746,6 +749,14 @@ class Harness {
     observe_scratchpad();
     observe_events();
     observe_commands();
+  }
+
+  static bool store_covers(const LoadCommand& command, uint64_t address) {
+    for (uint32_t row = 0; row < command.rows; ++row) {
+      uint64_t start = command.mem + uint64_t(row) * command.mem_stride;
+      if (address >= start && address < start + command.row_bytes) return true;
+    }
+    return false;
   }
 
   void check_burst(uint64_t address, unsigned beats, const char* kind) {
@@ -847,6 +858,13 @@ class Harness {
       }
     }
     if (dut_->st_done) {
+      // an error response is posted before any later completion and before its own store's
+      for (const auto& entry : unposted_) {
+        bool own = !stores_active_.empty() && store_covers(stores_active_.front().first, entry.first);
+        report_->check(entry.second == cycle() && !own,
+                       "st_done at cycle %" PRIu64 " before the event of the error response at 0x%010" PRIx64,
+                       cycle(), entry.first);
+      }
       if (stores_active_.empty()) {
         report_->fail("st_done with no store at cycle %" PRIu64, cycle());
       } else {
@@ -965,6 +983,10 @@ class Harness {
     report_->check(dut_->ev_unit == kUnitDma, "event unit %u", dut_->ev_unit);
     Event event{dut_->ev_code, dut_->ev_addr};
     events_.push_back(event);
+    if (event.code == kEvWrSlverr || event.code == kEvWrDecerr) {
+      auto found = unposted_.find(event.address);
+      if (found != unposted_.end()) unposted_.erase(found);
+    }
     if (event.code == kEvTimeout) {
       ++orphans_seen_;
       timed_out_.insert(event.address);
@@ -1070,6 +1092,7 @@ class Harness {
   unsigned orphans_seen_ = 0;
   std::vector<Event> events_;
   std::multiset<Event> expected_;
+  std::multimap<uint64_t, uint64_t> unposted_;
 
  public:
   bool check_data_ = true;

@@ -76,7 +76,15 @@ module smn_dma_chk (
     input wire                    wr_fence,
     input wire [             5:0] rd_outstanding,
     input wire [             5:0] wr_outstanding,
-    input wire                    idle
+    input wire                    idle,
+    input wire                    ld_done,
+    input wire                    st_done,
+    input wire                    rd_ld_done,
+    input wire                    wr_st_done,
+    input wire [             4:0] slot_pending,
+    input wire                    ev_valid,
+    input wire [             2:0] ld_held_reg,
+    input wire [             2:0] st_held_reg
 );
 
   localparam MAX_OUT = `SMN_MAX_OUTSTANDING;
@@ -269,6 +277,15 @@ module smn_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       idle && wr_orphans == 2'd0 |-> writes_reg == 7'd0);
 
+  // completions leave only after every pending event has been posted
+  a_done_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_done || st_done |-> slot_pending == 5'd0 && !ev_valid && !abort);
+  a_ld_held_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_done |-> ld_held_reg != 3'd7);
+  a_st_held_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_st_done |-> st_held_reg != 3'd7);
+
 endmodule
 
 bind smn_dma smn_dma_chk u_dma_chk (
@@ -341,5 +358,13 @@ bind smn_dma smn_dma_chk u_dma_chk (
     .wr_fence        (wr_fence),
     .rd_outstanding  (rd_outstanding),
     .wr_outstanding  (wr_outstanding),
-    .idle            (idle)
+    .idle            (idle),
+    .ld_done         (ld_done),
+    .st_done         (st_done),
+    .rd_ld_done      (rd_ld_done),
+    .wr_st_done      (wr_st_done),
+    .slot_pending    (slot_pending),
+    .ev_valid        (ev_valid),
+    .ld_held_reg     (ld_held_reg),
+    .st_held_reg     (st_held_reg)
 );

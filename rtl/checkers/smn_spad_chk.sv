@@ -41,7 +41,7 @@ module smn_spad_chk #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       logic [SAW-1:0] addr;
       logic [10:0] row;
-      logic [7:0] lanes_end;
+      logic wraps_used;
       logic [5:0] wait_count;
       logic held_reg;
       logic [SAW-1:0] held_addr_reg;
@@ -49,8 +49,8 @@ module smn_spad_chk #(
 
       assign addr = port_addr[port*SAW+:SAW];
       assign row = addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
-      assign lanes_end = {5'd0, addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]} +
-          (port_wide[port] ? 8'd8 : 8'd4);
+      assign wraps_used = |(port_lanes[port*LANES+:LANES] &
+                            ~(8'hff << addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]));
 
       // requests
       a_ready_needs_valid :
@@ -65,7 +65,7 @@ module smn_spad_chk #(
       a_row_exists :
       assert property (@(posedge clk) disable iff (!rst_n)
           port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
-          (int'(row) < SPAD_DEPTH) && ((lanes_end <= 8'd8) || (int'(row) + 1 < SPAD_DEPTH)));
+          (int'(row) < SPAD_DEPTH) && (!wraps_used || (int'(row) + 1 < SPAD_DEPTH)));
 
       a_param_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
