@@ -99,6 +99,7 @@ module smn_cmdq (
   localparam [3:0] ST_REC_REQ = 4'd10;
   localparam [3:0] ST_REC_WAIT = 4'd11;
 
+  reg                      record_fault_reg;
   reg  [              3:0] state_reg;
   reg  [        IDX_W-1:0] head_reg;
   reg  [           AW-1:0] slot_addr_reg;
@@ -223,8 +224,10 @@ module smn_cmdq (
 
   // fetch and ring head
   assign unused_base = cfg_ring_base[SLOT_LSB-1:0];
+  // a failed record write halts the engine a few cycles later, so the next
+  // fetch is held from the write response until the engine reset
   assign fetch_allowed = cfg_enable && sweep_done && !engine_halted && !engine_resetting &&
-      (head_reg != ring_tail);
+      !record_fault_reg && (head_reg != ring_tail);
   assign slot_addr = {
     cfg_ring_base[AW-1:SLOT_LSB] + {{(AW - SLOT_LSB - IDX_W) {1'b0}}, head_reg}, {SLOT_LSB{1'b0}}
   };
@@ -243,6 +246,15 @@ module smn_cmdq (
       head_reg <= {IDX_W{1'b0}};
     end else if (finish_now) begin
       head_reg <= head_next;
+    end
+  end
+
+  // record fault
+  always @(posedge clk) begin
+    if (!rst_n || !engine_rst_n) begin
+      record_fault_reg <= 1'b0;
+    end else if (state_reg == ST_REC_WAIT && rec_done && rec_err) begin
+      record_fault_reg <= 1'b1;
     end
   end
 

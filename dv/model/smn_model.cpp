@@ -506,9 +506,13 @@ Model::Outcome Model::run_attempt(JobContext& job, unsigned attempt, const JobSc
       outcome.fault = {kEvBadInstr, kUnitCmdproc, address, 0, job.desc.tag};
       return outcome;
     }
-    if (injected(static_cast<int>(index), outcome.fault)) return outcome;
-
     Instr instr = read_instr(memory, address);
+    if (injected(static_cast<int>(index), outcome.fault)) {
+      // a GEMM stopped by a fault may have written and counted part of its output
+      if ((instr.word[0] & 0xff) == kOpGemm) job.gemm_seen = true;
+      return outcome;
+    }
+
     if (!check_instr(job, instr, address, outcome.fault)) return outcome;
     if (!execute(job, index, instr, address, outcome.fault)) return outcome;
 
@@ -608,6 +612,15 @@ JobResult Model::run_job(const JobScript& script) {
     if (!result.saturations_exact) dont_care.fill(record + 0x08, 1, 4);
   }
   if (status == kStatusEngineReset) clear_scratchpad();
+
+  // A failed record write is logged as a secondary RECORD_ERR, which is not
+  // the job's first fault. The job then counts as an engine fault.
+  if (script.record_error && result.record) {
+    dont_care.fill(job.slot_address + kRecordOffset, 1, 32);
+    status = kStatusEngineFault;
+    result.status = status;
+    halted_ = true;
+  }
 
   last_status_ = status | (static_cast<uint32_t>(result.retries) << 8);
   if (result.has_fault) {

@@ -99,6 +99,12 @@ struct DualMemory {
   uint8_t read8(uint64_t address) const { return design.read8(address); }
 };
 
+struct WriteAddress {
+  uint64_t cycle = 0;
+  unsigned id = 0;
+  uint64_t address = 0;
+};
+
 struct FaultWindow {
   uint64_t posted = 0;
   uint64_t quiet = 0;
@@ -115,15 +121,22 @@ class Env {
         report_(report),
         bench_(context, dut, report, plusarg_u64(context, "max_cycles", 4000000)),
         random_(report->seed() * 31 + 7) {
-    sram.discover(context);
+    sram_problem = sram.discover(context, plusarg_str(context, "sram_scopes", ""));
+    std::string list = plusarg_str(context, "sram_scopes_write", "");
+    if (!list.empty() && !sram.write_list(list)) report->fail("cannot write %s", list.c_str());
   }
 
   Build build;
   Model model;
   AxiMemory mem;
   SramAccess sram;
+  std::string sram_problem;
   DualMemory both{mem.memory, model.memory};
   std::vector<FaultWindow> fault_windows;
+  std::vector<WriteAddress> writes;
+  // cycles of completion-record write responses and of irq_done rising
+  std::vector<uint64_t> record_responses;
+  std::vector<uint64_t> done_rises;
   bool expect_orphans = false;
   unsigned lite_gap = 3;
 
@@ -156,12 +169,18 @@ class Env {
     bool lite_bvalid = dut_->s_axil_bvalid;
     bool lite_rvalid = dut_->s_axil_rvalid;
     bool irq_fault = dut_->irq_fault;
+    bool irq_done = dut_->irq_done;
+    bool record_response = pins.bvalid && pins.bready && pins.bid == 4;
     bool in_reset = !dut_->rst_n;
 
     bench_.tick();
     mem.edge(pins, now());
     if (!in_reset) edge_lite(lite_aw, lite_w, lite_b, lite_ar, lite_r, rdata, rresp, bresp, lite_bvalid, lite_rvalid);
     watch_faults(irq_fault, aw, awid);
+    if (aw) writes.push_back({now(), awid, pins.awaddr});
+    if (record_response) record_responses.push_back(now());
+    if (irq_done && !irq_done_previous_) done_rises.push_back(now());
+    irq_done_previous_ = irq_done;
     in_reset_previous_ = in_reset;
   }
 
@@ -571,6 +590,7 @@ class Env {
   unsigned tail_ = 0;
   bool in_reset_previous_ = false;
   bool irq_fault_previous_ = false;
+  bool irq_done_previous_ = false;
   bool gate_open_ = true;
 };
 

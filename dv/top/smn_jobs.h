@@ -97,21 +97,36 @@ struct PlacedGemm {
   GemmFields fields;
 };
 
+struct SpadPlace {
+  uint32_t x = 0;
+  uint32_t residual = 0;
+  uint32_t y = 0;
+};
+
+inline unsigned row_pitch(unsigned bytes) { return (bytes + 31) / 32 * 32; }
+
+// X, the residual and Y back to back from spad_base
+inline SpadPlace packed_place(const GemmCase& c, uint32_t spad_base) {
+  SpadPlace place;
+  place.x = spad_base;
+  place.residual = (place.x + c.seq * row_pitch(c.k) + 63) / 64 * 64;
+  place.y = (place.residual + (c.residual ? c.seq * row_pitch(c.n) : 0) + 63) / 64 * 64;
+  return place;
+}
+
 // Writes the GEMM's operands into memory and appends LOAD, GEMM and STORE
-// steps to the program. The scratchpad addresses come from spad_base.
+// steps to the program, with the scratchpad addresses of place.
 template <class Mem>
-PlacedGemm place_gemm(const Build& build, Mem& memory, Allocator& inputs, Allocator& weights,
-                             Allocator& outputs, const GemmCase& c, uint32_t spad_base,
-                             std::vector<Instr>& program, bool store = true) {
+PlacedGemm place_gemm_at(const Build& build, Mem& memory, Allocator& inputs, Allocator& weights,
+                         Allocator& outputs, const GemmCase& c, const SpadPlace& place,
+                         std::vector<Instr>& program, bool store = true) {
   PlacedGemm placed;
   placed.gemm = c;
-  unsigned x_pitch = (c.k + 31) / 32 * 32;
-  unsigned y_pitch = (c.n + 31) / 32 * 32;
-  uint32_t x_spad = spad_base;
-  uint32_t r_spad = x_spad + c.seq * x_pitch;
-  r_spad = (r_spad + 63) / 64 * 64;
-  uint32_t y_spad = r_spad + (c.residual ? c.seq * y_pitch : 0);
-  y_spad = (y_spad + 63) / 64 * 64;
+  unsigned x_pitch = row_pitch(c.k);
+  unsigned y_pitch = row_pitch(c.n);
+  uint32_t x_spad = place.x;
+  uint32_t r_spad = place.residual;
+  uint32_t y_spad = place.y;
 
   uint64_t x_mem = inputs.take(static_cast<uint64_t>(c.seq) * x_pitch);
   for (unsigned i = 0; i < c.seq; ++i) memory.write(x_mem + i * x_pitch, &c.x[static_cast<size_t>(i) * c.k], c.k);
@@ -154,6 +169,13 @@ PlacedGemm place_gemm(const Build& build, Mem& memory, Allocator& inputs, Alloca
     program.push_back(instr_store(placed.y_mem, y_spad, y_pitch, c.seq, y_pitch, y_pitch));
   }
   return placed;
+}
+
+template <class Mem>
+PlacedGemm place_gemm(const Build& build, Mem& memory, Allocator& inputs, Allocator& weights,
+                      Allocator& outputs, const GemmCase& c, uint32_t spad_base,
+                      std::vector<Instr>& program, bool store = true) {
+  return place_gemm_at(build, memory, inputs, weights, outputs, c, packed_place(c, spad_base), program, store);
 }
 
 // a GELU-like int8 table: entry i maps the byte value i read as int8

@@ -26,9 +26,12 @@ class SramAccess {
     unsigned words;
   };
 
-  // The scope dump is the one listing that both simulators give: each scope
-  // is followed by the exports it carries.
-  void discover(VerilatedContext* context) {
+  // The scope dump is a Verilator extension and the simulator leaves it
+  // empty, while svGetScopeFromName() with a full name is in the DPI
+  // standard and works in both. So a list of the scopes taken from the dump
+  // is kept beside the harness and read when the dump has nothing. Returns
+  // an empty string, or what went wrong with the list.
+  std::string discover(VerilatedContext* context, const std::string& list_path = "") {
     instances_.clear();
     std::string text = capture([context]() { context->scopesDump(); });
     std::string scope;
@@ -48,6 +51,40 @@ class SramAccess {
         if (value == "smn_rf_peek") instances_.push_back({scope, false, 64});
       }
     }
+    if (list_path.empty()) return "";
+
+    std::vector<Instance> listed;
+    FILE* file = std::fopen(list_path.c_str(), "r");
+    if (!file) return "cannot read the RAM scope list " + list_path;
+    char kind[32];
+    char name[1024];
+    while (std::fscanf(file, "%31s %1023s", kind, name) == 2) {
+      std::string word(kind);
+      listed.push_back({name, word == "macro", word == "macro" ? 2048u : 64u});
+    }
+    std::fclose(file);
+
+    if (!instances_.empty()) {
+      bool same = listed.size() == instances_.size();
+      for (size_t i = 0; same && i < listed.size(); ++i) {
+        same = listed[i].name == instances_[i].name && listed[i].macro == instances_[i].macro;
+      }
+      return same ? "" : "the RAM scope list " + list_path + " differs from the scope dump; rewrite it with +sram_scopes_write";
+    }
+    for (const Instance& instance : listed) {
+      if (!svGetScopeFromName(instance.name.c_str())) return "no scope named " + instance.name;
+    }
+    instances_ = listed;
+    return "";
+  }
+
+  bool write_list(const std::string& path) const {
+    FILE* file = std::fopen(path.c_str(), "w");
+    if (!file) return false;
+    for (const Instance& instance : instances_) {
+      std::fprintf(file, "%s %s\n", instance.macro ? "macro" : "regfile", instance.name.c_str());
+    }
+    return std::fclose(file) == 0;
   }
 
   const std::vector<Instance>& instances() const { return instances_; }

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <functional>
@@ -291,8 +292,9 @@ void test_late_slverr(Env& env) {
 }
 
 void test_reset_random(Env& env) {
-  env.sram.fill_all(static_cast<uint32_t>(env.report().seed()));
+  env.report().check(env.sram_problem.empty(), "%s", env.sram_problem.c_str());
   env.report().check(!env.sram.instances().empty(), "RAM models found for the random fill");
+  env.sram.fill_all(static_cast<uint32_t>(env.report().seed()));
   bring_up(env);
   Layout layout;
   unsigned unit = gemm_unit(env.build);
@@ -371,6 +373,7 @@ struct WordLocation {
 };
 
 std::vector<WordLocation> locate_word(Env& env, Layout& layout, uint32_t spad_address) {
+  env.report().check(env.sram_problem.empty(), "%s", env.sram_problem.c_str());
   std::vector<uint8_t> row(32, 0);
   for (unsigned i = 0; i < 8; ++i) row[i] = static_cast<uint8_t>(0x5a + 17 * i);
   uint64_t source = layout.inputs.take(32);
@@ -807,7 +810,53 @@ void test_bias_latch(Env& env) {
   dump_job(env, second, counter);
 }
 
-void test_perf_layer(Env& env) {
+// Gives each GEMM's X, residual and Y a group of their own, taking each
+// from the group with the most room left, so the array never waits on one
+// group's 64 bytes per cycle for two of its operands.
+class GroupPlanner {
+ public:
+  explicit GroupPlanner(const Build& build) : group_bytes_(64ull * build.spad_depth) {
+    for (unsigned group = kFirstGroup; group <= kLastGroup; ++group) used_[group] = 0;
+  }
+
+  SpadPlace place(const GemmCase& c) {
+    std::vector<unsigned> taken;
+    SpadPlace place;
+    place.x = take(static_cast<uint64_t>(c.seq) * row_pitch(c.k), taken);
+    if (c.residual) place.residual = take(static_cast<uint64_t>(c.seq) * row_pitch(c.n), taken);
+    place.y = take(static_cast<uint64_t>(c.seq) * row_pitch(c.n), taken);
+    return place;
+  }
+
+  bool fits() const { return fits_; }
+
+  static unsigned group_of(uint32_t address) { return address >> 17; }
+
+ private:
+  static constexpr unsigned kFirstGroup = 2;
+  static constexpr unsigned kLastGroup = 7;
+
+  uint32_t take(uint64_t bytes, std::vector<unsigned>& taken) {
+    unsigned best = 0;
+    for (unsigned group = kFirstGroup; group <= kLastGroup; ++group) {
+      if (std::find(taken.begin(), taken.end(), group) != taken.end()) continue;
+      if (!best || used_[group] < used_[best]) best = group;
+    }
+    taken.push_back(best);
+    uint64_t offset = (used_[best] + 63) / 64 * 64;
+    used_[best] = offset + bytes;
+    if (used_[best] > group_bytes_) fits_ = false;
+    return static_cast<uint32_t>((static_cast<uint64_t>(best) << 17) + offset);
+  }
+
+  uint64_t group_bytes_;
+  std::map<unsigned, uint64_t> used_;
+  bool fits_ = true;
+};
+
+// One encoder layer's GEMMs. With shared_groups each GEMM's X, residual and
+// Y sit back to back in one group, otherwise in three different groups.
+void perf_layer(Env& env, bool shared_groups) {
   bring_up(env);
   env.mem.settings = MemSettings();
   env.mem.settings.read_latency_min = env.mem.settings.read_latency_max = 200;
@@ -831,10 +880,17 @@ void test_perf_layer(Env& env) {
   program.push_back(instr_load_param(layout.gelu_mem, kParamGelu, 256));
   std::vector<PlacedGemm> placed;
   uint32_t spad = kSpadActBase;
+  GroupPlanner planner(env.build);
   for (const auto& c : cases) {
-    placed.push_back(place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, spad, program));
+    SpadPlace place = shared_groups ? packed_place(c, spad) : planner.place(c);
+    std::printf("GEMM K %u N %u: X group %u, Y group %u", c.k, c.n, GroupPlanner::group_of(place.x),
+                GroupPlanner::group_of(place.y));
+    if (c.residual) std::printf(", residual group %u", GroupPlanner::group_of(place.residual));
+    std::printf("\n");
+    placed.push_back(place_gemm_at(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, place, program));
     spad += 0x10000;
   }
+  if (!env.report().check(planner.fits(), "the layer's tensors do not fit the activation groups")) return;
   program.push_back(instr_end());
   Job job = queue(env, layout, 0x10000, seq, program);
   job.gemms = placed;
@@ -850,8 +906,8 @@ void test_perf_layer(Env& env) {
   env.run_model();
   env.report().check_eq(env.results.at(0).status, kStatusOk, "layer job status");
   double fraction = gemm ? static_cast<double>(busy) / gemm : 0.0;
-  std::printf("layer GEMMs: %u cycles with a real row, %u GEMM cycles, %u job cycles, busy %.1f%% (target 85%%)\n", busy,
-              gemm, active, 100.0 * fraction);
+  std::printf("layer GEMMs, %s groups: %u cycles with a real row, %u GEMM cycles, %u job cycles, busy %.1f%% (target 85%%)\n",
+              shared_groups ? "shared" : "separate", busy, gemm, active, 100.0 * fraction);
   std::printf("real rows by the model: %" PRIu64 "\n", env.model.array_rows());
   env.report().check_eq(busy, env.model.array_rows(), "ARRAY_BUSY against the real rows of the six GEMMs");
   env.report().check(busy <= gemm && gemm <= active, "ARRAY_BUSY <= GEMM_CYCLES <= JOB_CYCLES");
@@ -860,6 +916,350 @@ void test_perf_layer(Env& env) {
   unsigned counter = 0;
   dump_job(env, job, counter);
 }
+
+uint64_t y_bytes(const PlacedGemm& placed) { return static_cast<uint64_t>(placed.gemm.seq) * placed.y_pitch_mem; }
+
+void test_abort(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  Job victim = gemm_job(env, layout, 0x12000, {shaped_gemm(env, 64, 8 * unit, 4 * unit, false, false)});
+  Job next = gemm_job(env, layout, 0x12001, {shaped_gemm(env, 16, 2 * unit, unit, true, false)});
+  env.ring_doorbell();
+  uint64_t start = env.now();
+  while (env.running() && env.mem.outstanding() < 3 && env.now() - start < 200000) env.cycle();
+  env.idle(env.random().below(300));
+  uint32_t faults = env.read(kRegFaultCount);
+  env.report().check(env.read(kRegStatus) & kStatusBusy, "BUSY before the abort");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+  uint64_t aborted = env.now();
+  env.report().check_eq(env.read(kRegCtrl), kCtrlEnable, "CTRL after the abort, ABORT reads zero");
+  env.wait_idle(800000);
+
+  // the victim's output may have landed in part, but never after the abort
+  const PlacedGemm& placed = victim.gemms.back();
+  env.model.dont_care.fill(placed.y_mem, 1, y_bytes(placed));
+  for (const WriteAddress& write : env.writes) {
+    bool victim_y = write.address >= placed.y_mem && write.address < placed.y_mem + y_bytes(placed);
+    env.report().check(!(victim_y && write.cycle > aborted + 1), "STORE address 0x%" PRIx64 " of the aborted job issued at %" PRIu64
+                       ", after the abort at %" PRIu64, write.address, write.cycle, aborted);
+  }
+
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == victim.slot) script.abort_attempt = 0;
+    return script;
+  });
+  env.report().check_eq(env.results.at(0).status, kStatusAborted, "aborted job status");
+  env.report().check_eq(env.results.at(1).status, kStatusOk, "job after the abort");
+  env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after the abort");
+  env.report().check(env.fault_windows.empty(), "fault interrupt after a software abort");
+  finish_checks(env);
+  unsigned counter = 0;
+  dump_job(env, next, counter);
+}
+
+void test_watchdog(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  const uint32_t limit = 1000;
+  env.write(kRegWatchdog, limit);
+  auto slow_job = [&](uint32_t tag) { return gemm_job(env, layout, tag, {shaped_gemm(env, 64, 8 * unit, 4 * unit, false, false)}); };
+  auto timed_out = [&](const Job& job, unsigned attempts) {
+    const PlacedGemm& placed = job.gemms.back();
+    env.model.dont_care.fill(placed.y_mem, 1, y_bytes(placed));
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      for (unsigned attempt = 0; slot == job.slot && attempt < attempts; ++attempt) {
+        script.injections.push_back({attempt, index_of(job, kOpGemm), kEvWatchdog, kUnitErrmgr, 0});
+      }
+      return script;
+    });
+  };
+
+  // three attempts under the default RETRY_LIMIT of 2
+  Job retried = slow_job(0x13000);
+  env.ring_doorbell();
+  uint64_t doorbell = env.now();
+  env.wait_idle(800000);
+  timed_out(retried, 3);
+  env.report().check_eq(env.results.at(0).status, kStatusFailed, "job past the watchdog, RETRY_LIMIT 2");
+  env.report().check_eq(env.results.at(0).retries, 2, "retries past the watchdog");
+  if (env.report().check(env.fault_windows.size() == 3, "fault interrupt seen %zu times, expected 3", env.fault_windows.size())) {
+    uint64_t previous = doorbell;
+    for (const auto& window : env.fault_windows) {
+      uint64_t gap = window.posted - previous;
+      std::printf("watchdog fault posted %" PRIu64 " cycles after the previous attempt began\n", gap);
+      env.report().check(gap >= limit && gap <= limit + kFaultBound, "watchdog of %u cycles fired after %" PRIu64, limit, gap);
+      previous = window.quiet;
+    }
+  }
+
+  // no retry at all
+  env.write(kRegRetryLimit, 0);
+  env.model.set_retry_limit(0);
+  Job single = slow_job(0x13001);
+  env.ring_doorbell();
+  env.wait_idle(800000);
+  timed_out(single, 1);
+  env.report().check_eq(env.results.at(1).status, kStatusFailed, "job past the watchdog, RETRY_LIMIT 0");
+  env.report().check_eq(env.results.at(1).retries, 0, "retries with RETRY_LIMIT 0");
+
+  // the watchdog off again
+  env.write(kRegWatchdog, 0);
+  env.write(kRegRetryLimit, 2);
+  env.model.set_retry_limit(2);
+  Job last = slow_job(0x13002);
+  env.ring_doorbell();
+  env.wait_idle(800000);
+  env.run_model();
+  env.report().check_eq(env.results.at(2).status, kStatusOk, "job with the watchdog off");
+  finish_checks(env);
+  check_fault_windows(env);
+  unsigned counter = 0;
+  dump_job(env, last, counter);
+}
+
+// Runs until irq_done has risen rises times more or the limit has passed,
+// clearing DONE after each rise as software would.
+void run_clearing_done(Env& env, size_t rises, uint64_t limit) {
+  size_t target = env.done_rises.size() + rises;
+  size_t cleared = env.done_rises.size();
+  uint64_t start = env.now();
+  while (env.running() && env.now() - start < limit) {
+    env.cycle();
+    if (env.done_rises.size() > cleared && !env.lite_busy()) {
+      env.start_write(kRegIrqStatus, 1);
+      ++cleared;
+    }
+    if (env.done_rises.size() >= target && !env.lite_busy()) break;
+  }
+}
+
+// Queues END-only jobs; each one's record response is logged by the Env.
+void queue_empty_jobs(Env& env, Layout& layout, uint32_t& tag, unsigned count) {
+  for (unsigned i = 0; i < count; ++i) queue(env, layout, tag++, 8 + i, {instr_end()});
+  env.ring_doorbell();
+}
+
+void test_coalescing(Env& env) {
+  bring_up(env, 32);
+  Layout layout;
+  uint32_t tag = 0x14000;
+  const uint64_t bound = 64;
+  auto idle_after = [&](uint64_t cycles) {
+    env.wait_idle(200000);
+    env.idle(cycles);
+  };
+
+  // every fourth completion
+  env.write(kRegCoalCount, 4);
+  env.write(kRegIrqStatus, 3);
+  size_t records = env.record_responses.size();
+  size_t rises = env.done_rises.size();
+  queue_empty_jobs(env, layout, tag, 8);
+  run_clearing_done(env, 2, 100000);
+  idle_after(500);
+  if (env.report().check(env.record_responses.size() - records == 8, "8 records written, not %zu",
+                         env.record_responses.size() - records) &&
+      env.report().check(env.done_rises.size() - rises == 2, "irq_done rose %zu times for 8 completions with COAL_COUNT 4",
+                         env.done_rises.size() - rises)) {
+    for (unsigned n = 0; n < 2; ++n) {
+      uint64_t fourth = env.record_responses[records + 4 * n + 3];
+      uint64_t rise = env.done_rises[rises + n];
+      env.report().check(rise > fourth && rise - fourth <= bound, "DONE %u rose at %" PRIu64 ", completion %u recorded at %" PRIu64,
+                         n + 1, rise, 4 * n + 4, fourth);
+      if (n == 0) env.report().check(rise < env.record_responses[records + 4], "DONE rose after the fifth completion");
+    }
+  }
+
+  // COAL_COUNT 0 acts as 1
+  env.write(kRegCoalCount, 0);
+  records = env.record_responses.size();
+  rises = env.done_rises.size();
+  queue_empty_jobs(env, layout, tag, 1);
+  run_clearing_done(env, 1, 50000);
+  idle_after(200);
+  uint64_t count_delay = 0;
+  if (env.report().check(env.done_rises.size() - rises == 1 && env.record_responses.size() - records == 1,
+                         "COAL_COUNT 0: %zu rises for %zu completions", env.done_rises.size() - rises,
+                         env.record_responses.size() - records)) {
+    count_delay = env.done_rises[rises] - env.record_responses[records];
+    std::printf("completion to DONE by count: %" PRIu64 " cycles\n", count_delay);
+    env.report().check(count_delay <= bound, "DONE %" PRIu64 " cycles after the completion", count_delay);
+  }
+
+  // The time-out is COAL_TIMEOUT + 1 cycles from the oldest completion, so
+  // its delay must exceed the count's by that much, give or take the cycle
+  // in which a reached count is seen.
+  env.write(kRegCoalCount, 100);
+  std::map<uint32_t, uint64_t> timeout_delay;
+  for (uint32_t timeout : {40u, 41u, 300u}) {
+    env.write(kRegCoalTimeout, timeout);
+    records = env.record_responses.size();
+    rises = env.done_rises.size();
+    queue_empty_jobs(env, layout, tag, 1);
+    run_clearing_done(env, 1, 50000);
+    idle_after(200);
+    if (!env.report().check(env.done_rises.size() - rises == 1, "COAL_TIMEOUT %u: irq_done rose %zu times", timeout,
+                            env.done_rises.size() - rises)) {
+      continue;
+    }
+    timeout_delay[timeout] = env.done_rises[rises] - env.record_responses[records];
+    std::printf("completion to DONE with COAL_TIMEOUT %u: %" PRIu64 " cycles\n", timeout, timeout_delay[timeout]);
+    env.report().check(timeout_delay[timeout] >= count_delay + timeout && timeout_delay[timeout] <= count_delay + timeout + 1,
+                       "COAL_TIMEOUT %u: DONE %" PRIu64 " cycles after the completion, the count takes %" PRIu64, timeout,
+                       timeout_delay[timeout], count_delay);
+  }
+  if (timeout_delay.size() == 3) {
+    env.report().check_eq(timeout_delay[41] - timeout_delay[40], 1, "delay step from COAL_TIMEOUT 40 to 41");
+    env.report().check_eq(timeout_delay[300] - timeout_delay[40], 260, "delay step from COAL_TIMEOUT 40 to 300");
+  }
+
+  // the oldest counted completion starts the time-out
+  env.write(kRegCoalTimeout, 600);
+  records = env.record_responses.size();
+  rises = env.done_rises.size();
+  queue_empty_jobs(env, layout, tag, 2);
+  run_clearing_done(env, 1, 50000);
+  idle_after(1000);
+  if (env.report().check(env.done_rises.size() - rises == 1 && env.record_responses.size() - records == 2,
+                         "two completions under COAL_TIMEOUT 600: %zu rises, %zu records", env.done_rises.size() - rises,
+                         env.record_responses.size() - records) &&
+      timeout_delay.count(300)) {
+    uint64_t delay = env.done_rises[rises] - env.record_responses[records];
+    uint64_t second = env.record_responses[records + 1] - env.record_responses[records];
+    std::printf("second completion %" PRIu64 " cycles after the first, DONE after %" PRIu64 "\n", second, delay);
+    env.report().check(second < 600, "second completion within the time-out (%" PRIu64 " cycles)", second);
+    env.report().check_eq(delay, timeout_delay[300] + 300, "DONE from the oldest of two completions, COAL_TIMEOUT 600");
+  }
+
+  // setting DONE restarted the count, so two more completions do not reach 3
+  env.write(kRegCoalTimeout, 0);
+  env.write(kRegCoalCount, 3);
+  rises = env.done_rises.size();
+  queue_empty_jobs(env, layout, tag, 2);
+  idle_after(500);
+  env.report().check_eq(env.done_rises.size() - rises, 0, "irq_done rises after 2 of 3 completions");
+  env.report().check_eq(env.read(kRegIrqStatus) & 1, 0, "IRQ_STATUS.DONE after 2 of 3 completions");
+  queue_empty_jobs(env, layout, tag, 1);
+  idle_after(300);
+  env.report().check_eq(env.done_rises.size() - rises, 1, "irq_done rises after the third completion");
+
+  // write one to clear, with the enable gating the pin
+  env.report().check_eq(env.read(kRegIrqStatus), 1, "IRQ_STATUS with DONE set");
+  env.write(kRegIrqStatus, 0);
+  env.report().check_eq(env.read(kRegIrqStatus), 1, "IRQ_STATUS after writing zero");
+  env.write(kRegIrqStatus, 2);
+  env.report().check_eq(env.read(kRegIrqStatus), 1, "IRQ_STATUS after writing FAULT only");
+  env.write(kRegIrqEnable, 2);
+  env.idle(2);
+  env.report().check(!env.dut()->irq_done, "irq_done with IRQ_ENABLE.DONE clear");
+  env.write(kRegIrqEnable, 3);
+  env.idle(2);
+  env.report().check(env.dut()->irq_done, "irq_done with IRQ_ENABLE.DONE set again");
+  env.write(kRegIrqStatus, 1);
+  env.report().check_eq(env.read(kRegIrqStatus), 0, "IRQ_STATUS after writing one to DONE");
+  env.idle(2);
+  env.report().check(!env.dut()->irq_done, "irq_done after DONE was cleared");
+
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "empty job status");
+  finish_checks(env);
+}
+
+void test_record_err(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  Job job = gemm_job(env, layout, 0x15000, {shaped_gemm(env, 16, 2 * unit, unit, false, false)});
+  uint64_t record = env.slot_address(job.slot) + kRecordOffset;
+  env.mem.error_rules.push_back({true, record, record + 32, 4, -1, 2, 1});
+  Job next = gemm_job(env, layout, 0x15001, {shaped_gemm(env, 16, unit, unit, false, true)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.idle(200);
+
+  uint32_t status = env.read(kRegStatus);
+  env.report().check(status & kStatusHalted, "HALTED after the record error (STATUS 0x%x)", status);
+  env.report().check_eq(env.read(kRegRingHead), next.slot, "RING_HEAD after the record error");
+  env.report().check_eq(env.read(kRegLastStatus) & 0xff, kStatusEngineFault, "LAST_STATUS status after the record error");
+  env.report().check_eq(env.read(kRegLastTag), job.tag, "LAST_TAG after the record error");
+  env.report().check(!(status & kStatusBusy), "BUSY while halted (STATUS 0x%x), a job was accepted after the halt", status);
+  uint32_t count = env.read(kRegFaultCount);
+  if (env.report().check(count >= 1, "no fault logged for the record error")) {
+    FaultEntry entry = env.read_fault(count - 1);
+    env.report().check(entry.valid && entry.code == kEvRecordErr && entry.fault_class == 4 && entry.unit == kUnitCmdq &&
+                           entry.address == record && entry.job == job.tag && entry.secondary && entry.attempt == 1,
+                       "RECORD_ERR entry: got valid %d code 0x%02x class %u unit %u address 0x%" PRIx64
+                       " job 0x%x secondary %d attempt %u, expected code 0x41 class 4 unit 1 address 0x%" PRIx64
+                       " job 0x%x, secondary as a retirement fault, attempt 1",
+                       entry.valid, entry.code, entry.fault_class, entry.unit, entry.address, entry.job, entry.secondary,
+                       entry.attempt, record, job.tag);
+  }
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    script.record_error = slot == job.slot;
+    return script;
+  });
+  env.report().check(env.results.size() == 1 && env.model.halted(), "the model stopped at the record error");
+  env.check_registers();
+
+  // the queued job runs after the engine reset
+  env.write(kRegCtrl, kCtrlEnable | kCtrlEngineReset);
+  env.model.engine_reset();
+  uint64_t start = env.now();
+  while (env.running() && (env.read(kRegStatus) & kStatusResetting) && env.now() - start < 100000) env.idle(64);
+  status = env.read(kRegStatus);
+  env.report().check(!(status & kStatusResetting), "RESETTING still set %" PRIu64 " cycles after the engine reset", env.now() - start);
+  env.report().check(!(status & kStatusHalted), "HALTED clear after the engine reset");
+  env.wait_idle(400000);
+  env.run_model();
+  env.report().check_eq(env.results.back().status, kStatusOk, "job after the engine reset");
+  finish_checks(env);
+  check_fault_windows(env);
+  unsigned counter = 0;
+  dump_job(env, next, counter);
+}
+
+void test_retry_exhaust(Env& env) {
+  bring_up(env);
+  const unsigned limit = 3;
+  env.write(kRegRetryLimit, limit);
+  env.model.set_retry_limit(limit);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  Job job = gemm_job(env, layout, 0x16000, {shaped_gemm(env, 16, 2 * unit, unit, false, false)});
+  uint64_t x_mem = job.program[0].word[1] | (static_cast<uint64_t>(job.program[0].word[2] & 0xff) << 32);
+  env.mem.error_rules.push_back({false, x_mem, x_mem + kBeatBytes, 1, -1, 2, -1});
+  Job next = gemm_job(env, layout, 0x16001, {shaped_gemm(env, 16, unit, unit, false, false)});
+  env.ring_doorbell();
+  env.wait_idle(800000);
+
+  if (!env.report().check(env.mem.errors.size() == limit + 1, "%zu error responses given, expected one an attempt",
+                          env.mem.errors.size())) {
+    return;
+  }
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    for (unsigned attempt = 0; slot == job.slot && attempt <= limit; ++attempt) {
+      script.injections.push_back({attempt, index_of(job, kOpLoad), kEvRdSlverr, kUnitDma, env.mem.errors[attempt].address});
+    }
+    return script;
+  });
+  env.report().check_eq(env.results.at(0).status, kStatusFailed, "job with a persistent SLVERR");
+  env.report().check_eq(env.results.at(0).retries, limit, "retries with a persistent SLVERR");
+  env.report().check_eq(env.results.at(1).status, kStatusOk, "job after the failed one");
+  finish_checks(env);
+  check_fault_windows(env);
+  unsigned counter = 0;
+  dump_job(env, next, counter);
+}
+
+void test_perf_layer(Env& env) { perf_layer(env, false); }
+
+void test_perf_layer_shared(Env& env) { perf_layer(env, true); }
 
 void test_ring_control(Env& env) {
   bring_up(env);
@@ -903,6 +1303,8 @@ int main(int argc, char** argv) {
       {"slverr_read", test_slverr_read},   {"nofit", test_nofit},                 {"malformed", test_malformed},
       {"engine_reset", test_engine_reset}, {"axi_timeout", test_axi_timeout},     {"end_decerr", test_end_decerr},
       {"bias_latch", test_bias_latch},     {"perf_layer", test_perf_layer},       {"ring_control", test_ring_control},
+      {"perf_layer_shared", test_perf_layer_shared}, {"abort", test_abort},             {"watchdog", test_watchdog},
+      {"coalescing", test_coalescing},     {"record_err", test_record_err},       {"retry_exhaust", test_retry_exhaust},
   };
 
   // test names carry a prefix of the build, such as top_ or top_d256_

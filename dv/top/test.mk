@@ -22,7 +22,7 @@ model_selftest_shell_FLAGS := $(DV_CFLAGS)
 TOP_CPP := dv/top/smn_top_tb.cpp $(MODEL_CPP)
 TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
-	perf_layer ring_control
+	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
 top_default_TOP := smn_npu_top
@@ -40,6 +40,17 @@ top_gemm_random_seed2_POST := $(GEMM_CHECK)
 top_gemm_boundary_POST := $(GEMM_CHECK)
 top_bias_latch_POST := $(GEMM_CHECK)
 top_perf_layer_POST := $(GEMM_CHECK)
+top_perf_layer_shared_POST := $(GEMM_CHECK)
+top_abort_POST := $(GEMM_CHECK)
+top_watchdog_POST := $(GEMM_CHECK)
+top_record_err_POST := $(GEMM_CHECK)
+top_retry_exhaust_POST := $(GEMM_CHECK)
+
+# The simulator lists no scopes, so the harness finds the RAM models by the
+# names in this list. A Verilator run with +sram_scopes_write=FILE writes it
+# from the scope dump, and every Verilator run compares the two.
+SRAM_SCOPES := +sram_scopes=$(CURDIR)/dv/top/sram_scopes_default.txt
+$(foreach test,$(addprefix top_,$(TOP_CASES)) top_gemm_random_seed2,$(eval $(test)_ARGS += $(SRAM_SCOPES)))
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top

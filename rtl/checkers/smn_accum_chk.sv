@@ -20,7 +20,9 @@ module smn_accum_chk (
     input logic [    `SMN_UNIT_W-1:0] ev_unit,
     input logic                       fill_rd_en,
     input logic                       in_bank_reg,
-    input logic                       sweep_active_reg
+    input logic                       sweep_active_reg,
+    input logic                       in_valid_reg,
+    input logic                       hold_valid_reg
 );
 
   localparam REVISIT = 8;
@@ -92,6 +94,11 @@ module smn_accum_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(fill_rd_en && rd_valid && (in_bank_reg == rd_bank)));
 
+  // fill pipeline
+  hold_follows_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_valid_reg |-> $past(in_valid_reg && !abort));
+
   // bank states
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     free_or_full :
@@ -125,5 +132,7 @@ bind smn_accum smn_accum_chk u_accum_chk (
     .ev_unit         (ev_unit),
     .fill_rd_en      (fill_rd_en),
     .in_bank_reg     (in_bank_reg),
-    .sweep_active_reg(sweep_active_reg)
+    .sweep_active_reg(sweep_active_reg),
+    .in_valid_reg    (in_valid_reg),
+    .hold_valid_reg  (hold_valid_reg)
 );
