@@ -66,7 +66,7 @@ make lint test elab && make mutants
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build with the checkers; waivers with reasons are in `rtl/lint/verilator.vlt` |
-| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; `SIM=poppy` runs them on the project's simulator |
+| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
