@@ -111,10 +111,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
   which design and model both reject with `NO_FIT`, while the test expects the
   job to pass. The generator must cap the blocks per sub-stage.
-- `top_record_err` failed: after a completion-record write error the engine
-  halted but the command queue had already fetched the next job. The command
-  queue now holds fetching from the failed record write until the engine
-  reset, and the test stays listed until it has passed on that change.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
