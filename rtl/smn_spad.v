@@ -257,8 +257,7 @@ module smn_spad #(
         assign port_lane_op[(port*LANES+lane)*3+:3] =
             !used ? OP_IDLE :
             !port_write[port] ? OP_READ :
-            (&strobes) ? OP_WRITE :
-            (|strobes) ? OP_MERGE : OP_IDLE;
+            (&strobes) ? OP_WRITE : OP_MERGE;
       end
 
       // a port may only start what its event queue can still take
