@@ -362,6 +362,14 @@ opcode    name            action
 0x3F      ``END``         wait for every earlier step, then retire the job
 ========= =============== ==========================================================
 
+GEMM, QK, AV, SOFTMAX and LAYERNORM compute ``R`` rows, from 1 to the
+sequence length ``L``. A rows field of 0 selects ``L``, and a value above
+``L`` is ``BAD_INSTR``. Row ``i < R`` of every tensor the step reads or writes
+starts at the tensor's address plus ``i`` times its pitch, except the keys
+``K`` and values ``V``, which always have ``L`` rows. A program splits a
+layer's tokens into chunks by giving each chunk's steps the addresses of its
+first row and its row count.
+
 LOAD and STORE
 ~~~~~~~~~~~~~~
 
@@ -406,10 +414,10 @@ word fields
 8    requantization factor ``M``, signed
 9    [5:0] ``shift``, [13:8] ``rshift``, [23:16] residual scale ``R``, unsigned
 10   [7:0] weight blocks per sub-stage, 1 or more
+11   [9:0] rows ``R``
 ==== ==============================================================
 
-``X`` is ``L x K`` int8 and ``Y`` is ``L x N`` int8, where ``L`` is the job's
-sequence length. ``K`` and ``N`` are 32 to 4,096 in steps of 32 and
+``X`` is ``R x K`` int8 and ``Y`` is ``R x N`` int8, and so is the residual. ``K`` and ``N`` are 32 to 4,096 in steps of 32 and
 multiples of ``NUM_PE``. ``K`` is a multiple of ``PE_MULTS``. Addresses and
 pitches are multiples of 32, the ``X`` pitch is at least ``K`` and the ``Y``
 pitch at least ``N``. All three tensors lie in the activation region, and
@@ -464,14 +472,19 @@ word fields
 7    [15:0] ``Q`` and ``K`` row pitch, [31:16] ``S`` row pitch
 8    requantization factor ``M``, signed
 9    [5:0] ``shift``
+11   [9:0] rows ``R``
 ==== ==============================================================
 
-``dh`` is the hidden size divided by the heads and a multiple of 4, and at most 
-1,024. The ``Q`` and ``K`` addresses are multiples of 4 (a head is a column
-offset into a row), pitches are multiples of 32, and the ``S`` pitch is at
-least ``L``. For ``i`` and ``j`` below ``L``, ``S[i][j]`` is the requantized
-(no bias, no residual) value of ``sum(Q[i][d] * K[j][d], d < dh)`` with both
-operands signed. Bytes of ``S`` rows at or past ``L`` are not written.
+``dh`` equals the hidden size divided by the heads. The ``Q`` and ``K``
+addresses are multiples of 4 (a head is a column offset into a row), the
+``S`` address is a multiple of 32, pitches are multiples of 32, the ``Q`` and
+``K`` pitch is at least ``dh`` and the ``S`` pitch at least ``L``. ``Q`` has
+``R`` rows of ``dh`` bytes, ``K`` has ``L`` rows of ``dh`` bytes and ``S`` has
+``R`` rows of ``L`` bytes. All three lie in the activation region, and ``S``
+overlaps neither ``Q`` nor ``K``. For ``i < R`` and ``j < L``, ``S[i][j]`` is
+the requantized (no bias, no residual) value of
+``sum(Q[i][d] * K[j][d], d < dh)`` with both operands signed. Bytes of ``S``
+rows at or past ``L`` are not written.
 
 AV
 ~~
@@ -486,10 +499,16 @@ word fields
 7    [15:0] ``P`` row pitch, [31:16] ``V`` and ``O`` row pitch
 8    requantization factor ``M``, signed
 9    [5:0] ``shift``
+11   [9:0] rows ``R``
 ==== ==============================================================
 
-The ``P`` address is a multiple of 32, the ``V`` and ``O`` addresses multiples
-of 4. For ``i < L`` and ``d < dh``, ``O[i][d]`` is the requantized value of
+``dh`` equals the hidden size divided by the heads. The ``P`` address is a
+multiple of 32, the ``V`` and ``O`` addresses multiples of 4, pitches are
+multiples of 32, the ``P`` pitch is at least ``L`` and the ``V`` and ``O``
+pitch at least ``dh``. ``P`` has ``R`` rows of ``L`` bytes, ``V`` has ``L``
+rows of ``dh`` bytes and ``O`` has ``R`` rows of ``dh`` bytes. All three lie in
+the activation region, and ``O`` overlaps neither ``P`` nor ``V``. For
+``i < R`` and ``d < dh``, ``O[i][d]`` is the requantized value of
 ``sum(P[i][j] * V[j][d], j < L)`` with ``P`` unsigned and ``V`` signed. Bytes of
 ``O`` rows outside ``[O, O + dh)`` are not written.
 
@@ -502,11 +521,15 @@ word fields
 3    [20:0] ``S`` address
 4    [20:0] ``P`` address
 7    [15:0] ``S`` row pitch, [31:16] ``P`` row pitch
+11   [9:0] rows ``R``
 ==== ==============================================================
 
-Addresses and pitches are multiples of 32 and pitches at least ``L``. Row
-``i < L`` of ``P`` is computed from row ``i`` of ``S`` and the token mask as
-given under Arithmetic. Bytes of ``P`` rows at or past ``L`` are not written.
+Addresses and pitches are multiples of 32 and pitches at least ``L``.
+``S`` and ``P`` have ``R`` rows of ``L`` bytes and lie in the activation
+region. ``P`` either has the address and pitch of ``S`` (in place) or
+overlaps it nowhere. Row ``i < R`` of ``P`` is computed from row ``i`` of
+``S`` and the token mask as given under Arithmetic. Bytes of ``P`` rows at or
+past ``L`` are not written.
 
 LAYERNORM
 ~~~~~~~~~
@@ -520,11 +543,16 @@ word fields
 6    [13:0] beta offset in the parameter store
 7    [15:0] source row pitch, [31:16] destination row pitch
 9    [5:0] ``shift``
+11   [9:0] rows ``R``
 ==== ==============================================================
 
-Addresses and pitches are multiples of 32 and pitches at least the hidden
-size ``H``. Rows ``i < L`` are normalized over ``H`` elements. Gamma and beta
-are ``H`` int8 values each. The source and destination may be the same.
+Addresses, pitches and the gamma and beta offsets are multiples of 32, and
+pitches are at least the hidden size ``H``. Source and destination have ``R``
+rows of ``H`` bytes and lie in the activation region. The destination either
+has the address and pitch of the source (in place) or overlaps it nowhere.
+Gamma and beta are ``H`` int8 values each at their offsets in the parameter
+store, and each vector ends at or before offset 16,384. Rows ``i < R`` are
+normalized over ``H`` elements.
 
 BOUNDARY and END
 ~~~~~~~~~~~~~~~~
@@ -691,6 +719,12 @@ of ``PE_MULTS`` or ``NUM_PE``. An instruction that is both is ``BAD_INSTR``. A
 legal instruction of a unit not in this build is ``NOT_BUILT``, which is
 checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release QK, AV,
 SOFTMAX and LAYERNORM are ``NOT_BUILT``.
+
+A range above is the bytes from a tensor's address to the end of its last
+row's bytes, that is ``addr`` to ``addr + (rows - 1) * pitch + row bytes``.
+Two tensors overlap when their ranges share a byte. The region rules and
+the overlap rules are ``BAD_INSTR``. A range that reaches a row at or past
+``SPAD_DEPTH`` in a smaller build is ``NO_FIT``.
 
 Sequencing
 ~~~~~~~~~~

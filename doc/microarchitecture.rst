@@ -29,6 +29,8 @@ unit                      reset             state kept through an engine reset
 ``smn_array``             ``engine_rst_n``  none
 ``smn_accum``             ``engine_rst_n``  none (banks are swept)
 ``smn_requant``           ``engine_rst_n``  none
+``smn_softmax``           ``engine_rst_n``  none
+``smn_layernorm``         ``engine_rst_n``  none
 ========================  ================  ====================================
 
 Scratchpad ports
@@ -46,7 +48,7 @@ port          requester    width   access
 ``rqr``       requantizer  32 B    read, residual rows and the GELU table
 ``rqw``       requantizer  64 B    write with byte strobes, output rows
 ``smx``       softmax      32 B    read and write with byte strobes
-``lnm``       layer norm   32 B    read and write with byte strobes
+``lnm``       layer norm   64 B    read and write with byte strobes
 ``dmaw``      DMA          32 B    write, whole words
 ``dmar``      DMA          32 B    read
 ============  ===========  ======  ===============================================
@@ -90,12 +92,34 @@ Each cycle the scratchpad reports how many single-bit errors it corrected
 Event ports
 -----------
 
-A unit reports a fault with ``ev_valid`` for one cycle together with
-``ev_code`` (``SMN_EV_*``), ``ev_unit`` (``SMN_UNIT_*``) and ``ev_addr``. The
-error manager captures every event the cycle it is presented, so a unit never
-waits. A unit that finds two faults in one cycle reports the first in a fixed
-order and the next in the following cycle. The class of an event is bits
-[6:4] of its code.
+A unit reports a fault with ``ev_valid`` together with ``ev_code``
+(``SMN_EV_*``), ``ev_unit`` (``SMN_UNIT_*``) and ``ev_addr``, and holds all four
+unchanged until the cycle in which ``ev_ready`` is high. A unit that finds
+more faults than it can hold queues them or stalls the work that finds them,
+and never drops one. Its ``idle`` output stays low while it holds an event
+or has one in its pipeline, so a drain cannot end ahead of an event of the
+attempt it drains. The class of an event is bits [6:4] of its code.
+
+Write acknowledgements
+----------------------
+
+Every write port of the scratchpad (``rqw``, ``smx``, ``lnm``, ``dmaw``) has
+a ``*_wack`` output that pulses once for every accepted write request, in
+request order, when every lane of it has been written into its bank. For a
+lane merged by a read-modify-write, the pulse comes only after the event of a
+double-bit error found by the read half, if there was one, has been taken by
+the error manager. A unit reports a step or pass done only after the
+acknowledgement of its last write, so an event of the step always reaches the
+error manager before the step completes and BOUNDARY or END can pass.
+
+Error rewrite port
+------------------
+
+The error manager writes a word of zero with valid check bits through the
+scratchpad's ``erw`` port (``erw_req_valid``, ``erw_req_ready``,
+``erw_req_addr``, a byte address with bits [2:0] zero). It uses the port only
+during a drain, to clear the words whose double-bit errors were reported in
+the failed attempt, before a retry starts.
 
 Tile commands
 -------------
@@ -218,6 +242,51 @@ pass of that bank has reported ``pass_done``. A context with ``rc_gelu_load``
 waits until no row is in the lanes and then reads the table, about 40 cycles,
 before its first row. While ``abort`` is high no scratchpad request is
 issued.
+
+Row-step commands
+-----------------
+
+The command processor starts a SOFTMAX step on the softmax unit and a
+LAYERNORM step on the layer-norm unit. Fields are held while ``*_valid`` is
+high and taken on ``*_valid && *_ready``. Each unit takes one step at a time
+and pulses ``*_done`` once for every step, after the write acknowledgement of
+the step's last write. While ``abort`` is high a unit takes no step, issues no
+scratchpad request, discards the step it holds and gives no ``*_done`` for it.
+``idle`` is high when the unit holds no step, no request is outstanding and
+no event is held.
+
+==================  ===========================================================
+softmax field       meaning
+==================  ===========================================================
+``sx_src_addr``     ``S`` address of row 0 of the step, a multiple of 32
+``sx_dst_addr``     ``P`` address of row 0 of the step, a multiple of 32
+``sx_src_pitch``    ``S`` row pitch in bytes, a multiple of 32
+``sx_dst_pitch``    ``P`` row pitch in bytes, a multiple of 32
+``sx_rows``         rows of the step, 1 to 512
+``sx_keys``         keys per row, the sequence length ``L``, 8 to 512
+==================  ===========================================================
+
+The softmax unit also takes the job's token mask (``job_mask``, 512 bits, bit
+``j`` for key ``j``), which is stable while a job is active. It reads the
+exponential table from the parameter store at the start of each step.
+
+==================  ===========================================================
+layer-norm field    meaning
+==================  ===========================================================
+``ln_src_addr``     source address of row 0 of the step, a multiple of 32
+``ln_dst_addr``     destination address of row 0, a multiple of 32
+``ln_src_pitch``    source row pitch in bytes, a multiple of 32
+``ln_dst_pitch``    destination row pitch in bytes, a multiple of 32
+``ln_rows``         rows of the step, 1 to 512
+``ln_hidden``       elements per row ``H``, 64 to 1,024 in steps of 64
+``ln_gamma``        parameter-store offset of gamma, a multiple of 32
+``ln_beta``         parameter-store offset of beta, a multiple of 32
+``ln_shift``        rounding shift of the output
+==================  ===========================================================
+
+The layer-norm unit reads gamma and beta into its own buffer at the start of
+each step, through its scratchpad port (one 64-bit word per parameter-store
+request).
 
 DMA commands
 ------------
