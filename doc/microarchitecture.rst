@@ -252,8 +252,14 @@ high and taken on ``*_valid && *_ready``. Each unit takes one step at a time
 and pulses ``*_done`` once for every step, after the write acknowledgement of
 the step's last write. While ``abort`` is high a unit takes no step, issues no
 scratchpad request, discards the step it holds and gives no ``*_done`` for it.
-``idle`` is high when the unit holds no step, no request is outstanding and
-no event is held.
+``idle`` is high when the unit holds no step and no request is outstanding.
+
+The softmax and layer-norm units raise no events of their own. The
+scratchpad reports a double-bit error on their reads and on the read half of
+their sub-word writes with their unit and the word's address, as for every
+requester. A unit that receives a response with ``*_rsp_poison`` set never
+reports that step done, so the step cannot complete ahead of its fault, and
+the abort that follows discards it.
 
 ==================  ===========================================================
 softmax field       meaning
