@@ -1,6 +1,7 @@
 rtl/checkers/smn_accum_chk.sv
 rtl/checkers/smn_array_chk.sv
 rtl/checkers/smn_requant_chk.sv
+rtl/checkers/smn_softmax_chk.sv
 rtl/checkers/smn_cmdproc_chk.sv
 rtl/checkers/smn_cmdq_chk.sv
 rtl/checkers/smn_dma_chk.sv
