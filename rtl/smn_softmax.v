@@ -97,12 +97,20 @@ module smn_softmax (
   assign sx_ready = rst_n && !abort && idle;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      last_beat_reg <= {BEAT_W{1'b0}};
+      rows_reg      <= {SEQ_W{1'b0}};
+    end else if (sx_take) begin
+      last_beat_reg <= keys_last_beat;
+      rows_reg      <= sx_rows;
+    end
+  end
+
+  always @(posedge clk) begin
     if (sx_take) begin
       valid_keys_reg <= job_mask & ~({MASK_W{1'b1}} << sx_keys);
-      last_beat_reg <= keys_last_beat;
       last_strb_reg  <= (sx_keys[4:0] == 5'd0) ? {STRB_W{1'b1}} :
                         ({{(STRB_W - 1) {1'b0}}, 1'b1} << sx_keys[4:0]) - 1'b1;
-      rows_reg <= sx_rows;
       src_pitch_reg <= sx_src_pitch;
       dst_pitch_reg <= sx_dst_pitch;
     end
@@ -190,26 +198,31 @@ module smn_softmax (
   assign table_last = (table_sent_reg == TABLE_WORDS[TABLE_CNT_W-1:0] - 1'b1);
 
   always @(posedge clk) begin
-    if (sx_take) begin
-      table_sent_reg  <= {TABLE_CNT_W{1'b0}};
-      rd_row_reg      <= {SEQ_W{1'b0}};
-      rd_beat_reg     <= {BEAT_W{1'b0}};
-      rd_row_addr_reg <= sx_src_addr;
-      rd_addr_reg     <= sx_src_addr;
+    if (!rst_n || sx_take) begin
+      table_sent_reg <= {TABLE_CNT_W{1'b0}};
+      rd_row_reg     <= {SEQ_W{1'b0}};
+      rd_beat_reg    <= {BEAT_W{1'b0}};
     end else begin
       if (table_pick) begin
         table_sent_reg <= table_sent_reg + 1'b1;
       end
       if (read_pick) begin
-        if (rd_row_end) begin
-          rd_row_reg      <= rd_row_reg + 1'b1;
-          rd_beat_reg     <= {BEAT_W{1'b0}};
-          rd_row_addr_reg <= rd_next_row_addr;
-          rd_addr_reg     <= rd_next_row_addr;
-        end else begin
-          rd_beat_reg <= rd_beat_reg + 1'b1;
-          rd_addr_reg <= rd_addr_reg + BEAT_STEP;
-        end
+        rd_row_reg  <= rd_row_end ? rd_row_reg + 1'b1 : rd_row_reg;
+        rd_beat_reg <= rd_row_end ? {BEAT_W{1'b0}} : rd_beat_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sx_take) begin
+      rd_row_addr_reg <= sx_src_addr;
+      rd_addr_reg     <= sx_src_addr;
+    end else if (read_pick) begin
+      if (rd_row_end) begin
+        rd_row_addr_reg <= rd_next_row_addr;
+        rd_addr_reg     <= rd_next_row_addr;
+      end else begin
+        rd_addr_reg <= rd_addr_reg + BEAT_STEP;
       end
     end
   end
@@ -225,19 +238,24 @@ module smn_softmax (
   wire [ SEQ_W-1:0] wr_row_next = wr_row_reg + 1'b1;
 
   always @(posedge clk) begin
+    if (!rst_n || sx_take) begin
+      wr_row_reg  <= {SEQ_W{1'b0}};
+      wr_beat_reg <= {BEAT_W{1'b0}};
+    end else if (write_pick) begin
+      wr_row_reg  <= wr_row_end ? wr_row_next : wr_row_reg;
+      wr_beat_reg <= wr_row_end ? {BEAT_W{1'b0}} : wr_beat_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (sx_take) begin
-      wr_row_reg      <= {SEQ_W{1'b0}};
-      wr_beat_reg     <= {BEAT_W{1'b0}};
       wr_row_addr_reg <= sx_dst_addr;
       wr_addr_reg     <= sx_dst_addr;
     end else if (write_pick) begin
       if (wr_row_end) begin
-        wr_row_reg      <= wr_row_next;
-        wr_beat_reg     <= {BEAT_W{1'b0}};
         wr_row_addr_reg <= wr_next_row_addr;
         wr_addr_reg     <= wr_next_row_addr;
       end else begin
-        wr_beat_reg <= wr_beat_reg + 1'b1;
         wr_addr_reg <= wr_addr_reg + BEAT_STEP;
       end
     end
