@@ -77,6 +77,8 @@ struct Coverage {
   uint64_t partial_beats = 0;
   uint64_t stalls = 0;
   uint64_t equal_rows = 0;
+  uint64_t late_responses = 0;
+  uint64_t late_wacks = 0;
 };
 
 class Harness {
@@ -185,9 +187,8 @@ class Harness {
     active_ = false;
     expected_.clear();
     poisoned_ = false;
+    gold_ = mem_;
   }
-
-  void resync() { gold_ = mem_; }
 
   // the step is dropped at the end of the first cycle of the abort
   void abort_for(unsigned cycles) {
@@ -317,6 +318,7 @@ class Harness {
       }
       dut_->smx_rsp_valid = 1;
       dut_->smx_rsp_poison = rsp.poison;
+      if (!active_) ++coverage_.late_responses;
       for (int i = 0; i < 8; ++i) {
         dut_->smx_rsp_data[i] = bytes[4 * i] | (bytes[4 * i + 1] << 8) | (bytes[4 * i + 2] << 16) |
                                 (static_cast<uint32_t>(bytes[4 * i + 3]) << 24);
@@ -332,6 +334,7 @@ class Harness {
     if (!wacks_.empty() && wacks_.front() == now) {
       wacks_.pop_front();
       dut_->smx_wack = 1;
+      if (!active_) ++coverage_.late_wacks;
     }
 
     // ready may depend on valid, and a request waits at most kAcceptLimit
@@ -763,7 +766,6 @@ void test_stall(Harness& h, smn::Report& report) {
 
 // a clean step after a disturbance must compute every row again
 void clean_step(Harness& h, smn::Report& report, bool in_place) {
-  h.resync();
   h.set_port(70, 2, 6);
   Step s = make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)), 6, in_place);
   h.queue(s);
@@ -780,19 +782,38 @@ void test_abort(Harness& h, smn::Report& report) {
     Step s = make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)),
                        2 + static_cast<int>(h.rng().below(30)), round % 2 == 0);
     h.queue(s);
-    // abort early (table), in mid-step or near the end
-    uint64_t delay = round % 3 == 0 ? 1 + h.rng().below(30) : 20 + h.rng().below(600);
+    // abort while the table is read, or anywhere in the step, whose length
+    // is about 70 cycles and two per beat at a port that is often ready
+    uint32_t length = 70 + 2 * s.rows * std::max(1, s.beats());
+    uint64_t delay = round % 3 == 0 ? 1 + h.rng().below(30) : 30 + h.rng().below(length);
     h.run_until([&]() { return h.active(); }, 10000, "step taken");
     h.run(delay);
     bool was_active = h.active();
     int done_before = h.steps_done();
+
+    // every other round the next step waits on the port through the abort
+    bool waiting = round % 2 == 1;
+    if (waiting) {
+      h.queue(make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)), 4, round % 4 == 1));
+    }
     h.abort_for(1 + h.rng().below(3));
     if (was_active) ++aborted;
     h.run_until([&]() { return h.idle_now(); }, 5000, "idle after the abort");
     report.check(h.steps_done() == done_before, "sx_done after an abort");
+    if (waiting) {
+      h.drain(200000);
+      report.check(h.steps_done() == done_before + 1, "the step presented during the abort did not finish");
+    }
     clean_step(h, report, round % 4 < 2);
   }
+  const Coverage& c = h.coverage();
+  std::printf("%d of 24 aborts hit a held step, %" PRIu64 " responses and %" PRIu64
+              " acknowledgements arrived after one\n",
+              aborted, c.late_responses, c.late_wacks);
   report.check(aborted >= 16, "only %d steps aborted while held", aborted);
+  report.check(c.late_responses > 0 && c.late_wacks > 0,
+               "%" PRIu64 " responses and %" PRIu64 " acknowledgements arrived after an abort",
+               c.late_responses, c.late_wacks);
 }
 
 void test_reset(Harness& h, smn::Report& report) {
@@ -804,7 +825,7 @@ void test_reset(Harness& h, smn::Report& report) {
                        2 + static_cast<int>(h.rng().below(30)), round % 2 == 0);
     h.queue(s);
     h.run_until([&]() { return h.active(); }, 10000, "step taken");
-    h.run(5 + h.rng().below(400));
+    h.run(5 + h.rng().below(60 + 2 * s.rows * s.beats()));
     if (h.active()) ++reset_active;
     int done_before = h.steps_done();
     h.reset_midway(1 + h.rng().below(4));
@@ -813,6 +834,7 @@ void test_reset(Harness& h, smn::Report& report) {
     report.check(h.steps_done() == done_before, "sx_done after a reset");
     clean_step(h, report, round % 4 < 2);
   }
+  std::printf("%d of 12 resets hit a held step\n", reset_active);
   report.check(reset_active >= 8, "only %d resets hit a held step", reset_active);
 }
 
