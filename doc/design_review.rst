@@ -32,8 +32,8 @@ Findings
      - Masked keys and keys past the sequence length are forced to the
        minimum score before the maximum, and their probability is zero. The
        largest live key always adds the table's top entry.
-     - ``model_selftest`` checks the rule in the reference model. The softmax
-       unit is not built yet.
+     - ``model_selftest`` checks the rule in the reference model, and
+       ``softmax_keys`` and ``softmax_equal`` check it in the softmax unit.
    * - DR-02
      - A STORE to memory and a later LOAD of the same memory have disjoint
        scratchpad ranges, so the LOAD reads stale memory. The next job, or
@@ -130,7 +130,8 @@ Findings
      - medium
      - Both units are a pipeline of passes with a row buffer each and a
        pipelined reciprocal or inverse square root, at a stated rate.
-     - Not built yet.
+     - ``softmax_throughput`` (softmax). The layer-norm unit is not built
+       yet.
    * - DR-13
      - At 16 tokens, headers and biases push weight traffic above the port,
        and Q and K in one group make the stream and the tile loader share

@@ -85,6 +85,7 @@ builds are listed in `rtl/build_*.f`.
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` (the units are not built) |
+| softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | default build at the slow corner, 2.5 ns | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the default build | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (30 drawn across eight units, 15 in control logic) | 28 killed, 2 survivors waived with reasons | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
