@@ -16,7 +16,6 @@ module smn_softmax_max (
 
   localparam LANES = 32;
   localparam GROUPS = 4;
-  localparam GROUP_LANES = LANES / GROUPS;
   localparam [7:0] MASKED = 8'h80;
 
   function [7:0] larger;
@@ -52,17 +51,20 @@ module smn_softmax_max (
     end
   end
 
-  // maximum of each group of eight
+  // maximum of each group of eight, as a tree of three levels
+  reg [ LANES*4-1:0] pair_max;
+  reg [ LANES*2-1:0] quad_max;
   reg [GROUPS*8-1:0] group_max;
-  reg [         7:0] best;
 
   always @(*) begin
+    for (lane = 0; lane < LANES / 2; lane = lane + 1) begin
+      pair_max[lane*8+:8] = larger(s1_score_reg[2*lane*8+:8], s1_score_reg[(2*lane+1)*8+:8]);
+    end
+    for (lane = 0; lane < LANES / 4; lane = lane + 1) begin
+      quad_max[lane*8+:8] = larger(pair_max[2*lane*8+:8], pair_max[(2*lane+1)*8+:8]);
+    end
     for (group = 0; group < GROUPS; group = group + 1) begin
-      best = s1_score_reg[group*GROUP_LANES*8+:8];
-      for (lane = 1; lane < GROUP_LANES; lane = lane + 1) begin
-        best = larger(best, s1_score_reg[(group*GROUP_LANES+lane)*8+:8]);
-      end
-      group_max[group*8+:8] = best;
+      group_max[group*8+:8] = larger(quad_max[2*group*8+:8], quad_max[(2*group+1)*8+:8]);
     end
   end
 

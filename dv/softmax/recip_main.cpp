@@ -41,7 +41,7 @@ int main(int argc, char** argv) {
   uint64_t issued = 0;
   uint32_t next_sum = 0;
   int pass = 0;
-  bool flushing = false;
+  bool flush_done = false;
 
   auto settle = [&]() {
     dut->eval();
@@ -68,8 +68,8 @@ int main(int argc, char** argv) {
     dut->flush = 0;
 
     // a flush in the second pass drops every sum in flight
-    if (pass == 1 && next_sum == kSums / 2 && !flushing) {
-      flushing = true;
+    if (pass == 1 && next_sum == kSums / 2 && !flush_done) {
+      flush_done = true;
       dut->flush = 1;
       dut->in_valid = 0;
     }

@@ -172,14 +172,10 @@ class Harness {
   uint64_t done_cycle() const { return done_cycle_; }
   uint64_t writes_seen() const { return writes_seen_; }
   uint64_t reads_seen() const { return reads_seen_; }
-  uint64_t first_write_cycle() const { return first_write_cycle_; }
-  int first_write_row() const { return first_write_row_; }
   uint64_t row_write_cycle(int row) const {
     auto it = row_first_write_.find(row);
     return it == row_first_write_.end() ? 0 : it->second;
   }
-  int step_reads() const { return step_reads_; }
-  int step_writes() const { return step_writes_; }
 
   // the step is dropped by an abort or a reset, so its writes are no longer
   // predicted and the expected image follows what was written
@@ -371,10 +367,7 @@ class Harness {
     reads_.clear();
     table_reads_ = 0;
     step_reads_ = 0;
-    step_writes_ = 0;
     row_first_write_.clear();
-    first_write_cycle_ = 0;
-    first_write_row_ = -1;
     if (s.new_table) install_table(s.table);
     fill_rows(s);
 
@@ -525,7 +518,6 @@ class Harness {
         responses_.push_back({now + kReadLatency, addr, poison});
       } else {
         ++writes_seen_;
-        ++step_writes_;
         uint32_t strb = dut_->smx_req_wstrb;
         if (report_->check(active_, "write to 0x%x with no step", addr) &&
             report_->check(!(addr & kParamBit), "write to the parameter store at 0x%x", addr)) {
@@ -551,10 +543,6 @@ class Harness {
             }
             e.written = true;
             if (row_first_write_.find(e.row) == row_first_write_.end()) row_first_write_[e.row] = now;
-            if (first_write_row_ < 0) {
-              first_write_row_ = e.row;
-              first_write_cycle_ = now;
-            }
           }
         }
         for (int i = 0; i < kBeat; ++i) {
@@ -613,10 +601,7 @@ class Harness {
   std::map<uint32_t, int> reads_;
   int table_reads_ = 0;
   int step_reads_ = 0;
-  int step_writes_ = 0;
   std::map<int, uint64_t> row_first_write_;
-  uint64_t first_write_cycle_ = 0;
-  int first_write_row_ = -1;
   uint64_t accept_cycle_ = 0;
   uint64_t done_cycle_ = 0;
   uint64_t last_activity_ = 0;
