@@ -150,6 +150,10 @@ offset     name             access reset        fields
 ``0x08C``  ``FAULT_ADDR_LO`` RO    0            fault address [31:0]
 ``0x090``  ``FAULT_ADDR_HI`` RO    0            [7:0] fault address [39:32]
 ``0x094``  ``FAULT_JOB``    RO     0            tag of the job that was running
+``0x098``  ``FAULT_ACK``    RW     0            ``FAULT_COUNT`` value up to which software
+                                                has read the log
+``0x09C``  ``FAULT_LOST``   RO     0            faults logged while the log was full
+``0x0A0``  ``FAULT_DROPPED`` RO    0            faults counted instead of reported
 ========== ================ ====== ============ ===============================================
 
 Counters are 32 bits and wrap. Reserved bits read zero.
@@ -167,6 +171,16 @@ since ``rst_n``, is written to entry ``n mod 16``, so ``FAULT_COUNT`` tells
 which entry is the newest. ``FAULT_SEL`` selects the entry that
 ``FAULT_INFO``, ``FAULT_ADDR_LO``, ``FAULT_ADDR_HI`` and ``FAULT_JOB`` show.
 An entry is valid once it has been written.
+
+Software acknowledges the faults it has read by writing the ``FAULT_COUNT``
+value it read them up to into ``FAULT_ACK``. The log is full when
+``(FAULT_COUNT - FAULT_ACK) mod 2^32`` is 16 or more. A fault logged while the
+log is full still takes entry ``n mod 16``, which overwrites the oldest
+unacknowledged fault, and ``FAULT_LOST`` counts one. With ``FAULT_ACK`` never
+written, ``FAULT_LOST`` is ``FAULT_COUNT - 16`` once more than 16 faults have
+been logged. ``FAULT_DROPPED`` counts the faults that a unit could not report
+as events (see Errors). ``FAULT_COUNT``, ``FAULT_LOST`` and ``FAULT_DROPPED``
+wrap like every counter.
 
 Interrupts
 ~~~~~~~~~~
@@ -225,6 +239,8 @@ register write while a job runs                  takes effect in the next cycle;
                                                  decision, ``WATCHDOG`` and ``AXI_TIMEOUT`` are
                                                  compared every cycle
 ``ABORT`` with no job active                     ignored
+``ABORT`` during the descriptor or mask fetch    the beats in flight are received, the job does
+                                                 not start and retires ``ABORTED`` with a record
 ``ENGINE_RESET`` while resetting                 ignored
 ``ABORT`` in the same cycle as a class 2 or 3    the fault is logged, the job retires as aborted
 fault, or during its drain
@@ -708,7 +724,13 @@ unit    name
 ======= ===========
 
 Read errors on a descriptor, mask or program fetch are class 2 like any other
-read error, and the retry fetches again.
+read error, and the retry fetches again. A read error on the descriptor or the
+mask is a fault of the job in the slot being fetched. Its retry fetches the
+descriptor and the mask of that slot again, and at the retry limit the job
+retires ``FAILED`` with its record in that slot and the head advances. A job's
+program starts at instruction 0 only once its descriptor and mask have been
+accepted, so the program of an earlier job never runs again. A read error on
+the program fetch is retried from the checkpoint like any other fault.
 
 An instruction is ``BAD_INSTR`` when it breaks a rule of its format in every
 build: an unknown opcode, a reserved bit set, a misaligned address or pitch,
@@ -729,39 +751,90 @@ the overlap rules are ``BAD_INSTR``. A range that reaches a row at or past
 Sequencing
 ~~~~~~~~~~
 
-A fault of class 1 or higher is logged in the cycle after it reaches the
-error manager. For class 2 and higher the write gate closes in that same
-cycle: no write address of the faulted attempt is issued from then on, while
-write bursts whose address was already issued complete with their data. The
-error manager then aborts the engine. The command processor stops
-dispatching, every unit discards its work, and the DMA accepts and drops
-outstanding read data and collects the write responses of issued bursts.
-When every unit is idle and no AXI transaction is outstanding (orphans
-excepted), the scoreboard, weight halves and partial-sum banks are empty
-again. Then:
+A unit reports a fault as an event and holds it until the error manager
+takes it, so no fault is lost while the error manager is busy. A fault
+reaches the error manager in the cycle in which it is taken. The error
+manager takes every fault presented to it in one cycle, and it logs one
+fault per cycle in the order they were taken. Faults taken in the same cycle
+are logged in the order of their sources: command queue, command processor,
+DMA, scratchpad, accumulator, softmax, layer norm and the watchdog. A fault
+of class 1 or higher is logged in the cycle after it is taken when no
+earlier fault is waiting to be logged, and otherwise in the cycle after the
+last of those.
 
-* for class 2 with fewer retries so far than ``RETRY_LIMIT``, the retry count
-  rises, the write gate reopens and the command processor restarts at the
-  checkpoint;
+For class 2 and higher the write gate closes in the cycle after the fault
+reaches the error manager: no write address of the faulted attempt is issued
+from then on, while write bursts whose address was already issued complete
+with their data. The error manager then aborts the engine. The command
+processor stops dispatching, the command queue ends a descriptor or mask
+fetch once its beats in flight have arrived, every unit discards its work,
+and the DMA accepts and drops outstanding read data and collects the write
+responses of issued bursts. The drain ends when every unit is idle, no AXI
+transaction is outstanding (orphans excepted), no unit holds an event, every
+fault taken has been logged and the words of the error rewrite below have
+been written. The scoreboard, weight halves and partial-sum banks are then
+empty again, and every fault of the drained attempt has been logged with
+that attempt's number. Then:
+
+* for class 2 with fewer retries so far than ``RETRY_LIMIT`` and a complete
+  error rewrite, the retry count rises, the write gate reopens and the
+  command processor restarts at the checkpoint;
 * otherwise the job retires with ``FAILED`` (class 2), ``REJECTED`` (class 3)
   or ``ENGINE_FAULT`` (class 4, with ``HALTED`` set), and the next job may
   start unless the engine is halted.
 
-Faults that reach the error manager in the same cycle are logged in the
-order of their units in the table above, the first of them becomes the job's
-first fault if it has none, and the most severe class decides the action.
-Faults that arrive during a drain or a retirement, or while no job is
-active, are logged with the secondary bit and start nothing. A class 4 fault
-during a drain still halts the engine. The completion record write is never
-gated. A record write that gets an error response is a ``RECORD_ERR`` fault.
-The head still advances, ``LAST_STATUS`` shows ``ENGINE_FAULT`` and the engine
-halts.
+Of the faults that reach the error manager in the same cycle, the first in
+source order becomes the job's first fault if it has none, and the most
+severe class decides the action. Faults that arrive during a drain or a
+retirement, or while no job is active, are logged with the secondary bit and
+start nothing. Their attempt is the one being drained or retired, and 0 when
+no job is active. A class 4 fault during a drain still halts the engine. The
+completion record write is never gated. A record write that gets an error
+response is a ``RECORD_ERR`` fault. The head still advances, ``LAST_STATUS``
+shows ``ENGINE_FAULT`` and the engine halts.
 
 A software ``ABORT`` drains the same way and retires the job as ``ABORTED``
 with no retry and no log entry. The write gate is closed during every drain,
 including those of a software abort and an engine reset, and reopens at the
 restart or at the retirement. The ``WATCHDOG`` counts the cycles of the
 current attempt.
+
+Error rewrite
+~~~~~~~~~~~~~
+
+A scratchpad word with a double-bit error keeps it until it is written
+again. In every drain, once the units are idle and every fault has been
+logged, the error manager writes zero with valid check bits into each word
+(parameter store included) whose ``ECC_DOUBLE`` fault was taken from the
+start of the attempt to the end of its drain. A retry therefore never meets a
+double-bit error that its attempt reported. A word reported more than once is
+written once.
+
+The error manager holds eight distinct word addresses per attempt. When an
+attempt reports more than eight distinct words, or a fault of the attempt was
+dropped (see Fault accounting), the rewrite is incomplete. The first eight
+words are written, and a drain that would have retried retires the job
+``FAILED`` instead, whatever ``RETRY_LIMIT`` allows. The other words keep
+their errors until a write, such as a later job's ``LOAD``, replaces them, or
+the sweep of the next engine reset.
+
+Fault accounting
+~~~~~~~~~~~~~~~~
+
+Every fault of class 1 or higher that a unit reports is logged exactly once
+and counted in ``FAULT_COUNT``. A fault logged while the log is full
+overwrites the oldest unacknowledged entry and is counted in ``FAULT_LOST``
+as well (see Registers). Corrected errors and saturations are class 0. They
+are counted in ``ECC_CORR`` and ``SAT_TOTAL`` and never logged.
+
+The scratchpad alone may count a fault instead of reporting it. When it finds
+more double-bit errors at once than it can hold as events, and it already
+holds an ``ECC_DOUBLE`` event of the same attempt, it counts the rest in
+``FAULT_DROPPED``. A dropped fault is not logged, never becomes a first fault
+and makes the attempt's error rewrite incomplete. A drop while an attempt
+runs fails that attempt like a class 2 fault. The faults of class 1 or higher
+reported since ``rst_n`` are therefore ``FAULT_COUNT + FAULT_DROPPED``, of
+which ``FAULT_LOST`` can no longer be read.
 
 Each of these holds at all times:
 
@@ -787,9 +860,10 @@ written. The register port works during the sweep.
 An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. If a
 job is active, it is aborted and drained as for a software abort and retires
 with ``ENGINE_RESET``, without a record, and the head advances. When no AXI
-transaction is outstanding other than orphans, every unit except the
-register file, the ring head and tail, the fault log, the counters and the
-DMA's outstanding-transaction tracking is reset, ``HALTED`` clears and the
+transaction is outstanding other than orphans and no unit holds an event,
+every unit except the register file, the ring head and tail, the fault log,
+the counters and the DMA's outstanding-transaction tracking is reset,
+``HALTED`` clears and the
 sweep runs. ``RESETTING`` is set from the request until ``SWEEP_DONE``. The
 register port accepts transfers throughout. The memory port keeps accepting
 the responses of orphaned transactions and completes the data of write bursts

@@ -96,9 +96,46 @@ A unit reports a fault with ``ev_valid`` together with ``ev_code``
 (``SMN_EV_*``), ``ev_unit`` (``SMN_UNIT_*``) and ``ev_addr``, and holds all four
 unchanged until the cycle in which ``ev_ready`` is high. A unit that finds
 more faults than it can hold queues them or stalls the work that finds them,
-and never drops one. Its ``idle`` output stays low while it holds an event
-or has one in its pipeline, so a drain cannot end ahead of an event of the
-attempt it drains. The class of an event is bits [6:4] of its code.
+and never drops one, the scratchpad's count below excepted. Its ``idle``
+output stays low while it holds an event or has one in its pipeline, so a
+drain cannot end ahead of an event of the attempt it drains. The class of an
+event is bits [6:4] of its code.
+
+The error manager has one event input per source. Events taken in the same
+cycle are logged in source order.
+
+======  ==================  ===================================================
+source  unit                events
+======  ==================  ===================================================
+0       command queue       ``BAD_DESC``, ``MASK_EMPTY``, ``RECORD_ERR``
+1       command processor   ``BAD_INSTR``, ``NO_FIT``, ``NOT_BUILT``
+2       DMA                 AXI errors and time-outs, ``CRC_MISMATCH``,
+                            ``TAG_MISMATCH``
+3       scratchpad          ``ECC_DOUBLE`` with the requester's unit,
+                            ``SCRUB_DOUBLE``
+4       accumulator         ``PSUM_PARITY``
+5       softmax             none, tied off
+6       layer norm          none, tied off
+7       watchdog            ``WATCHDOG``, inside the error manager
+======  ==================  ===================================================
+
+``ev_ready`` is the same for every source and depends only on registers of
+the error manager. It is high while the manager's queue has room for the
+events of one more cycle. The queue holds the events of four cycles behind
+the cycle being logged, and the manager logs one event per cycle. In a cycle
+with ``ev_ready`` high every presented event is taken. ``ev_ready`` falls
+only after bursts from several sources have filled the queue, and an event
+then waits at most 40 cycles (five cycles of up to eight events) before it is
+taken. An event of class 0 is taken and discarded.
+
+The scratchpad may count a double-bit error instead of holding it as an
+event, but only while it holds an ``ECC_DOUBLE`` event of the same attempt
+and has no room for another. It reports the count of such events on
+``ev_dropped`` (4 bits, events dropped in this cycle), which the register
+file adds to ``FAULT_DROPPED``. The error manager takes a drop while an
+attempt runs as a class 2 fault of that attempt that is not logged, and a
+drop from the start of an attempt to the end of its drain makes the
+attempt's error rewrite incomplete.
 
 Write acknowledgements
 ----------------------
@@ -119,7 +156,52 @@ The error manager writes a word of zero with valid check bits through the
 scratchpad's ``erw`` port (``erw_req_valid``, ``erw_req_ready``,
 ``erw_req_addr``, a byte address with bits [2:0] zero). It uses the port only
 during a drain, to clear the words whose double-bit errors were reported in
-the failed attempt, before a retry starts.
+the failed attempt, before a retry starts. The request follows the usual
+rules: ``erw_req_valid`` and the address are held until ``erw_req_ready``, and
+one word is requested per cycle. A rewrite raises no event, because it
+writes whole words.
+
+The error manager collects the address of every ``ECC_DOUBLE`` event it logs
+between the start of an attempt and the end of its drain, whatever the
+event's unit and secondary bit, in a list of eight distinct word addresses
+(``SMN_ERW_DEPTH``). An address already in the list is not added again. A
+ninth distinct address, or a nonzero ``ev_dropped``, marks the list
+incomplete. The list is cleared when the drain ends and when an attempt
+starts.
+
+The rewrite starts once the drain is quiet: the abort has been high for two
+cycles, every unit is idle, no source holds an event and the queue is empty.
+The manager then requests every listed word in order, and the drain ends in
+the first cycle in which the last request has been accepted and the units,
+the scratchpad included, are idle again. With an empty list the drain ends
+in the first quiet cycle. An incomplete list turns a drain that would have
+retried into a retirement with ``FAILED``.
+
+Error manager
+-------------
+
+The error manager is the only unit that decides a drain's outcome. It takes
+events, logs them, closes the write gate, drives ``engine_abort`` and
+``engine_rst_n``, and retires every job.
+
+A job-fatal event taken while an attempt runs, the watchdog, a drop, a
+software abort or an engine reset request starts a drain. The write gate
+closes and ``engine_abort`` rises in the next cycle, also while the command
+queue is still fetching the descriptor or the mask. The drain ends under the
+conditions of the error rewrite port above, which include ``idle`` of the
+command queue, the command processor, the DMA, the array, the accumulator,
+the requantizer and the scratchpad.
+
+Events carry no attempt number. The idle rule is enough to keep the
+attempts apart: a unit keeps ``idle`` low while an event is in its pipeline
+or held, so every event of the drained attempt is taken and logged before
+the drain ends, as secondary and with the drained attempt's number. Every
+event taken after ``job_restart`` belongs to the new attempt.
+
+An engine reset, requested while no job is active or after the job it met
+has retired, waits until the DMA is idle and no source holds an event before
+``engine_rst_n`` falls, because the units that hold events are in the engine
+reset domain.
 
 Tile commands
 -------------
@@ -342,13 +424,24 @@ Job control
 The command queue pulses ``job_start`` with the descriptor fields once a
 descriptor and its mask have been fetched and checked, and holds
 ``job_active`` from the start of the descriptor fetch until ``retire_done``.
-The command processor pulses ``job_end`` when END has completed. The error
+The command processor sets its checkpoint to instruction 0 at ``job_start``
+and at no other time. It pulses ``job_end`` when END has completed. The error
 manager pulses ``job_restart`` after a drain that ends in a retry, in the
 cycle in which ``engine_abort`` falls. The command queue then fetches the
-descriptor again if the job had not started, and the command processor
-restarts at its checkpoint. A drain whose abort falls without ``job_restart``
-ended in a retirement, so the command processor drops the job and ignores a
-later restart, which belongs to the next job's descriptor fetch.
+descriptor of the same slot again if the job had not started, and the
+command processor restarts at its checkpoint if it had. A drain whose abort
+falls without ``job_restart`` ended in a retirement, so the command processor
+drops the job and ignores a later restart, which belongs to the next job's
+descriptor fetch.
+
+The command queue takes ``engine_abort``. While it is high the queue issues
+no new fetch request, receives the beats of a request already made, checks
+no descriptor or mask and never pulses ``job_start``. It then waits for
+``job_restart`` or ``retire_valid``. A request that is already valid stays
+valid until it is accepted, and its beats are received. ``job_start`` is
+never high in a cycle in which ``engine_abort`` is high. An abort that rises
+in the cycle after ``job_start`` belongs to the started job, and the command
+processor then runs that job again only after ``job_restart``.
 
 The error manager alone decides how a job retires. It pulses
 ``retire_valid`` with the status, the number of attempts, whether a
