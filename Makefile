@@ -8,6 +8,9 @@ BUILD ?= build
 SIM ?= verilator
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+# COVERAGE=1 instruments the test builds for line and branch coverage,
+# which costs about four times the compile time of the top level
+COVERAGE ?= 0
 
 TOP := smn_npu_top
 SWEEPS := default pe8_m8_d256 pe16_m16_d1024 pe8_m32_d512 pe32_m8_d2048
@@ -32,7 +35,7 @@ SIM_COVERAGE_verilator := --coverage-line --coverage-user
 include tools/tools.mk
 
 VERILATE = $(SIM_VERILATE_$(SIM))
-SIM_COVERAGE = $(SIM_COVERAGE_$(SIM))
+SIM_COVERAGE = $(if $(filter 1,$(COVERAGE)),$(SIM_COVERAGE_$(SIM)))
 
 .PHONY: all lint test elab mutants clean FORCE
 all: lint test elab
