@@ -52,6 +52,14 @@
 `define SMN_PARAM_FREE      14'h0200
 `define SMN_TABLE_BYTES     256
 
+// layer norm
+`define SMN_LN_SUM_W        18
+`define SMN_LN_VAR_W        34
+`define SMN_LN_ROOT_W       32
+`define SMN_LN_SHIFT_W      6
+`define SMN_LN_PITCH_W      16
+`define SMN_LN_CHUNK_W      5
+
 // job sizes
 `define SMN_SEQ_W           10
 `define SMN_SEQ_MIN         8

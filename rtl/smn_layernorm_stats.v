@@ -1,0 +1,254 @@
+`include "smn_defs.vh"
+
+module smn_layernorm_stats (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire [`SMN_LN_CHUNK_W-1:0] row_chunks,
+    input  wire                       in_valid,
+    input  wire                       in_last,
+    input  wire [  2*`SMN_AXI_DW-1:0] in_data,
+    output wire                       out_valid,
+    output wire [  `SMN_LN_SUM_W-1:0] out_sum,
+    output wire [  `SMN_LN_VAR_W-1:0] out_var
+);
+
+  localparam SUM_W = `SMN_LN_SUM_W;
+  localparam VAR_W = `SMN_LN_VAR_W;
+  localparam CHUNK_W = `SMN_LN_CHUNK_W;
+  localparam BYTES = 2 * `SMN_AXI_DW / 8;
+  localparam PAIRS = BYTES / 2;
+  localparam GROUPS = PAIRS / 4;
+  localparam HALVES = 2;
+
+  // sums and sums of squares, widths of 2, 8, 32 and up to 1,024 elements
+  localparam PAIR_W = 9;
+  localparam PAIR_SQ_W = 16;
+  localparam GROUP_W = 11;
+  localparam GROUP_SQ_W = 18;
+  localparam HALF_W = 13;
+  localparam HALF_SQ_W = 20;
+  localparam SQ_W = 25;
+  localparam SCALED_W = SQ_W + CHUNK_W - 1;
+  localparam SQUARE_W = 2 * SUM_W;
+  localparam TERM_W = VAR_W + 1;
+
+  genvar pair;
+  genvar group;
+  genvar half;
+
+  // stage 1, pairs
+  reg                        pair_valid_reg;
+  reg                        pair_last_reg;
+  wire [   PAIRS*PAIR_W-1:0] pair_sum;
+  wire [PAIRS*PAIR_SQ_W-1:0] pair_sq;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_valid_reg <= 1'b0;
+    end else begin
+      pair_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pair_last_reg <= in_last;
+  end
+
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      wire signed [          7:0] left = in_data[16*pair+:8];
+      wire signed [          7:0] right = in_data[16*pair+8+:8];
+      wire signed [         15:0] left_sq = left * left;
+      wire signed [         15:0] right_sq = right * right;
+
+      reg         [   PAIR_W-1:0] sum_reg;
+      reg         [PAIR_SQ_W-1:0] sq_reg;
+
+      // both squares are at most 2^14, so their sum fits unsigned
+      always @(posedge clk) begin
+        sum_reg <= {left[7], left} + {right[7], right};
+        sq_reg  <= left_sq + right_sq;
+      end
+
+      assign pair_sum[pair*PAIR_W+:PAIR_W]      = sum_reg;
+      assign pair_sq[pair*PAIR_SQ_W+:PAIR_SQ_W] = sq_reg;
+    end
+  endgenerate
+
+  // stage 2, groups of four pairs
+  reg                          group_valid_reg;
+  reg                          group_last_reg;
+  wire [   GROUPS*GROUP_W-1:0] group_sum;
+  wire [GROUPS*GROUP_SQ_W-1:0] group_sq;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      group_valid_reg <= 1'b0;
+    end else begin
+      group_valid_reg <= pair_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    group_last_reg <= pair_last_reg;
+  end
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [    PAIR_W-1:0] sum0 = pair_sum[(4*group)*PAIR_W+:PAIR_W];
+      wire [    PAIR_W-1:0] sum1 = pair_sum[(4*group+1)*PAIR_W+:PAIR_W];
+      wire [    PAIR_W-1:0] sum2 = pair_sum[(4*group+2)*PAIR_W+:PAIR_W];
+      wire [    PAIR_W-1:0] sum3 = pair_sum[(4*group+3)*PAIR_W+:PAIR_W];
+      wire [ PAIR_SQ_W-1:0] sq0 = pair_sq[(4*group)*PAIR_SQ_W+:PAIR_SQ_W];
+      wire [ PAIR_SQ_W-1:0] sq1 = pair_sq[(4*group+1)*PAIR_SQ_W+:PAIR_SQ_W];
+      wire [ PAIR_SQ_W-1:0] sq2 = pair_sq[(4*group+2)*PAIR_SQ_W+:PAIR_SQ_W];
+      wire [ PAIR_SQ_W-1:0] sq3 = pair_sq[(4*group+3)*PAIR_SQ_W+:PAIR_SQ_W];
+
+      reg  [   GROUP_W-1:0] sum_reg;
+      reg  [GROUP_SQ_W-1:0] sq_reg;
+
+      always @(posedge clk) begin
+        sum_reg <= {{2{sum0[PAIR_W-1]}}, sum0} + {{2{sum1[PAIR_W-1]}}, sum1} +
+                   {{2{sum2[PAIR_W-1]}}, sum2} + {{2{sum3[PAIR_W-1]}}, sum3};
+        sq_reg <= {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+      end
+
+      assign group_sum[group*GROUP_W+:GROUP_W]      = sum_reg;
+      assign group_sq[group*GROUP_SQ_W+:GROUP_SQ_W] = sq_reg;
+    end
+  endgenerate
+
+  // stage 3, two halves of four groups
+  reg                         half_valid_reg;
+  reg                         half_last_reg;
+  wire [   HALVES*HALF_W-1:0] half_sum;
+  wire [HALVES*HALF_SQ_W-1:0] half_sq;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      half_valid_reg <= 1'b0;
+    end else begin
+      half_valid_reg <= group_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    half_last_reg <= group_last_reg;
+  end
+
+  generate
+    for (half = 0; half < HALVES; half = half + 1) begin : g_half
+      wire [   GROUP_W-1:0] sum0 = group_sum[(4*half)*GROUP_W+:GROUP_W];
+      wire [   GROUP_W-1:0] sum1 = group_sum[(4*half+1)*GROUP_W+:GROUP_W];
+      wire [   GROUP_W-1:0] sum2 = group_sum[(4*half+2)*GROUP_W+:GROUP_W];
+      wire [   GROUP_W-1:0] sum3 = group_sum[(4*half+3)*GROUP_W+:GROUP_W];
+      wire [GROUP_SQ_W-1:0] sq0 = group_sq[(4*half)*GROUP_SQ_W+:GROUP_SQ_W];
+      wire [GROUP_SQ_W-1:0] sq1 = group_sq[(4*half+1)*GROUP_SQ_W+:GROUP_SQ_W];
+      wire [GROUP_SQ_W-1:0] sq2 = group_sq[(4*half+2)*GROUP_SQ_W+:GROUP_SQ_W];
+      wire [GROUP_SQ_W-1:0] sq3 = group_sq[(4*half+3)*GROUP_SQ_W+:GROUP_SQ_W];
+
+      reg  [    HALF_W-1:0] sum_reg;
+      reg  [ HALF_SQ_W-1:0] sq_reg;
+
+      always @(posedge clk) begin
+        sum_reg <= {{2{sum0[GROUP_W-1]}}, sum0} + {{2{sum1[GROUP_W-1]}}, sum1} +
+                   {{2{sum2[GROUP_W-1]}}, sum2} + {{2{sum3[GROUP_W-1]}}, sum3};
+        sq_reg <= {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+      end
+
+      assign half_sum[half*HALF_W+:HALF_W]      = sum_reg;
+      assign half_sq[half*HALF_SQ_W+:HALF_SQ_W] = sq_reg;
+    end
+  endgenerate
+
+  // stage 4, row accumulation
+  wire [HALF_W-1:0] sum_low = half_sum[HALF_W-1:0];
+  wire [HALF_W-1:0] sum_high = half_sum[HALF_W+:HALF_W];
+  wire [HALF_SQ_W-1:0] sq_low = half_sq[HALF_SQ_W-1:0];
+  wire [HALF_SQ_W-1:0] sq_high = half_sq[HALF_SQ_W+:HALF_SQ_W];
+
+  reg [SUM_W-1:0] acc_sum_reg;
+  reg [SQ_W-1:0] acc_sq_reg;
+  reg row_valid_reg;
+  reg [SUM_W-1:0] row_sum_reg;
+  reg [SQ_W-1:0] row_sq_reg;
+
+  wire [    SUM_W-1:0] acc_sum = acc_sum_reg +
+                                 {{(SUM_W - HALF_W) {sum_low[HALF_W-1]}}, sum_low} +
+                                 {{(SUM_W - HALF_W) {sum_high[HALF_W-1]}}, sum_high};
+  wire [     SQ_W-1:0] acc_sq = acc_sq_reg + {{(SQ_W - HALF_SQ_W) {1'b0}}, sq_low} +
+                                {{(SQ_W - HALF_SQ_W) {1'b0}}, sq_high};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      acc_sum_reg   <= {SUM_W{1'b0}};
+      acc_sq_reg    <= {SQ_W{1'b0}};
+      row_valid_reg <= 1'b0;
+    end else begin
+      row_valid_reg <= half_valid_reg && half_last_reg;
+      if (half_valid_reg) begin
+        acc_sum_reg <= half_last_reg ? {SUM_W{1'b0}} : acc_sum;
+        acc_sq_reg  <= half_last_reg ? {SQ_W{1'b0}} : acc_sq;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    row_sum_reg <= acc_sum;
+    row_sq_reg  <= acc_sq;
+  end
+
+  // stage 5, H*S2 and S1*S1
+  reg                        term_valid_reg;
+  reg         [   SUM_W-1:0] term_sum_reg;
+  reg         [SCALED_W-1:0] scaled_reg;
+  reg         [  TERM_W-1:0] square_reg;
+
+  // S1*S1 is at most 2^34, so the top bit of the product is never set
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SQUARE_W-1:0] square = $signed(row_sum_reg) * $signed(row_sum_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      term_valid_reg <= 1'b0;
+    end else begin
+      term_valid_reg <= row_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    term_sum_reg <= row_sum_reg;
+    scaled_reg   <= row_chunks * row_sq_reg;
+    square_reg   <= square[TERM_W-1:0];
+  end
+
+  // stage 6, V = H*S2 - S1*S1, below 2^34 for int8 rows of up to 1,024
+  reg               var_valid_reg;
+  reg  [ SUM_W-1:0] var_sum_reg;
+  reg  [ VAR_W-1:0] var_reg;
+
+  // the difference is never negative and stays below 2^34
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TERM_W-1:0] variance = {scaled_reg, 6'd0} - square_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      var_valid_reg <= 1'b0;
+    end else begin
+      var_valid_reg <= term_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    var_sum_reg <= term_sum_reg;
+    var_reg     <= variance[VAR_W-1:0];
+  end
+
+  assign out_valid = rst_n && var_valid_reg;
+  assign out_sum   = var_sum_reg;
+  assign out_var   = var_reg;
+
+endmodule
