@@ -202,7 +202,11 @@ class Harness {
   }
 
   // a step with random placement, in place or not
-  Step random_step(int hidden, int rows, bool in_place) {
+  Step random_step(int hidden, int rows, bool in_place) { return random_step(hidden, rows, in_place, 0, 1); }
+
+  // sources in part of the lower half, destinations in the same part of the
+  // upper half
+  Step random_step(int hidden, int rows, bool in_place, uint32_t part, uint32_t parts) {
     Step step;
     step.hidden = hidden;
     step.rows = rows;
@@ -218,14 +222,17 @@ class Harness {
     if (rng_.chance(30)) step.src_pitch = hidden;
     uint32_t span = step.src_pitch * (rows - 1) + hidden;
     uint32_t half = kActBytes / 2;
-    step.src = 32 * rng_.below((half - span) / 32 + 1);
+    uint32_t size = half / parts;
+    if (span > size) report_->fail("a step of %d rows of %d does not fit its region", rows, hidden);
+    step.src = part * size + 32 * rng_.below((size - span) / 32 + 1);
     if (in_place) {
       step.dst = step.src;
       step.dst_pitch = step.src_pitch;
     } else {
       step.dst_pitch = hidden + 32 * rng_.below(4);
       uint32_t dst_span = step.dst_pitch * (rows - 1) + hidden;
-      step.dst = half + 32 * rng_.below((half - dst_span) / 32 + 1);
+      if (dst_span > size) report_->fail("a step of %d rows of %d does not fit its region", rows, hidden);
+      step.dst = half + part * size + 32 * rng_.below((size - dst_span) / 32 + 1);
     }
     return step;
   }
@@ -251,17 +258,11 @@ class Harness {
     return active;
   }
 
-  // submits a step; it is taken by later cycles
+  // presents a step; its expected rows are taken from the memory as it is
+  // when the unit takes it, after every earlier step has finished
   void submit(const Step& step) {
-    pending_ = std::make_unique<Active>(expect(step));
-    image_ = memory_;
-    for (int row = 0; row < step.rows; ++row) {
-      for (uint32_t c = 0; c < chunks(step); ++c) {
-        Chunk data{};
-        for (int i = 0; i < kChunk; ++i) data[i] = static_cast<uint8_t>(pending_->expect[row][c * kChunk + i]);
-        write_chunk(image_, step.dst + static_cast<uint32_t>(row) * step.dst_pitch + c * kChunk, data);
-      }
-    }
+    pending_ = std::make_unique<Active>();
+    pending_->step = step;
     dut_->ln_valid = 1;
     dut_->ln_src_addr = step.src;
     dut_->ln_dst_addr = step.dst;
@@ -275,7 +276,6 @@ class Harness {
   }
 
   bool step_pending() const { return pending_ != nullptr; }
-  bool step_active() const { return active_ != nullptr; }
   uint64_t done_count() const { return done_count_; }
   const Active* last_done() const { return last_done_.get(); }
 
@@ -328,8 +328,7 @@ class Harness {
           report_->fail("a step was taken that was not submitted");
         } else {
           report_->check(!active_, "a step was taken while another was held");
-          active_ = std::move(pending_);
-          active_->accept_cycle = now;
+          take(now);
           clear_step_inputs_later_ = true;
         }
       }
@@ -341,6 +340,24 @@ class Harness {
       clear_step_inputs_later_ = false;
     }
   }
+
+  void take(uint64_t now) {
+    const Step step = pending_->step;
+    active_ = std::make_unique<Active>(expect(step));
+    pending_.reset();
+    active_->accept_cycle = now;
+    image_ = memory_;
+    for (int row = 0; row < step.rows; ++row) {
+      for (uint32_t c = 0; c < chunks(step); ++c) {
+        Chunk data{};
+        for (int i = 0; i < kChunk; ++i) data[i] = static_cast<uint8_t>(active_->expect[row][c * kChunk + i]);
+        write_chunk(image_, step.dst + static_cast<uint32_t>(row) * step.dst_pitch + c * kChunk, data);
+      }
+    }
+  }
+
+  bool dut_idle() const { return dut_->idle; }
+  bool dut_ready() const { return dut_->ln_ready; }
 
   // the held step is dropped by an abort
   void abort_for(int cycles) {
@@ -594,6 +611,42 @@ void scenario_random(Harness& h, int steps, bool in_place_only) {
   }
 }
 
+// the next step waits at the port while the current one runs
+void scenario_backtoback(Harness& h) {
+  for (int i = 0; i < 30 && h.bench().running(); ++i) {
+    h.ready_percent = h.rng().chance(50) ? 100 : 50 + static_cast<int>(h.rng().below(50));
+    h.ack_max = 1 + static_cast<int>(h.rng().below(8));
+    Step steps[2];
+    for (int s = 0; s < 2; ++s) {
+      int hidden = 64 * (1 + static_cast<int>(h.rng().below(16)));
+      int rows = 1 + static_cast<int>(h.rng().below(hidden <= 256 ? 40 : 16));
+      steps[s] = h.random_step(hidden, rows, h.rng().chance(40), static_cast<uint32_t>(s), 2);
+      std::vector<RowKind> kinds = random_kinds(h.rng(), rows);
+      for (int row = 0; row < rows; ++row) h.fill_row(steps[s], row, kinds[row % kinds.size()]);
+    }
+    h.fill_params(steps[0], 0);
+    Step second = steps[1];
+    second.gamma = steps[0].beta;
+    second.beta = steps[0].gamma;
+    if (second.gamma + second.hidden > 16384 || second.beta + second.hidden > 16384) {
+      second.gamma = steps[0].gamma;
+      second.beta = steps[0].beta;
+    }
+    uint64_t done_before = h.done_count();
+    h.submit(steps[0]);
+    int wait = 1 + static_cast<int>(h.rng().below(60));
+    for (int c = 0; c < wait && h.bench().running(); ++c) h.cycle();
+    h.submit(second);
+    uint64_t limit = h.step_limit(steps[0]) + h.step_limit(second);
+    for (uint64_t c = 0; c < limit && h.bench().running() && h.done_count() < done_before + 2; ++c) h.cycle();
+    if (!h.report().check(h.done_count() == done_before + 2, "two steps presented back to back gave %llu dones",
+                          static_cast<unsigned long long>(h.done_count() - done_before))) {
+      return;
+    }
+    h.check_image();
+  }
+}
+
 // long stalls and slow acknowledgements
 void scenario_stalls(Harness& h) {
   for (int i = 0; i < 12 && h.bench().running(); ++i) {
@@ -688,7 +741,7 @@ void scenario_poison(Harness& h) {
     for (uint64_t c = 0; c < limit && h.bench().running(); ++c) h.cycle();
     h.report().check(h.poison_sent(), "the poisoned response was not sent");
     h.report().check(h.done_count() == done_before, "done after a poisoned response");
-    h.report().check(h.step_active(), "the poisoned step was dropped");
+    h.report().check(!h.dut_idle() && !h.dut_ready(), "the poisoned step was dropped before the abort");
     h.abort_for(2);
     if (!h.wait_idle(2000)) return;
     h.report().check(h.done_count() == done_before, "done for the poisoned step after the abort");
@@ -753,6 +806,8 @@ int main(int argc, char** argv) {
     scenario_random(h, 60, false);
   } else if (scenario == "inplace") {
     scenario_random(h, 30, true);
+  } else if (scenario == "backtoback") {
+    scenario_backtoback(h);
   } else if (scenario == "stalls") {
     scenario_stalls(h);
   } else if (scenario == "abort") {
