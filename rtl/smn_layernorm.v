@@ -54,7 +54,7 @@ module smn_layernorm (
   localparam BUF_DEPTH = 64;
   localparam BUF_PTR_W = 6;
 
-  // rows between their first read and the start of their last chunk
+  // rows from their first read until their last chunk enters the lanes
   localparam ROWS_MAX = 32;
   localparam ROW_PTR_W = 5;
   localparam ROW_ENTRY_W = ROOT_W + SUM_W;
