@@ -162,7 +162,11 @@ module smn_layernorm (
   end
 
   always @(posedge clk) begin
-    if (send_param) begin
+    if (!rst_n) begin
+      req_write_reg <= 1'b0;
+      req_param_reg <= 1'b0;
+      req_last_reg  <= 1'b0;
+    end else if (send_param) begin
       req_addr_reg  <= {1'b1, {(SAW - 1 - OFFSET_W) {1'b0}}, param_offset};
       req_write_reg <= 1'b0;
       req_param_reg <= 1'b1;
@@ -271,8 +275,13 @@ module smn_layernorm (
   end
 
   always @(posedge clk) begin
-    read_param_reg <= {read_param_reg[RD_LAT-2:0], req_param_reg};
-    read_last_reg  <= {read_last_reg[RD_LAT-2:0], req_last_reg};
+    if (!rst_n) begin
+      read_param_reg <= {RD_LAT{1'b0}};
+      read_last_reg  <= {RD_LAT{1'b0}};
+    end else begin
+      read_param_reg <= {read_param_reg[RD_LAT-2:0], req_param_reg};
+      read_last_reg  <= {read_last_reg[RD_LAT-2:0], req_last_reg};
+    end
   end
 
   wire rsp_kept = lnm_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;

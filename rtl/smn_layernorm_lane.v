@@ -10,14 +10,14 @@ module smn_layernorm_lane #(
     input  wire [`SMN_LN_CHUNK_W-1:0] row_chunks,
     input  wire [  `SMN_LN_SUM_W-1:0] row_sum,
     input  wire [ `SMN_LN_ROOT_W-1:0] root,
-    input  wire [      PRODUCT_W-1:0] round_up,
     input  wire [      PRODUCT_W-1:0] round_down,
+    input  wire                       round_inc,
     input  wire [`SMN_LN_SHIFT_W-1:0] shift,
     output wire [                7:0] result
 );
 
   // inputs belong to elements in different stages: x, row_sum and
-  // row_chunks to stage 1, gamma to 2, root to 3, round_up and round_down to
+  // row_chunks to stage 1, gamma to 2, root to 3, round_down and round_inc to
   // 6, shift to 7 and beta to 8
 
   localparam SUM_W = `SMN_LN_SUM_W;
@@ -98,10 +98,13 @@ module smn_layernorm_lane #(
   end
 
   // stage 6, half away from zero
+  // a positive product takes 2^(s-1) as (2^(s-1) - 1) plus a carry, which
+  // keeps the sign off the adder's operand
   reg [PRODUCT_W-1:0] biased_reg;
 
   always @(posedge clk) begin
-    biased_reg <= product_reg + (product_reg[PRODUCT_W-1] ? round_down : round_up);
+    biased_reg <= product_reg + round_down +
+                  {{(PRODUCT_W - 1) {1'b0}}, round_inc && !product_reg[PRODUCT_W-1]};
   end
 
   // stage 7, shift and clamp to ten bits, which saturate alike after beta

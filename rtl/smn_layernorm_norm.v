@@ -54,7 +54,7 @@ module smn_layernorm_norm (
 
   // rounding constants of the step
   reg [SHIFT_W-1:0] shift_reg;
-  reg [PRODUCT_W-1:0] round_up_reg;
+  reg round_inc_reg;
   reg [PRODUCT_W-1:0] round_down_reg;
 
   wire [SHIFT_W-1:0] shift_used = (shift > SHIFT_MAX) ? SHIFT_MAX : shift;
@@ -63,7 +63,7 @@ module smn_layernorm_norm (
 
   always @(posedge clk) begin
     shift_reg      <= shift_used;
-    round_up_reg   <= round_half;
+    round_inc_reg  <= shift_used != {SHIFT_W{1'b0}};
     round_down_reg <= (shift_used == {SHIFT_W{1'b0}}) ? {PRODUCT_W{1'b0}} : round_half - 1'b1;
   end
 
@@ -156,8 +156,8 @@ module smn_layernorm_norm (
           .row_chunks(row_chunks),
           .row_sum   (sum_pipe_reg[SUM_AT]),
           .root      (root_pipe_reg[ROOT_AT]),
-          .round_up  (round_up_reg),
           .round_down(round_down_reg),
+          .round_inc (round_inc_reg),
           .shift     (shift_reg),
           .result    (lane_result[lane*8+:8])
       );

@@ -52,7 +52,11 @@ module smn_layernorm_stats (
   end
 
   always @(posedge clk) begin
-    pair_last_reg <= in_last;
+    if (!rst_n) begin
+      pair_last_reg <= 1'b0;
+    end else begin
+      pair_last_reg <= in_last;
+    end
   end
 
   generate
@@ -91,7 +95,11 @@ module smn_layernorm_stats (
   end
 
   always @(posedge clk) begin
-    group_last_reg <= pair_last_reg;
+    if (!rst_n) begin
+      group_last_reg <= 1'b0;
+    end else begin
+      group_last_reg <= pair_last_reg;
+    end
   end
 
   generate
@@ -134,7 +142,11 @@ module smn_layernorm_stats (
   end
 
   always @(posedge clk) begin
-    half_last_reg <= group_last_reg;
+    if (!rst_n) begin
+      half_last_reg <= 1'b0;
+    end else begin
+      half_last_reg <= group_last_reg;
+    end
   end
 
   generate
