@@ -61,7 +61,6 @@ struct Active {
   int writes = 0;
   uint64_t accept_cycle = 0;
   std::vector<uint64_t> write_cycles;
-  bool aborted = false;
 };
 
 struct Response {
@@ -73,8 +72,7 @@ struct Response {
 class Harness {
  public:
   Harness(VerilatedContext* context, Dut* dut, smn::Report* report)
-      : context_(context),
-        dut_(dut),
+      : dut_(dut),
         report_(report),
         bench_(context, dut, report, 30000000),
         rng_(report->seed()),
@@ -102,6 +100,7 @@ class Harness {
   int ack_max = 1;
   bool abort_level = false;
 
+  // an engine reset also empties the scratchpad's pipelines
   void reset(unsigned cycles) {
     dut_->rst_n = 0;
     responses_.clear();
@@ -113,12 +112,6 @@ class Harness {
     dut_->ln_valid = 0;
     writes_total_ = 0;
     acks_total_ = 0;
-  }
-
-  // an engine reset in the middle of a step drops it, and the scratchpad's
-  // own pipelines with it
-  void reset_now(unsigned cycles) {
-    reset(cycles);
   }
 
   uint32_t chunks(const Step& step) const { return static_cast<uint32_t>(step.hidden / kChunk); }
@@ -275,7 +268,6 @@ class Harness {
     dut_->ln_shift = static_cast<uint32_t>(step.shift);
   }
 
-  bool step_pending() const { return pending_ != nullptr; }
   uint64_t done_count() const { return done_count_; }
   const Active* last_done() const { return last_done_.get(); }
 
@@ -319,7 +311,7 @@ class Harness {
     if (dut_->rst_n) {
       if (dut_->lnm_req_valid && ready) request(now);
       if (dut_->ln_done) done(now);
-      if (active_ && !active_->aborted) {
+      if (active_) {
         report_->check(!dut_->idle, "idle while a step is held at cycle %llu",
                        static_cast<unsigned long long>(now));
       }
@@ -362,8 +354,7 @@ class Harness {
   // the held step is dropped by an abort
   void abort_for(int cycles) {
     abort_level = true;
-    if (active_) active_->aborted = true;
-    aborted_ = std::move(active_);
+    active_.reset();
     if (pending_) {
       pending_.reset();
       dut_->ln_valid = 0;
@@ -521,7 +512,6 @@ class Harness {
     last_done_ = std::move(active_);
   }
 
-  VerilatedContext* context_;
   Dut* dut_;
   smn::Report* report_;
   smn::Bench<Dut> bench_;
@@ -533,7 +523,6 @@ class Harness {
   std::deque<uint64_t> acks_;
   std::unique_ptr<Active> pending_;
   std::unique_ptr<Active> active_;
-  std::unique_ptr<Active> aborted_;
   std::unique_ptr<Active> last_done_;
   uint64_t writes_total_ = 0;
   uint64_t acks_total_ = 0;
@@ -709,7 +698,7 @@ void scenario_reset(Harness& h) {
     uint64_t done_before = h.done_count();
     for (uint64_t c = 0; c < until && h.bench().running() && h.done_count() == done_before; ++c) h.cycle();
     if (h.done_count() != done_before) continue;
-    h.reset_now(1 + h.rng().below(4));
+    h.reset(1 + h.rng().below(4));
 
     // a done after the reset would find no step held
     for (int c = 0; c < 3; ++c) h.cycle();
