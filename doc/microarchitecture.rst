@@ -51,6 +51,8 @@ port          requester    width   access
 ``lnm``       layer norm   64 B    read and write with byte strobes
 ``dmaw``      DMA          32 B    write, whole words
 ``dmar``      DMA          32 B    read
+``erw``       error        8 B     write, a word of zero with valid check bits
+              manager
 ============  ===========  ======  ===============================================
 
 The request address is a scratchpad byte address whose bits [2:0] are zero. A
@@ -89,6 +91,16 @@ with valid check bits, and stays high until the next engine reset.
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
+The scratchpad keeps one event queue of eight entries for each port that
+reads, the read half of a read-modify-write included, and
+one for the scrubber, and presents their events in round-robin order. A port
+is granted only while its queue has room for an event of every request of
+that port still in the bank pipeline, and the scrubber issues a check only
+with room in its queue. An event is therefore never dropped, and a port
+whose events are not taken stalls. ``idle`` is high when no event is queued
+or presented, no request is in the check stage or before it, and every write
+has been acknowledged.
+
 Event ports
 -----------
 
@@ -111,6 +123,13 @@ double-bit error found by the read half, if there was one, has been taken by
 the error manager. A unit reports a step or pass done only after the
 acknowledgement of its last write, so an event of the step always reaches the
 error manager before the step completes and BOUNDARY or END can pass.
+
+The scratchpad holds back every acknowledgement until the error manager has
+taken all events posted up to the write's check stage, from any port. The
+events of a unit's earlier reads are therefore taken before its last write
+is acknowledged, too. A write port has at most eight writes waiting for
+their acknowledgements and is not granted while it has eight. Without
+events, the acknowledgement follows the handshake by six cycles.
 
 Error rewrite port
 ------------------

@@ -309,6 +309,7 @@ module smn_npu_top #(
   wire [               SAW-1:0] rqw_req_addr;
   wire [            WIDE_W-1:0] rqw_req_wdata;
   wire [          WIDE_W/8-1:0] rqw_req_wstrb;
+  wire                          rqw_wack;
 
   wire                          smx_req_valid;
   wire                          smx_req_ready;
@@ -319,21 +320,24 @@ module smn_npu_top #(
   wire                          smx_rsp_valid;
   wire [                DW-1:0] smx_rsp_data;
   wire                          smx_rsp_poison;
+  wire                          smx_wack;
 
   wire                          lnm_req_valid;
   wire                          lnm_req_ready;
   wire                          lnm_req_write;
   wire [               SAW-1:0] lnm_req_addr;
-  wire [                DW-1:0] lnm_req_wdata;
-  wire [              DW/8-1:0] lnm_req_wstrb;
+  wire [            WIDE_W-1:0] lnm_req_wdata;
+  wire [          WIDE_W/8-1:0] lnm_req_wstrb;
   wire                          lnm_rsp_valid;
-  wire [                DW-1:0] lnm_rsp_data;
+  wire [            WIDE_W-1:0] lnm_rsp_data;
   wire                          lnm_rsp_poison;
+  wire                          lnm_wack;
 
   wire                          dmaw_req_valid;
   wire                          dmaw_req_ready;
   wire [               SAW-1:0] dmaw_req_addr;
   wire [                DW-1:0] dmaw_req_wdata;
+  wire                          dmaw_wack;
 
   wire                          dmar_req_valid;
   wire                          dmar_req_ready;
@@ -341,6 +345,15 @@ module smn_npu_top #(
   wire                          dmar_rsp_valid;
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
+
+  wire                          erw_req_valid;
+  wire                          erw_req_ready;
+  wire [               SAW-1:0] erw_req_addr;
+  wire                          spad_idle;
+
+  // the error manager does not rewrite words yet
+  assign erw_req_valid                                  = 1'b0;
+  assign erw_req_addr                                   = {SAW{1'b0}};
 
   // softmax and layer norm ports idle until those units are placed
   assign smx_req_valid                                  = 1'b0;
@@ -351,8 +364,8 @@ module smn_npu_top #(
   assign lnm_req_valid                                  = 1'b0;
   assign lnm_req_write                                  = 1'b0;
   assign lnm_req_addr                                   = {SAW{1'b0}};
-  assign lnm_req_wdata                                  = {DW{1'b0}};
-  assign lnm_req_wstrb                                  = {(DW / 8) {1'b0}};
+  assign lnm_req_wdata                                  = {WIDE_W{1'b0}};
+  assign lnm_req_wstrb                                  = {(WIDE_W / 8) {1'b0}};
   assign ev_valid[EV_SOFTMAX]                           = 1'b0;
   assign ev_code[EV_SOFTMAX*`SMN_CODE_W+:`SMN_CODE_W]   = `SMN_EV_NONE;
   assign ev_unit[EV_SOFTMAX*`SMN_UNIT_W+:`SMN_UNIT_W]   = `SMN_UNIT_SOFTMAX;
@@ -766,6 +779,7 @@ module smn_npu_top #(
       .rqw_req_addr   (rqw_req_addr),
       .rqw_req_wdata  (rqw_req_wdata),
       .rqw_req_wstrb  (rqw_req_wstrb),
+      .rqw_wack       (rqw_wack),
       .smx_req_valid  (smx_req_valid),
       .smx_req_ready  (smx_req_ready),
       .smx_req_write  (smx_req_write),
@@ -775,6 +789,7 @@ module smn_npu_top #(
       .smx_rsp_valid  (smx_rsp_valid),
       .smx_rsp_data   (smx_rsp_data),
       .smx_rsp_poison (smx_rsp_poison),
+      .smx_wack       (smx_wack),
       .lnm_req_valid  (lnm_req_valid),
       .lnm_req_ready  (lnm_req_ready),
       .lnm_req_write  (lnm_req_write),
@@ -784,22 +799,29 @@ module smn_npu_top #(
       .lnm_rsp_valid  (lnm_rsp_valid),
       .lnm_rsp_data   (lnm_rsp_data),
       .lnm_rsp_poison (lnm_rsp_poison),
+      .lnm_wack       (lnm_wack),
       .dmaw_req_valid (dmaw_req_valid),
       .dmaw_req_ready (dmaw_req_ready),
       .dmaw_req_addr  (dmaw_req_addr),
       .dmaw_req_wdata (dmaw_req_wdata),
+      .dmaw_wack      (dmaw_wack),
       .dmar_req_valid (dmar_req_valid),
       .dmar_req_ready (dmar_req_ready),
       .dmar_req_addr  (dmar_req_addr),
       .dmar_rsp_valid (dmar_rsp_valid),
       .dmar_rsp_data  (dmar_rsp_data),
       .dmar_rsp_poison(dmar_rsp_poison),
+      .erw_req_valid  (erw_req_valid),
+      .erw_req_ready  (erw_req_ready),
+      .erw_req_addr   (erw_req_addr),
       .ecc_corr_inc   (ecc_corr_inc),
       .ecc_corr_addr  (ecc_corr_addr),
       .ev_valid       (ev_valid[EV_SPAD]),
+      .ev_ready       (1'b1),
       .ev_code        (ev_code[EV_SPAD*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit        (ev_unit[EV_SPAD*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr        (ev_addr[EV_SPAD*AW+:AW])
+      .ev_addr        (ev_addr[EV_SPAD*AW+:AW]),
+      .idle           (spad_idle)
   );
 
   smn_array #(

@@ -30,6 +30,7 @@ module smn_spad #(
     input  wire [   `SMN_SPAD_AW-1:0] rqw_req_addr,
     input  wire [  2*`SMN_AXI_DW-1:0] rqw_req_wdata,
     input  wire [2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    output wire                       rqw_wack,
     input  wire                       smx_req_valid,
     output wire                       smx_req_ready,
     input  wire                       smx_req_write,
@@ -39,31 +40,39 @@ module smn_spad #(
     output wire                       smx_rsp_valid,
     output wire [    `SMN_AXI_DW-1:0] smx_rsp_data,
     output wire                       smx_rsp_poison,
+    output wire                       smx_wack,
     input  wire                       lnm_req_valid,
     output wire                       lnm_req_ready,
     input  wire                       lnm_req_write,
     input  wire [   `SMN_SPAD_AW-1:0] lnm_req_addr,
-    input  wire [    `SMN_AXI_DW-1:0] lnm_req_wdata,
-    input  wire [  `SMN_AXI_DW/8-1:0] lnm_req_wstrb,
+    input  wire [  2*`SMN_AXI_DW-1:0] lnm_req_wdata,
+    input  wire [2*`SMN_AXI_DW/8-1:0] lnm_req_wstrb,
     output wire                       lnm_rsp_valid,
-    output wire [    `SMN_AXI_DW-1:0] lnm_rsp_data,
+    output wire [  2*`SMN_AXI_DW-1:0] lnm_rsp_data,
     output wire                       lnm_rsp_poison,
+    output wire                       lnm_wack,
     input  wire                       dmaw_req_valid,
     output wire                       dmaw_req_ready,
     input  wire [   `SMN_SPAD_AW-1:0] dmaw_req_addr,
     input  wire [    `SMN_AXI_DW-1:0] dmaw_req_wdata,
+    output wire                       dmaw_wack,
     input  wire                       dmar_req_valid,
     output wire                       dmar_req_ready,
     input  wire [   `SMN_SPAD_AW-1:0] dmar_req_addr,
     output wire                       dmar_rsp_valid,
     output wire [    `SMN_AXI_DW-1:0] dmar_rsp_data,
     output wire                       dmar_rsp_poison,
+    input  wire                       erw_req_valid,
+    output wire                       erw_req_ready,
+    input  wire [   `SMN_SPAD_AW-1:0] erw_req_addr,
     output wire [                3:0] ecc_corr_inc,
     output wire [   `SMN_SPAD_AW-1:0] ecc_corr_addr,
     output wire                       ev_valid,
+    input  wire                       ev_ready,
     output wire [    `SMN_CODE_W-1:0] ev_code,
     output wire [    `SMN_UNIT_W-1:0] ev_unit,
-    output wire [    `SMN_AXI_AW-1:0] ev_addr
+    output wire [    `SMN_AXI_AW-1:0] ev_addr,
+    output wire                       idle
 );
 
   localparam SAW = `SMN_SPAD_AW;
@@ -77,7 +86,7 @@ module smn_spad #(
   localparam SWEEP_LAST = `SMN_PARAM_DEPTH - 1;
 
   // requesters, in arbitration and event-source order
-  localparam NUM_PORTS = 8;
+  localparam NUM_PORTS = 9;
   localparam P_STR = 0;
   localparam P_TLD = 1;
   localparam P_RQR = 2;
@@ -86,11 +95,20 @@ module smn_spad #(
   localparam P_LNM = 5;
   localparam P_DMAR = 6;
   localparam P_DMAW = 7;
-  localparam [NUM_PORTS-1:0] WRITE_PORTS = 8'b1011_1000;
+  localparam P_ERW = 8;
+  localparam [NUM_PORTS-1:0] WRITE_PORTS = 9'b1_1011_1000;
+  localparam [NUM_PORTS-1:0] WORD_PORTS = 9'b1_0000_0000;
   localparam NUM_SRC = 8;
   localparam SRC_SCRUB = 7;
-  localparam EVQ_DEPTH = 4;
-  localparam EVQ_COUNT_W = 3;
+  localparam EVQ_DEPTH = 8;
+  localparam EVQ_COUNT_W = 4;
+
+  // write acknowledgements
+  localparam NUM_WACK = 5;
+  localparam WACK_DEPTH = 8;
+  localparam WACK_COUNT_W = 4;
+  localparam SEQ_W = 8;
+  localparam [NUM_WACK*4-1:0] WACK_PORT = {4'd8, 4'd7, 4'd5, 4'd4, 4'd3};
 
   localparam [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {
     `SMN_UNIT_SCRUBBER,
@@ -125,6 +143,7 @@ module smn_spad #(
   wire [NUM_PORTS*WIDE_W/8-1:0] port_wstrb;
 
   assign port_valid = {
+    erw_req_valid,
     dmaw_req_valid,
     dmar_req_valid,
     lnm_req_valid,
@@ -134,9 +153,10 @@ module smn_spad #(
     tld_req_valid,
     str_req_valid
   };
-  assign port_write = {1'b1, 1'b0, lnm_req_write, smx_req_write, 1'b1, 1'b0, 1'b0, 1'b0};
-  assign port_wide = {1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, tld_req_wide, 1'b0};
+  assign port_write = {1'b1, 1'b1, 1'b0, lnm_req_write, smx_req_write, 1'b1, 1'b0, 1'b0, 1'b0};
+  assign port_wide = {1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, tld_req_wide, 1'b0};
   assign port_addr = {
+    erw_req_addr,
     dmaw_req_addr,
     dmar_req_addr,
     lnm_req_addr,
@@ -147,10 +167,10 @@ module smn_spad #(
     str_req_addr
   };
   assign port_wdata = {
+    {WIDE_W{1'b0}},
     {`SMN_AXI_DW{1'b0}},
     dmaw_req_wdata,
     {WIDE_W{1'b0}},
-    {`SMN_AXI_DW{1'b0}},
     lnm_req_wdata,
     {`SMN_AXI_DW{1'b0}},
     smx_req_wdata,
@@ -158,10 +178,11 @@ module smn_spad #(
     {3 * WIDE_W{1'b0}}
   };
   assign port_wstrb = {
+    {(WIDE_W / 8 - 8) {1'b0}},
+    8'hff,
     {`SMN_AXI_DW / 8{1'b0}},
     {`SMN_AXI_DW / 8{1'b1}},
     {WIDE_W / 8{1'b0}},
-    {`SMN_AXI_DW / 8{1'b0}},
     lnm_req_wstrb,
     {`SMN_AXI_DW / 8{1'b0}},
     smx_req_wstrb,
@@ -207,6 +228,7 @@ module smn_spad #(
   wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
   wire [             NUM_PORTS-1:0] port_eligible;
   wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
+  wire [             NUM_PORTS-1:0] wack_room;
 
   genvar port;
   genvar lane;
@@ -233,7 +255,8 @@ module smn_spad #(
       assign param = addr[`SMN_SPAD_PARAM_BIT];
       assign start = addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB];
       assign row = param ? addr[`SMN_PARAM_WORD_MSB:3] : addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
-      assign slots = (param ? 8'h01 : (port_wide[port] ? 8'hff : 8'h0f)) & written;
+      assign slots = ((param || WORD_PORTS[port]) ? 8'h01 : (port_wide[port] ? 8'hff : 8'h0f)) &
+          written;
       assign wraps = ~(8'hff << start);
 
       assign port_param[port] = param;
@@ -265,11 +288,11 @@ module smn_spad #(
         wire [EVQ_COUNT_W:0] pending;
 
         assign pending = {1'b0, evq_count[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
-            {2'b00, port_inflight[port*2+:2]};
+            {{(EVQ_COUNT_W - 1) {1'b0}}, port_inflight[port*2+:2]};
         assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg &&
-            (pending < EVQ_DEPTH);
+            (pending < EVQ_DEPTH) && wack_room[port];
       end else begin : g_no_credit
-        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg;
+        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg && wack_room[port];
       end
     end
   endgenerate
@@ -343,13 +366,17 @@ module smn_spad #(
   assign lnm_req_ready  = port_grant[P_LNM];
   assign dmar_req_ready = port_grant[P_DMAR];
   assign dmaw_req_ready = port_grant[P_DMAW];
+  assign erw_req_ready  = port_grant[P_ERW];
 
   // write data is registered per port as it arrives and steered to the banks
   // in the request stage, so only the narrow grant decode precedes the
   // request register
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_wdata
-      if (WRITE_PORTS[port]) begin : g_write
+      if (port == P_ERW) begin : g_zero
+        assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
+        assign port_lane_wstrb[port*LANES*8+:LANES*8] = {LANES * 8{1'b1}};
+      end else if (WRITE_PORTS[port]) begin : g_write
         reg [  WIDE_W-1:0] wdata_reg;
         reg [WIDE_W/8-1:0] wstrb_reg;
         reg [         2:0] start_reg;
@@ -582,7 +609,8 @@ module smn_spad #(
 
   generate
     for (port = 0; port < NUM_SRC - 1; port = port + 1) begin : g_port
-      localparam DATA_W = ((port == P_TLD) || (port == P_RQW)) ? WIDE_W : `SMN_AXI_DW;
+      localparam DATA_W = ((port == P_TLD) || (port == P_RQW) || (port == P_LNM)) ? WIDE_W :
+          `SMN_AXI_DW;
 
       wire [DATA_W-1:0] rsp_data;
 
@@ -619,6 +647,7 @@ module smn_spad #(
   endgenerate
 
   assign port_inflight[P_DMAW*2+:2] = 2'd0;
+  assign port_inflight[P_ERW*2+:2] = 2'd0;
 
   assign str_rsp_valid = port_rsp_valid[P_STR];
   assign str_rsp_data = port_rsp_data[P_STR*WIDE_W+:`SMN_AXI_DW];
@@ -633,16 +662,60 @@ module smn_spad #(
   assign smx_rsp_data = port_rsp_data[P_SMX*WIDE_W+:`SMN_AXI_DW];
   assign smx_rsp_poison = port_rsp_poison[P_SMX];
   assign lnm_rsp_valid = port_rsp_valid[P_LNM];
-  assign lnm_rsp_data = port_rsp_data[P_LNM*WIDE_W+:`SMN_AXI_DW];
+  assign lnm_rsp_data = port_rsp_data[P_LNM*WIDE_W+:WIDE_W];
   assign lnm_rsp_poison = port_rsp_poison[P_LNM];
   assign dmar_rsp_valid = port_rsp_valid[P_DMAR];
   assign dmar_rsp_data = port_rsp_data[P_DMAR*WIDE_W+:`SMN_AXI_DW];
   assign dmar_rsp_poison = port_rsp_poison[P_DMAR];
 
+  // events posted to the queues and taken from the output
+  wire [                SEQ_W-1:0] ev_posted;
+  wire [                SEQ_W-1:0] ev_taken;
+
+  // write acknowledgements; the rewrite port has no output for its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NUM_WACK-1:0] wack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_WACK*WACK_COUNT_W-1:0] wack_outstanding;
+
+  genvar writer;
+  generate
+    for (writer = 0; writer < NUM_WACK; writer = writer + 1) begin : g_wack
+      localparam WPORT = WACK_PORT[writer*4+:4];
+
+      smn_spad_wack #(
+          .DEPTH(WACK_DEPTH),
+          .SEQ_W(SEQ_W)
+      ) u_wack (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .accept     (port_grant[WPORT] && port_write[WPORT]),
+          .posted     (ev_posted),
+          .taken      (ev_taken),
+          .wack       (wack[writer]),
+          .outstanding(wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W])
+      );
+
+      assign wack_room[WPORT] = wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH;
+    end
+
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_no_wack
+      if (!WRITE_PORTS[port]) begin : g_read
+        assign wack_room[port] = 1'b1;
+      end
+    end
+  endgenerate
+
+  assign rqw_wack  = wack[0];
+  assign smx_wack  = wack[1];
+  assign lnm_wack  = wack[2];
+  assign dmaw_wack = wack[3];
+
   // events
   smn_spad_events #(
       .NUM_SRC (NUM_SRC),
       .DEPTH   (EVQ_DEPTH),
+      .SEQ_W   (SEQ_W),
       .SRC_UNIT(SRC_UNIT),
       .SRC_CODE(SRC_CODE)
   ) u_events (
@@ -651,7 +724,10 @@ module smn_spad #(
       .push     (ev_push),
       .push_addr(ev_push_addr),
       .count    (evq_count),
+      .posted   (ev_posted),
+      .taken    (ev_taken),
       .ev_valid (ev_valid),
+      .ev_ready (ev_ready),
       .ev_code  (ev_code),
       .ev_unit  (ev_unit),
       .ev_addr  (ev_addr)
@@ -668,5 +744,10 @@ module smn_spad #(
       .ecc_corr_inc (ecc_corr_inc),
       .ecc_corr_addr(ecc_corr_addr)
   );
+
+  // nothing queued, checked or waiting for its acknowledgement
+  assign idle = !ev_valid && (evq_count == {NUM_SRC * EVQ_COUNT_W{1'b0}}) &&
+      (port_inflight == {NUM_PORTS * 2{1'b0}}) &&
+      (wack_outstanding == {NUM_WACK * WACK_COUNT_W{1'b0}});
 
 endmodule

@@ -11,14 +11,15 @@ module smn_spad_arb #(
 );
 
   localparam PTR_W = $clog2(NUM_REQ);
+  localparam [PTR_W:0] LAST = NUM_REQ - 1;
 
   reg     [          PTR_W-1:0] ptr_reg;
   reg     [          PTR_W-1:0] ptr_next;
   reg     [NUM_REQ*NUM_REQ-1:0] ahead;
   reg     [        NUM_REQ-1:0] first;
   reg     [          PTR_W-1:0] first_index;
-  reg     [          PTR_W-1:0] distance_ahead;
-  reg     [          PTR_W-1:0] distance_behind;
+  reg     [            PTR_W:0] distance_ahead;
+  reg     [            PTR_W:0] distance_behind;
   reg                           blocked;
   reg                           preceded;
 
@@ -30,8 +31,11 @@ module smn_spad_arb #(
   always @(*) begin
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
       for (other = 0; other < NUM_REQ; other = other + 1) begin
-        distance_ahead = other[PTR_W-1:0] - ptr_reg;
-        distance_behind = requester[PTR_W-1:0] - ptr_reg;
+        distance_ahead = (other[PTR_W:0] < {1'b0, ptr_reg}) ?
+            other[PTR_W:0] + NUM_REQ[PTR_W:0] - {1'b0, ptr_reg} : other[PTR_W:0] - {1'b0, ptr_reg};
+        distance_behind = (requester[PTR_W:0] < {1'b0, ptr_reg}) ?
+            requester[PTR_W:0] + NUM_REQ[PTR_W:0] - {1'b0, ptr_reg} :
+            requester[PTR_W:0] - {1'b0, ptr_reg};
         ahead[other*NUM_REQ+requester] = distance_ahead < distance_behind;
       end
     end
@@ -66,7 +70,7 @@ module smn_spad_arb #(
     end
     ptr_next = ptr_reg;
     if (|(first & grant)) begin
-      ptr_next = first_index + 1'b1;
+      ptr_next = ({1'b0, first_index} == LAST) ? {PTR_W{1'b0}} : first_index + 1'b1;
     end
   end
 

@@ -2,7 +2,8 @@
 
 module smn_spad_events #(
     parameter NUM_SRC = 8,
-    parameter DEPTH = 4,
+    parameter DEPTH = 8,
+    parameter SEQ_W = 8,
     parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
     parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
 ) (
@@ -11,7 +12,10 @@ module smn_spad_events #(
     input  wire [                  NUM_SRC-1:0] push,
     input  wire [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
     output wire [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
+    output wire [                    SEQ_W-1:0] posted,
+    output wire [                    SEQ_W-1:0] taken,
     output wire                                 ev_valid,
+    input  wire                                 ev_ready,
     output wire [              `SMN_CODE_W-1:0] ev_code,
     output wire [              `SMN_UNIT_W-1:0] ev_unit,
     output wire [              `SMN_AXI_AW-1:0] ev_addr
@@ -22,24 +26,47 @@ module smn_spad_events #(
   localparam COUNT_W = PTR_W + 1;
   localparam SRC_W = $clog2(NUM_SRC);
 
-  wire [    NUM_SRC-1:0] nonempty;
-  wire [NUM_SRC*SAW-1:0] head_addr;
-  reg  [    NUM_SRC-1:0] pop;
-  reg  [      SRC_W-1:0] ptr_reg;
-  reg  [      SRC_W-1:0] select;
-  reg                    select_found;
-  reg  [      SRC_W-1:0] index;
+  wire    [      NUM_SRC-1:0] nonempty;
+  wire    [  NUM_SRC*SAW-1:0] head_addr;
+  wire    [NUM_SRC*SEQ_W-1:0] head_seq;
+  reg     [NUM_SRC*SEQ_W-1:0] push_seq;
+  reg     [      NUM_SRC-1:0] pop;
+  reg     [        SRC_W-1:0] select;
+  reg                         select_found;
 
-  reg                    ev_valid_reg;
-  reg  [`SMN_CODE_W-1:0] ev_code_reg;
-  reg  [`SMN_UNIT_W-1:0] ev_unit_reg;
-  reg  [        SAW-1:0] ev_addr_reg;
+  reg     [        SEQ_W-1:0] posted_reg;
+  reg     [        SEQ_W-1:0] next_reg;
+  reg     [        SEQ_W-1:0] taken_reg;
+  reg                         ev_valid_reg;
+  reg     [  `SMN_CODE_W-1:0] ev_code_reg;
+  reg     [  `SMN_UNIT_W-1:0] ev_unit_reg;
+  reg     [          SAW-1:0] ev_addr_reg;
+
+  // events are numbered as they are posted, lower sources first in a cycle
+  integer                     source_index;
+  reg     [        SEQ_W-1:0] seq;
+  always @(*) begin
+    seq = posted_reg;
+    for (source_index = 0; source_index < NUM_SRC; source_index = source_index + 1) begin
+      push_seq[source_index*SEQ_W+:SEQ_W] = seq;
+      seq = seq + {{(SEQ_W - 1) {1'b0}}, push[source_index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      posted_reg <= {SEQ_W{1'b0}};
+    end else begin
+      posted_reg <= seq;
+    end
+  end
 
   // one queue per source
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_queue
       reg [    SAW-1:0] entry_reg  [0:DEPTH-1];
+      reg [  SEQ_W-1:0] seq_reg    [0:DEPTH-1];
       reg [  PTR_W-1:0] wr_ptr_reg;
       reg [  PTR_W-1:0] rd_ptr_reg;
       reg [COUNT_W-1:0] count_reg;
@@ -67,43 +94,54 @@ module smn_spad_events #(
       always @(posedge clk) begin
         if (push[source]) begin
           entry_reg[wr_ptr_reg] <= push_addr[source*SAW+:SAW];
+          seq_reg[wr_ptr_reg]   <= push_seq[source*SEQ_W+:SEQ_W];
         end
       end
 
       assign nonempty[source] = count_reg != {COUNT_W{1'b0}};
       assign head_addr[source*SAW+:SAW] = entry_reg[rd_ptr_reg];
+      assign head_seq[source*SEQ_W+:SEQ_W] = seq_reg[rd_ptr_reg];
       assign count[source*COUNT_W+:COUNT_W] = count_reg;
     end
   endgenerate
 
-  // round-robin drain, one event a cycle
+  // the oldest event goes next, into the output register, which holds it
+  // until the error manager takes it
+  wire out_free = !ev_valid_reg || ev_ready;
+  wire load = select_found && out_free;
+
   integer step;
   always @(*) begin
-    select = ptr_reg;
+    select = {SRC_W{1'b0}};
     select_found = 1'b0;
     pop = {NUM_SRC{1'b0}};
     for (step = 0; step < NUM_SRC; step = step + 1) begin
-      index = ptr_reg + step[SRC_W-1:0];
-      if (nonempty[index] && !select_found) begin
+      if (nonempty[step] && (head_seq[step*SEQ_W+:SEQ_W] == next_reg)) begin
         select_found = 1'b1;
-        select = index;
+        select = select | step[SRC_W-1:0];
       end
     end
-    if (select_found) begin
+    if (load) begin
       pop[select] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ptr_reg      <= {SRC_W{1'b0}};
+      next_reg     <= {SEQ_W{1'b0}};
+      taken_reg    <= {SEQ_W{1'b0}};
       ev_valid_reg <= 1'b0;
       ev_code_reg  <= `SMN_EV_NONE;
       ev_unit_reg  <= {`SMN_UNIT_W{1'b0}};
     end else begin
-      ev_valid_reg <= select_found;
-      if (select_found) begin
-        ptr_reg     <= select + 1'b1;
+      if (ev_valid_reg && ev_ready) begin
+        taken_reg <= taken_reg + 1'b1;
+      end
+      if (out_free) begin
+        ev_valid_reg <= select_found;
+      end
+      if (load) begin
+        next_reg    <= next_reg + 1'b1;
         ev_code_reg <= SRC_CODE[select*`SMN_CODE_W+:`SMN_CODE_W];
         ev_unit_reg <= SRC_UNIT[select*`SMN_UNIT_W+:`SMN_UNIT_W];
       end
@@ -111,11 +149,13 @@ module smn_spad_events #(
   end
 
   always @(posedge clk) begin
-    if (select_found) begin
+    if (load) begin
       ev_addr_reg <= head_addr[select*SAW+:SAW];
     end
   end
 
+  assign posted   = posted_reg;
+  assign taken    = taken_reg;
   assign ev_valid = ev_valid_reg;
   assign ev_code  = ev_code_reg;
   assign ev_unit  = ev_unit_reg;

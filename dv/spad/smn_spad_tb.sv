@@ -30,6 +30,7 @@ module smn_spad_tb #(
     input logic [`SMN_SPAD_AW-1:0] rqw_req_addr,
     input logic [2*`SMN_AXI_DW-1:0] rqw_req_wdata,
     input logic [2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    output logic rqw_wack,
     input logic smx_req_valid,
     output logic smx_req_ready,
     input logic smx_req_write,
@@ -39,33 +40,42 @@ module smn_spad_tb #(
     output logic smx_rsp_valid,
     output logic [`SMN_AXI_DW-1:0] smx_rsp_data,
     output logic smx_rsp_poison,
+    output logic smx_wack,
     input logic lnm_req_valid,
     output logic lnm_req_ready,
     input logic lnm_req_write,
     input logic [`SMN_SPAD_AW-1:0] lnm_req_addr,
-    input logic [`SMN_AXI_DW-1:0] lnm_req_wdata,
-    input logic [`SMN_AXI_DW/8-1:0] lnm_req_wstrb,
+    input logic [2*`SMN_AXI_DW-1:0] lnm_req_wdata,
+    input logic [2*`SMN_AXI_DW/8-1:0] lnm_req_wstrb,
     output logic lnm_rsp_valid,
-    output logic [`SMN_AXI_DW-1:0] lnm_rsp_data,
+    output logic [2*`SMN_AXI_DW-1:0] lnm_rsp_data,
     output logic lnm_rsp_poison,
+    output logic lnm_wack,
     input logic dmaw_req_valid,
     output logic dmaw_req_ready,
     input logic [`SMN_SPAD_AW-1:0] dmaw_req_addr,
     input logic [`SMN_AXI_DW-1:0] dmaw_req_wdata,
+    output logic dmaw_wack,
     input logic dmar_req_valid,
     output logic dmar_req_ready,
     input logic [`SMN_SPAD_AW-1:0] dmar_req_addr,
     output logic dmar_rsp_valid,
     output logic [`SMN_AXI_DW-1:0] dmar_rsp_data,
     output logic dmar_rsp_poison,
+    input logic erw_req_valid,
+    output logic erw_req_ready,
+    input logic [`SMN_SPAD_AW-1:0] erw_req_addr,
     output logic [3:0] ecc_corr_inc,
     output logic [`SMN_SPAD_AW-1:0] ecc_corr_addr,
     output logic ev_valid,
+    input logic ev_ready,
     output logic [`SMN_CODE_W-1:0] ev_code,
     output logic [`SMN_UNIT_W-1:0] ev_unit,
     output logic [`SMN_AXI_AW-1:0] ev_addr,
+    output logic idle,
     output logic [1:0] scrub_state,
-    output logic [10:0] scrub_word
+    output logic [10:0] scrub_word,
+    output logic [3:0] evq_most
 );
 
   smn_spad #(
@@ -98,6 +108,7 @@ module smn_spad_tb #(
       .rqw_req_addr(rqw_req_addr),
       .rqw_req_wdata(rqw_req_wdata),
       .rqw_req_wstrb(rqw_req_wstrb),
+      .rqw_wack(rqw_wack),
       .smx_req_valid(smx_req_valid),
       .smx_req_ready(smx_req_ready),
       .smx_req_write(smx_req_write),
@@ -107,6 +118,7 @@ module smn_spad_tb #(
       .smx_rsp_valid(smx_rsp_valid),
       .smx_rsp_data(smx_rsp_data),
       .smx_rsp_poison(smx_rsp_poison),
+      .smx_wack(smx_wack),
       .lnm_req_valid(lnm_req_valid),
       .lnm_req_ready(lnm_req_ready),
       .lnm_req_write(lnm_req_write),
@@ -116,26 +128,41 @@ module smn_spad_tb #(
       .lnm_rsp_valid(lnm_rsp_valid),
       .lnm_rsp_data(lnm_rsp_data),
       .lnm_rsp_poison(lnm_rsp_poison),
+      .lnm_wack(lnm_wack),
       .dmaw_req_valid(dmaw_req_valid),
       .dmaw_req_ready(dmaw_req_ready),
       .dmaw_req_addr(dmaw_req_addr),
       .dmaw_req_wdata(dmaw_req_wdata),
+      .dmaw_wack(dmaw_wack),
       .dmar_req_valid(dmar_req_valid),
       .dmar_req_ready(dmar_req_ready),
       .dmar_req_addr(dmar_req_addr),
       .dmar_rsp_valid(dmar_rsp_valid),
       .dmar_rsp_data(dmar_rsp_data),
       .dmar_rsp_poison(dmar_rsp_poison),
+      .erw_req_valid(erw_req_valid),
+      .erw_req_ready(erw_req_ready),
+      .erw_req_addr(erw_req_addr),
       .ecc_corr_inc(ecc_corr_inc),
       .ecc_corr_addr(ecc_corr_addr),
       .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
       .ev_code(ev_code),
       .ev_unit(ev_unit),
-      .ev_addr(ev_addr)
+      .ev_addr(ev_addr),
+      .idle(idle)
   );
 
   // scrubber position, used only to time stimulus
   assign scrub_state = u_dut.u_scrubber.state_reg;
   assign scrub_word  = u_dut.u_scrubber.word_reg;
+
+  // fullest event queue, used only to show that a test filled one
+  always_comb begin
+    evq_most = 4'd0;
+    for (int source = 0; source < 8; source++) begin
+      if (u_dut.evq_count[source*4+:4] > evq_most) evq_most = u_dut.evq_count[source*4+:4];
+    end
+  end
 
 endmodule

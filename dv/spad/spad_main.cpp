@@ -32,7 +32,10 @@ constexpr int kArbBound = 32;
 constexpr int kSweepCycles = 2048;
 constexpr uint64_t kEventDeadline = 200;
 constexpr uint64_t kQuietCycles = 7;
-const char* kPortName[kNumPorts] = {"str", "tld", "rqr", "rqw", "smx", "lnm", "dmar", "dmaw"};
+const char* kPortName[kNumPorts] = {"str", "tld", "rqr", "rqw", "smx", "lnm", "dmar", "dmaw", "erw"};
+// a write is acknowledged within this many cycles of its handshake or of
+// the last event it waits for, whichever is later
+constexpr uint64_t kWackDeadline = 24;
 
 std::string g_test = "spad";
 
@@ -81,6 +84,9 @@ struct Traffic {
   double flip_rate = 0.0;
   double double_share = 0.3;
   bool flip_param = false;
+  // chance per cycle that ev_ready drops, and the longest stretch it stays low
+  double ev_hold = 0.0;
+  int ev_hold_max = 0;
 };
 
 struct Expected {
@@ -91,8 +97,23 @@ struct Expected {
 
 struct PendingEvent {
   Event event;
-  uint64_t deadline;
+  uint64_t id;
+  uint64_t ready_at_accept;  // cycles with ev_ready high before the request
 };
+
+// a write awaiting its acknowledgement
+struct PendingWack {
+  uint64_t accepted;
+  bool merged;
+  // events alike are interchangeable, so a write waits for a number of
+  // takes of each kind: its unit's events, and every event
+  std::vector<std::pair<uint64_t, uint64_t>> waits_for;
+  std::vector<std::pair<uint64_t, uint64_t>> waits_all;
+};
+
+uint64_t key_of(const Event& event) {
+  return (static_cast<uint64_t>(event.code) << 40) | (static_cast<uint64_t>(event.unit) << 32) | event.addr;
+}
 
 class Bench {
  public:
@@ -118,6 +139,8 @@ class Bench {
   uint64_t handshakes() const { return handshakes_; }
   uint64_t flips() const { return flips_; }
   uint64_t events_seen() const { return events_seen_; }
+  uint64_t events_held_cycles() const { return events_held_cycles_; }
+  uint64_t wacks_seen() const { return wacks_seen_; }
 
   // scope of the macro that holds codeword bit 0..71 of a word
   std::string macro_of(uint32_t word_addr, int bit_index) const {
@@ -178,6 +201,8 @@ class Bench {
     top_->lnm_req_valid = 0;
     top_->dmar_req_valid = 0;
     top_->dmaw_req_valid = 0;
+    top_->erw_req_valid = 0;
+    top_->ev_ready = 1;
   }
 
   void drive(int port, const Request* request) {
@@ -215,17 +240,21 @@ class Bench {
         top_->lnm_req_valid = valid;
         top_->lnm_req_write = value.write;
         top_->lnm_req_addr = value.addr;
-        put_bytes(top_->lnm_req_wdata, value.data, 32);
-        top_->lnm_req_wstrb = static_cast<uint32_t>(value.strobes);
+        put_bytes(top_->lnm_req_wdata, value.data, 64);
+        top_->lnm_req_wstrb = value.strobes;
         break;
       case spad_ref::kDmar:
         top_->dmar_req_valid = valid;
         top_->dmar_req_addr = value.addr;
         break;
-      default:
+      case spad_ref::kDmaw:
         top_->dmaw_req_valid = valid;
         top_->dmaw_req_addr = value.addr;
         put_bytes(top_->dmaw_req_wdata, value.data, 32);
+        break;
+      default:
+        top_->erw_req_valid = valid;
+        top_->erw_req_addr = value.addr;
         break;
     }
   }
@@ -239,7 +268,18 @@ class Bench {
       case spad_ref::kSmx: return top_->smx_req_ready;
       case spad_ref::kLnm: return top_->lnm_req_ready;
       case spad_ref::kDmar: return top_->dmar_req_ready;
-      default: return top_->dmaw_req_ready;
+      case spad_ref::kDmaw: return top_->dmaw_req_ready;
+      default: return top_->erw_req_ready;
+    }
+  }
+
+  bool wack(int port) const {
+    switch (port) {
+      case spad_ref::kRqw: return top_->rqw_wack;
+      case spad_ref::kSmx: return top_->smx_wack;
+      case spad_ref::kLnm: return top_->lnm_wack;
+      case spad_ref::kDmaw: return top_->dmaw_wack;
+      default: return false;
     }
   }
 
@@ -275,31 +315,39 @@ class Bench {
     }
   }
 
-  static int port_bytes(int port) { return (port == spad_ref::kTld || port == spad_ref::kRqw) ? 64 : 32; }
+  static int port_bytes(int port) {
+    if (port == spad_ref::kErw) return 8;
+    return (port == spad_ref::kTld || port == spad_ref::kRqw || port == spad_ref::kLnm) ? 64 : 32;
+  }
 
   static bool can_write(int port) {
     return port == spad_ref::kRqw || port == spad_ref::kSmx || port == spad_ref::kLnm ||
-           port == spad_ref::kDmaw;
+           port == spad_ref::kDmaw || port == spad_ref::kErw;
   }
 
-  static bool can_read(int port) { return port != spad_ref::kRqw && port != spad_ref::kDmaw; }
+  static bool can_read(int port) {
+    return port != spad_ref::kRqw && port != spad_ref::kDmaw && port != spad_ref::kErw;
+  }
+
+  static bool has_wack(int port) { return can_write(port) && port != spad_ref::kErw; }
 
   Request random_request(int port) {
     Request request;
     request.port = port;
     std::uniform_real_distribution<double> unit(0.0, 1.0);
-    if (port == spad_ref::kRqw || port == spad_ref::kDmaw) {
+    if (port == spad_ref::kRqw || port == spad_ref::kDmaw || port == spad_ref::kErw) {
       request.write = true;
     } else if (port == spad_ref::kSmx || port == spad_ref::kLnm) {
       request.write = unit(rng_) < traffic_.write;
     }
-    request.wide = port == spad_ref::kRqw || (port == spad_ref::kTld && unit(rng_) < traffic_.wide);
+    request.wide = port == spad_ref::kRqw || port == spad_ref::kLnm ||
+                   (port == spad_ref::kTld && unit(rng_) < traffic_.wide);
     bool param = unit(rng_) < traffic_.param;
     if (param) {
       uint32_t word = traffic_.hot ? rng_() % 8 : rng_() % spad_ref::kParamWords;
       request.addr = (1u << 20) | (word << 3);
     } else {
-      int lanes = request.wide ? 8 : 4;
+      int lanes = port == spad_ref::kErw ? 1 : (request.wide ? 8 : 4);
       uint32_t group = traffic_.hot ? traffic_.hot_group : rng_() % spad_ref::kGroups;
       uint32_t lane = rng_() % spad_ref::kLanes;
       bool wraps = lane + lanes > 8;
@@ -308,7 +356,9 @@ class Bench {
       if (traffic_.hot && rng_() % 4 == 0) row = rows - 1 - rng_() % traffic_.hot_rows;
       request.addr = (group << 17) | (row << 6) | (lane << 3);
     }
-    if (request.write) {
+    if (port == spad_ref::kErw) {
+      request.strobes = 0xff;
+    } else if (request.write) {
       for (int index = 0; index < 64; ++index) request.data[index] = static_cast<uint8_t>(rng_());
       int bytes = port_bytes(port);
       for (int slot = 0; slot < bytes / 8; ++slot) {
@@ -334,12 +384,15 @@ class Bench {
         pending_[port] = random_request(port);
         active_[port] = true;
         waited_[port] = 0;
+        unexcused_[port] = 0;
       }
       drive(port, active_[port] ? &pending_[port] : nullptr);
     }
+    drive_ev_ready();
     top_->clk = 0;
     top_->eval();
     context_->timeInc(1);
+    take_event();
 
     for (int port = 0; port < kNumPorts; ++port) {
       bool granted = ready(port);
@@ -353,13 +406,28 @@ class Bench {
         if (top_->sweep_done && top_->rst_n) {
           ++waited_[port];
           max_wait_[port] = std::max(max_wait_[port], waited_[port]);
-          bool excused = cycle_ < event_quiet_until_;
-          if (waited_[port] > kArbBound && !excused)
-            fail(std::string(kPortName[port]) + " waited " + std::to_string(waited_[port]) + " cycles");
+          // a port may be held back while events wait to be taken
+          bool excused = cycle_ < event_quiet_until_ || !events_.empty();
+          unexcused_[port] = excused ? 0 : unexcused_[port] + 1;
+          if (unexcused_[port] > kArbBound)
+            fail(std::string(kPortName[port]) + " waited " + std::to_string(unexcused_[port]) + " cycles");
         }
         continue;
       }
       accept(port);
+    }
+
+    // the writes of this cycle wait for the events known by its end
+    for (int port = 0; port < kNumPorts; ++port) {
+      if (wacks_[port].empty() || wacks_[port].back().accepted != cycle_) continue;
+      PendingWack& entry = wacks_[port].back();
+      std::unordered_map<uint64_t, uint64_t> wanted;
+      for (const auto& item : events_) ++wanted[key_of(item.event)];
+      for (const auto& [key, count] : wanted) {
+        std::pair<uint64_t, uint64_t> need{key, taken_count_[key] + count};
+        if (((key >> 32) & 0xff) == spad_ref::unit_of(port)) entry.waits_for.push_back(need);
+        entry.waits_all.push_back(need);
+      }
     }
 
     top_->clk = 1;
@@ -382,9 +450,10 @@ class Bench {
     Outcome outcome = model_.apply(request);
     if (!request.write) expected_[port].push_back({cycle_ + kReadLatency, request, outcome});
     if (outcome.has_event) {
-      events_.push_back({outcome.event, cycle_ + kEventDeadline});
+      events_.push_back({outcome.event, next_event_id_++, ready_cycles_});
       event_quiet_until_ = cycle_ + 64;
     }
+    if (request.write && has_wack(port)) wacks_[port].push_back({cycle_, outcome.merged, {}, {}});
     corr_expected_ += outcome.corrections;
     for (uint32_t word : outcome.corrected_words) recent_corr_[word] = cycle_;
     active_[port] = false;
@@ -421,25 +490,7 @@ class Bench {
       queue.pop_front();
     }
 
-    if (top_->ev_valid && top_->rst_n) {
-      ++events_seen_;
-      Event seen{static_cast<uint8_t>(top_->ev_code), static_cast<uint8_t>(top_->ev_unit),
-                 static_cast<uint32_t>(top_->ev_addr)};
-      if ((top_->ev_addr >> 21) != 0) fail("event address not zero-extended");
-      auto match = std::find_if(events_.begin(), events_.end(), [&](const PendingEvent& item) {
-        return item.event.code == seen.code && item.event.unit == seen.unit && item.event.addr == seen.addr;
-      });
-      if (match == events_.end()) {
-        if (!accept_scrub_event(seen))
-          fail("unexpected event code " + hex(seen.code) + " unit " + std::to_string(seen.unit) + " addr " +
-               hex(seen.addr));
-      } else {
-        events_.erase(match);
-      }
-    }
-    for (const auto& item : events_) {
-      if (item.deadline < cycle_) fail("event for " + hex(item.event.addr) + " never reported");
-    }
+    check_wacks();
 
     if (top_->rst_n && top_->ecc_corr_inc) {
       corr_seen_ += top_->ecc_corr_inc;
@@ -448,6 +499,99 @@ class Bench {
       bool recent = found != recent_corr_.end() && cycle_ - found->second < 40;
       if (!recent && !accept_scrub_correction(addr))
         fail("ecc_corr_addr " + hex(addr) + " names no corrected word");
+    }
+  }
+
+  // ev_ready low for random stretches
+  void drive_ev_ready() {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    if (hold_left_ > 0) {
+      --hold_left_;
+    } else if (traffic_.ev_hold > 0 && unit(rng_) < traffic_.ev_hold) {
+      hold_left_ = 1 + static_cast<int>(rng_() % traffic_.ev_hold_max);
+    }
+    top_->ev_ready = hold_left_ == 0;
+    if (top_->ev_ready) ++ready_cycles_;
+  }
+
+  // an event is taken in a cycle with ev_valid and ev_ready, and one that
+  // waits stays as it is
+  void take_event() {
+    if (!top_->rst_n) {
+      held_valid_ = false;
+      return;
+    }
+    Event seen{static_cast<uint8_t>(top_->ev_code), static_cast<uint8_t>(top_->ev_unit),
+               static_cast<uint32_t>(top_->ev_addr)};
+    if (held_valid_) {
+      if (!top_->ev_valid || seen.code != held_.code || seen.unit != held_.unit || seen.addr != held_.addr)
+        fail("event changed before it was taken");
+    }
+    held_valid_ = top_->ev_valid && !top_->ev_ready;
+    held_ = seen;
+    if (top_->ev_valid && !top_->ev_ready) ++events_held_cycles_;
+    if (!top_->ev_valid || !top_->ev_ready) return;
+    ++events_seen_;
+    if ((top_->ev_addr >> 21) != 0) fail("event address not zero-extended");
+    auto match = std::find_if(events_.begin(), events_.end(), [&](const PendingEvent& item) {
+      return item.event.code == seen.code && item.event.unit == seen.unit && item.event.addr == seen.addr;
+    });
+    if (match == events_.end()) {
+      if (!accept_scrub_event(seen))
+        fail("unexpected event code " + hex(seen.code) + " unit " + std::to_string(seen.unit) + " addr " +
+             hex(seen.addr));
+    } else {
+      ++taken_count_[key_of(seen)];
+      last_taken_[key_of(seen)] = cycle_;
+      events_.erase(match);
+      // writes held for their acknowledgements resume a few cycles later
+      event_quiet_until_ = std::max(event_quiet_until_, cycle_ + 16);
+    }
+  }
+
+  void check_event_deadlines() {
+    for (const auto& item : events_) {
+      if (ready_cycles_ - item.ready_at_accept > kEventDeadline)
+        fail("event for " + hex(item.event.addr) + " never reported");
+    }
+  }
+
+  // one pulse per accepted write, in order, after the events it waits for
+  void check_wacks() {
+    check_event_deadlines();
+    if (!top_->rst_n) return;
+    for (int port = 0; port < kNumPorts; ++port) {
+      if (!has_wack(port)) continue;
+      auto& queue = wacks_[port];
+      if (wack(port)) {
+        if (queue.empty()) fail(std::string(kPortName[port]) + "_wack with no write outstanding");
+        const PendingWack& head = queue.front();
+        if (cycle_ <= head.accepted) fail(std::string(kPortName[port]) + "_wack in the cycle of its handshake");
+        if (head.merged && cycle_ < head.accepted + kReadLatency)
+          fail(std::string(kPortName[port]) + "_wack of a read-modify-write before its read returned");
+        for (const auto& [key, count] : head.waits_for) {
+          if (taken_count_[key] < count)
+            fail(std::string(kPortName[port]) + "_wack of the write accepted at cycle " +
+                 std::to_string(head.accepted) + " before event " + hex(key) + " of its unit was taken");
+        }
+        ++wacks_seen_;
+        queue.pop_front();
+      }
+      if (!queue.empty()) {
+        const PendingWack& head = queue.front();
+        uint64_t since = head.accepted;
+        bool waiting = false;
+        for (const auto& [key, count] : head.waits_all) {
+          if (taken_count_[key] < count) {
+            waiting = true;
+          } else {
+            since = std::max(since, last_taken_[key]);
+          }
+        }
+        if (!waiting && cycle_ > since + kWackDeadline)
+          fail(std::string(kPortName[port]) + "_wack missing for the write accepted at cycle " +
+               std::to_string(head.accepted));
+      }
     }
   }
 
@@ -498,7 +642,9 @@ class Bench {
   // drop what a reset throws away
   void forget_in_flight() {
     for (auto& queue : expected_) queue.clear();
+    for (auto& queue : wacks_) queue.clear();
     events_.clear();
+    held_valid_ = false;
     for (int port = 0; port < kNumPorts; ++port) active_[port] = false;
     model_.clear();
     last_touch_.clear();
@@ -516,6 +662,7 @@ class Bench {
     pending_[port] = request;
     active_[port] = true;
     waited_[port] = 0;
+    unexcused_[port] = 0;
   }
 
   bool port_busy(int port) const { return active_[port]; }
@@ -533,7 +680,8 @@ class Bench {
   void drain() {
     for (int guard = 0; guard < 2000; ++guard) {
       bool busy = false;
-      for (int port = 0; port < kNumPorts; ++port) busy = busy || active_[port] || !expected_[port].empty();
+      for (int port = 0; port < kNumPorts; ++port)
+        busy = busy || active_[port] || !expected_[port].empty() || !wacks_[port].empty();
       if (!busy && events_.empty()) break;
       step(false);
     }
@@ -541,7 +689,9 @@ class Bench {
     for (int port = 0; port < kNumPorts; ++port) {
       if (active_[port]) fail(std::string(kPortName[port]) + " request never accepted");
       if (!expected_[port].empty()) fail(std::string(kPortName[port]) + " responses missing at the end");
+      if (!wacks_[port].empty()) fail(std::string(kPortName[port]) + "_wack missing at the end");
     }
+    if (!top_->idle && !scrub_event_filter) fail("idle low with nothing outstanding");
     if (!events_.empty()) fail("events missing at the end");
     if (corr_seen_ != corr_expected_)
       fail("ecc_corr_inc counted " + std::to_string(corr_seen_) + ", expected " + std::to_string(corr_expected_));
@@ -560,6 +710,17 @@ class Bench {
     if (cycle_ - start < kSweepCycles) fail("sweep_done rose after " + std::to_string(cycle_ - start) + " cycles");
   }
 
+  // let every request finish, so words can be changed behind the design
+  void quiesce() {
+    for (int guard = 0; guard < 5000; ++guard) {
+      bool busy = false;
+      for (int port = 0; port < kNumPorts; ++port) busy = busy || active_[port];
+      if (!busy) break;
+      step(false);
+    }
+    idle(8);
+  }
+
   int max_wait(int port) const { return max_wait_[port]; }
   uint64_t responses() const { return responses_; }
   uint64_t corrections_expected() const { return corr_expected_; }
@@ -575,9 +736,20 @@ class Bench {
   bool active_[kNumPorts] = {};
   bool accepted_[kNumPorts] = {};
   int waited_[kNumPorts] = {};
+  int unexcused_[kNumPorts] = {};
   int max_wait_[kNumPorts] = {};
   std::deque<Expected> expected_[kNumPorts];
+  std::deque<PendingWack> wacks_[kNumPorts];
   std::vector<PendingEvent> events_;
+  std::unordered_map<uint64_t, uint64_t> taken_count_;
+  std::unordered_map<uint64_t, uint64_t> last_taken_;
+  uint64_t next_event_id_ = 0;
+  uint64_t ready_cycles_ = 0;
+  uint64_t events_held_cycles_ = 0;
+  uint64_t wacks_seen_ = 0;
+  int hold_left_ = 0;
+  bool held_valid_ = false;
+  Event held_;
   std::unordered_map<uint32_t, uint64_t> last_touch_;
   std::unordered_map<uint32_t, uint64_t> recent_corr_;
   uint64_t corr_expected_ = 0;
@@ -602,6 +774,9 @@ void report(Bench& bench) {
               static_cast<unsigned long long>(bench.responses()), static_cast<unsigned long long>(bench.flips()),
               static_cast<unsigned long long>(bench.events_seen()),
               static_cast<unsigned long long>(bench.corrections_seen()));
+  std::printf("write acknowledgements %llu, cycles an event waited for ev_ready %llu\n",
+              static_cast<unsigned long long>(bench.wacks_seen()),
+              static_cast<unsigned long long>(bench.events_held_cycles()));
   std::printf("longest wait:");
   for (int port = 0; port < kNumPorts; ++port) std::printf(" %s %d", kPortName[port], bench.max_wait(port));
   std::printf("\n");
@@ -757,6 +932,8 @@ void test_reset(Bench& bench, uint64_t cycles) {
 }  // namespace
 
 void test_scrub(Bench& bench);
+void test_events(Bench& bench, uint64_t cycles);
+void test_erw(Bench& bench);
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -784,6 +961,10 @@ int main(int argc, char** argv) {
     test_reset(bench, 40000);
   } else if (kind == "spad_scrub") {
     test_scrub(bench);
+  } else if (kind == "spad_events") {
+    test_events(bench, 60000);
+  } else if (kind == "spad_erw") {
+    test_erw(bench);
   } else {
     fail("unknown test");
   }
@@ -982,4 +1163,126 @@ void test_scrub(Bench& bench) {
     bench.hold_port(spad_ref::kDmaw, repair);
     bench.drain();
   }
+}
+
+namespace {
+
+uint32_t hot_word(Bench& bench, int group, int rows) {
+  auto& rng = bench.rng();
+  uint32_t row = rng() % rows;
+  if (rng() % 2) row = SPAD_DEPTH - 1 - row;
+  return (static_cast<uint32_t>(group) << 17) | (row << 6) | ((rng() % spad_ref::kLanes) << 3);
+}
+
+void plant(Bench& bench, uint32_t word, int count) {
+  auto& rng = bench.rng();
+  for (int index = 0; index < count; ++index) {
+    int bit_index = rng() % spad_ref::kCodeBits;
+    if (bench.model().add_flip(word, bit_index)) bench.flip(word, bit_index);
+  }
+}
+
+}  // namespace
+
+// every port reads and writes a few rows full of double-bit errors while
+// ev_ready drops for long stretches; every event must be taken exactly once
+void test_events(Bench& bench, uint64_t cycles) {
+  bench.reset_and_sweep(3);
+  Traffic& traffic = bench.traffic();
+  set_all(traffic, 1.0);
+  traffic.start[spad_ref::kRqw] = 0.1;
+  traffic.start[spad_ref::kDmaw] = 0.05;
+  traffic.start[spad_ref::kErw] = 0.02;
+  traffic.write = 0.15;
+  traffic.partial = 0.7;
+  traffic.hot = true;
+  traffic.hot_rows = 3;
+  traffic.param = 0.05;
+  traffic.ev_hold = 0.01;
+  traffic.ev_hold_max = 300;
+  int most = 0;
+  uint64_t end = bench.cycle() + cycles;
+  int round = 0;
+  while (bench.cycle() < end) {
+    traffic.hot_group = 2 + (round++ / 8) % 6;
+    bench.quiesce();
+    for (int index = 0; index < 24; ++index) {
+      uint32_t word = hot_word(bench, traffic.hot_group, traffic.hot_rows);
+      if (bench.model().flips_of(word) == 0) plant(bench, word, 2);
+    }
+    for (int index = 0; index < 400; ++index) {
+      bench.step();
+      most = std::max(most, static_cast<int>(bench.top()->evq_most));
+    }
+  }
+  traffic.ev_hold = 0;
+  bench.drain();
+  std::printf("fullest event queue %d\n", most);
+  if (most < 6) fail("no event queue came close to full");
+  if (bench.events_seen() < 2000) fail("only " + std::to_string(bench.events_seen()) + " events");
+  if (bench.events_held_cycles() < 5000) fail("ev_ready was rarely low while an event waited");
+}
+
+// rewrites by the error manager's port clear single and double errors
+void test_erw(Bench& bench) {
+  bench.reset_and_sweep(3);
+  auto& rng = bench.rng();
+  std::vector<uint32_t> words;
+  while (words.size() < 96) {
+    uint32_t word;
+    if (words.size() % 4 == 3) {
+      word = (1u << 20) | ((rng() % spad_ref::kParamWords) << 3);
+    } else {
+      word = (static_cast<uint32_t>(2 + rng() % 6) << 17) | ((rng() % SPAD_DEPTH) << 6) |
+             ((rng() % spad_ref::kLanes) << 3);
+    }
+    if (std::find(words.begin(), words.end(), word) != words.end()) continue;
+    words.push_back(word);
+  }
+
+  // data in every word, then one or two flipped bits
+  for (uint32_t word : words) {
+    Request write;
+    write.port = spad_ref::kDmaw;
+    write.write = true;
+    write.addr = word & ~0x1fu;
+    if (spad_ref::is_param(word)) write.addr = word;
+    for (int index = 0; index < 32; ++index) write.data[index] = static_cast<uint8_t>(rng() | 1);
+    write.strobes = 0xffffffffull;
+    while (bench.port_busy(spad_ref::kDmaw)) bench.step(false);
+    bench.hold_port(spad_ref::kDmaw, write);
+  }
+  bench.drain();
+  for (size_t index = 0; index < words.size(); ++index) plant(bench, words[index], 1 + static_cast<int>(index % 2));
+
+  // rewrite them, some while reads of the same row are waiting
+  for (uint32_t word : words) {
+    Request rewrite;
+    rewrite.port = spad_ref::kErw;
+    rewrite.write = true;
+    rewrite.addr = word;
+    rewrite.strobes = 0xff;
+    while (bench.port_busy(spad_ref::kErw)) bench.step(false);
+    bench.hold_port(spad_ref::kErw, rewrite);
+    bench.step(false);
+  }
+  bench.drain();
+  uint64_t events_before = bench.events_seen();
+  uint64_t corrections_before = bench.corrections_seen();
+  for (uint32_t word : words) {
+    uint64_t data = 0;
+    uint32_t check = 0;
+    bench.peek(word, &data, &check);
+    if (data != 0 || check != 0)
+      fail("rewritten word " + hex(word) + " holds " + hex(data) + " check " + hex(check));
+    Request read;
+    read.port = spad_ref::kDmar;
+    read.addr = spad_ref::is_param(word) ? word : word & ~0x1fu;
+    while (bench.port_busy(spad_ref::kDmar)) bench.step(false);
+    bench.hold_port(spad_ref::kDmar, read);
+    bench.step(false);
+  }
+  bench.drain();
+  if (bench.events_seen() != events_before || bench.corrections_seen() != corrections_before)
+    fail("rewritten words still report errors");
 }

@@ -20,9 +20,10 @@ constexpr uint8_t kUnitArray = 5;
 constexpr uint8_t kUnitRequant = 7;
 constexpr uint8_t kUnitSoftmax = 8;
 constexpr uint8_t kUnitLayernorm = 9;
+constexpr uint8_t kUnitErrmgr = 10;
 constexpr uint8_t kUnitScrubber = 11;
 
-enum Port { kStr, kTld, kRqr, kRqw, kSmx, kLnm, kDmar, kDmaw, kNumPorts };
+enum Port { kStr, kTld, kRqr, kRqw, kSmx, kLnm, kDmar, kDmaw, kErw, kNumPorts };
 
 inline uint8_t unit_of(int port) {
   switch (port) {
@@ -36,6 +37,8 @@ inline uint8_t unit_of(int port) {
       return kUnitSoftmax;
     case kLnm:
       return kUnitLayernorm;
+    case kErw:
+      return kUnitErrmgr;
     default:
       return kUnitDma;
   }
@@ -57,6 +60,7 @@ struct Event {
 };
 
 struct Outcome {
+  bool merged = false;  // some lane was a read-modify-write
   uint8_t data[64] = {};
   uint8_t known[64] = {};  // byte is checked
   int bytes = 0;
@@ -84,11 +88,12 @@ class Model {
   // byte addresses of the words a request covers, in request order
   std::vector<uint32_t> words_of(const Request& request) const {
     std::vector<uint32_t> words;
-    if (is_param(request.addr)) {
+    if (is_param(request.addr) || request.port == kErw) {
       words.push_back(request.addr & ~7u);
       return words;
     }
-    int count = (request.port == kRqw || (request.port == kTld && request.wide)) ? 8 : 4;
+    bool wide = request.port == kRqw || request.port == kLnm || (request.port == kTld && request.wide);
+    int count = wide ? 8 : 4;
     uint32_t group = (request.addr >> 17) & 7;
     uint32_t row = (request.addr >> 6) & 0x7ff;
     uint32_t lane = (request.addr >> 3) & 7;
@@ -155,6 +160,7 @@ class Model {
       uint8_t strobes = static_cast<uint8_t>(request.strobes >> (slot * 8));
       if (strobes == 0) continue;
       if (strobes != 0xff) {
+        outcome.merged = true;
         if (flips == 1) note_correction(outcome, word);
         if (flips == 2) {
           note_event(outcome, request.port, word);

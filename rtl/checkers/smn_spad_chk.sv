@@ -2,9 +2,10 @@
 
 module smn_spad_chk #(
     parameter SPAD_DEPTH = 2048,
-    parameter NUM_PORTS  = 8,
+    parameter NUM_PORTS  = 9,
     parameter NUM_SRC    = 8,
-    parameter EVQ_DEPTH  = 4
+    parameter EVQ_DEPTH  = 8,
+    parameter EVQ_COUNT_W = 4
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,13 +19,17 @@ module smn_spad_chk #(
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
     input logic [                   NUM_SRC-1:0] ev_push,
-    input logic [                 NUM_SRC*3-1:0] evq_count,
+    input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
     input logic                                  scrub_grant,
     input logic [                 NUM_PORTS-1:0] param_grant,
     input logic [                          15:0] corr_pending_reg,
     input logic                                  ev_valid,
+    input logic                                  ev_ready,
     input logic [               `SMN_CODE_W-1:0] ev_code,
-    input logic [               `SMN_UNIT_W-1:0] ev_unit
+    input logic [               `SMN_UNIT_W-1:0] ev_unit,
+    input logic [               `SMN_AXI_AW-1:0] ev_addr,
+    input logic [                           4:0] wack,
+    input logic [                          19:0] wack_outstanding
 );
 
   localparam GROUPS = `SMN_SPAD_GROUPS;
@@ -143,10 +148,10 @@ module smn_spad_chk #(
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_source
       a_queue_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ev_push[source] |-> evq_count[source*3+:3] < EVQ_DEPTH);
+          ev_push[source] |-> evq_count[source*EVQ_COUNT_W+:EVQ_COUNT_W] < EVQ_DEPTH);
 
       c_queue_backlog :
-      cover property (@(posedge clk) disable iff (!rst_n) evq_count[source*3+:3] >= 2);
+      cover property (@(posedge clk) disable iff (!rst_n) evq_count[source*EVQ_COUNT_W+:EVQ_COUNT_W] >= 2);
     end
   endgenerate
 
@@ -154,6 +159,35 @@ module smn_spad_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid |->
       (ev_code == `SMN_EV_ECC_DOUBLE && ev_unit != `SMN_UNIT_SCRUBBER) ||
       (ev_code == `SMN_EV_SCRUB_DOUBLE && ev_unit == `SMN_UNIT_SCRUBBER));
+
+  // an event stays on the port until it is taken
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_code
+  ) && $stable(
+      ev_unit
+  ) && $stable(
+      ev_addr
+  ));
+
+  c_event_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_ready);
+
+  // acknowledgements only for accepted writes, and never more outstanding
+  // than their queue holds
+  genvar writer;
+  generate
+    for (writer = 0; writer < 5; writer = writer + 1) begin : g_wack
+      a_wack_owed :
+      assert property (@(posedge clk) disable iff (!rst_n) wack[writer] |-> $past(
+          wack_outstanding[writer*4+:4]
+      ) != 4'd0);
+
+      a_wack_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) wack_outstanding[writer*4+:4] <= 4'd8);
+    end
+  endgenerate
 
   a_corr_pending_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) corr_pending_reg != 16'hffff);
@@ -183,6 +217,10 @@ bind smn_spad smn_spad_chk #(
     .param_grant     (param_grant),
     .corr_pending_reg(u_corr.corr_pending_reg),
     .ev_valid        (ev_valid),
+    .ev_ready        (ev_ready),
     .ev_code         (ev_code),
-    .ev_unit         (ev_unit)
+    .ev_unit         (ev_unit),
+    .ev_addr         (ev_addr),
+    .wack            (wack),
+    .wack_outstanding(wack_outstanding)
 );

@@ -1,0 +1,76 @@
+module smn_spad_wack #(
+    parameter DEPTH = 8,
+    parameter SEQ_W = 8
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   accept,
+    input  wire [      SEQ_W-1:0] posted,
+    input  wire [      SEQ_W-1:0] taken,
+    output wire                   wack,
+    output wire [$clog2(DEPTH):0] outstanding
+);
+
+  localparam PTR_W = $clog2(DEPTH);
+  localparam COUNT_W = PTR_W + 1;
+
+  // the write half of a read-modify-write reaches the macro four cycles
+  // after the handshake
+  localparam STAGES = 4;
+
+  reg  [ STAGES-1:0] stage_reg;
+  reg  [  SEQ_W-1:0] entry_reg       [0:DEPTH-1];
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [  PTR_W-1:0] rd_ptr_reg;
+  reg  [COUNT_W-1:0] fill_reg;
+  reg  [COUNT_W-1:0] outstanding_reg;
+  reg                wack_reg;
+
+  wire               push;
+  wire               pop;
+  wire [  SEQ_W-1:0] behind;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_reg <= {STAGES{1'b0}};
+    end else begin
+      stage_reg <= {stage_reg[STAGES-2:0], accept};
+    end
+  end
+
+  // an entry waits for every event posted up to its check stage, its own
+  // included, to be taken
+  assign push   = stage_reg[STAGES-1];
+  assign behind = taken - entry_reg[rd_ptr_reg];
+  assign pop    = (fill_reg != {COUNT_W{1'b0}}) && !behind[SEQ_W-1];
+
+  always @(posedge clk) begin
+    if (push) begin
+      entry_reg[wr_ptr_reg] <= posted;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg      <= {PTR_W{1'b0}};
+      rd_ptr_reg      <= {PTR_W{1'b0}};
+      fill_reg        <= {COUNT_W{1'b0}};
+      outstanding_reg <= {COUNT_W{1'b0}};
+      wack_reg        <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      fill_reg <= fill_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
+      outstanding_reg <= outstanding_reg + {{PTR_W{1'b0}}, accept} - {{PTR_W{1'b0}}, pop};
+      wack_reg <= pop;
+    end
+  end
+
+  assign wack = wack_reg;
+  assign outstanding = outstanding_reg;
+
+endmodule
