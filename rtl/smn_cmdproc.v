@@ -1,9 +1,11 @@
 `include "smn_defs.vh"
 
 module smn_cmdproc #(
-    parameter NUM_PE     = 32,
-    parameter PE_MULTS   = 32,
-    parameter SPAD_DEPTH = 2048
+    parameter NUM_PE        = 32,
+    parameter PE_MULTS      = 32,
+    parameter SPAD_DEPTH    = 2048,
+    parameter HAS_SOFTMAX   = 0,
+    parameter HAS_LAYERNORM = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -94,7 +96,29 @@ module smn_cmdproc #(
     output wire [                7:0] rc_res_scale,
     output wire [                5:0] rc_res_shift,
     input  wire                       rq_pass_done,
+    output wire                       sx_valid,
+    input  wire                       sx_ready,
+    output wire [   `SMN_SPAD_AW-1:0] sx_src_addr,
+    output wire [   `SMN_SPAD_AW-1:0] sx_dst_addr,
+    output wire [               15:0] sx_src_pitch,
+    output wire [               15:0] sx_dst_pitch,
+    output wire [     `SMN_SEQ_W-1:0] sx_rows,
+    output wire [     `SMN_SEQ_W-1:0] sx_keys,
+    input  wire                       sx_done,
+    output wire                       ln_valid,
+    input  wire                       ln_ready,
+    output wire [   `SMN_SPAD_AW-1:0] ln_src_addr,
+    output wire [   `SMN_SPAD_AW-1:0] ln_dst_addr,
+    output wire [               15:0] ln_src_pitch,
+    output wire [               15:0] ln_dst_pitch,
+    output wire [     `SMN_SEQ_W-1:0] ln_rows,
+    output wire [  `SMN_HIDDEN_W-1:0] ln_hidden,
+    output wire [               13:0] ln_gamma,
+    output wire [               13:0] ln_beta,
+    output wire [                5:0] ln_shift,
+    input  wire                       ln_done,
     output wire                       ev_valid,
+    input  wire                       ev_ready,
     output wire [    `SMN_CODE_W-1:0] ev_code,
     output wire [    `SMN_UNIT_W-1:0] ev_unit,
     output wire [    `SMN_AXI_AW-1:0] ev_addr
@@ -105,22 +129,28 @@ module smn_cmdproc #(
   localparam LEN_W = `SMN_PROG_LEN_W;
   localparam PAY_W = `SMN_DIM_W + 5;
 
-  localparam KIND_LOAD = 3'd0;
-  localparam KIND_STORE = 3'd1;
-  localparam KIND_PARAM = 3'd2;
-  localparam KIND_GEMM = 3'd3;
-  localparam KIND_BOUNDARY = 3'd4;
-  localparam KIND_END = 3'd5;
+  localparam [3:0] KIND_LOAD = 4'd0;
+  localparam [3:0] KIND_STORE = 4'd1;
+  localparam [3:0] KIND_PARAM = 4'd2;
+  localparam [3:0] KIND_GEMM = 4'd3;
+  localparam [3:0] KIND_BOUNDARY = 4'd4;
+  localparam [3:0] KIND_END = 4'd5;
+  localparam [3:0] KIND_QK = 4'd6;
+  localparam [3:0] KIND_AV = 4'd7;
+  localparam [3:0] KIND_SOFTMAX = 4'd8;
+  localparam [3:0] KIND_LAYERNORM = 4'd9;
 
-  localparam CLASS_LD = 2'd0;
-  localparam CLASS_ST = 2'd1;
-  localparam CLASS_GEMM = 2'd2;
+  localparam [2:0] CLASS_LD = 3'd0;
+  localparam [2:0] CLASS_ST = 3'd1;
+  localparam [2:0] CLASS_TILE = 3'd2;
+  localparam [2:0] CLASS_SX = 3'd3;
+  localparam [2:0] CLASS_LN = 3'd4;
 
-  // the attention, softmax and layer-norm fields of the job are not used
-  // until those steps are built
+  // the softmax unit takes the mask from the command queue, and the feed-forward
+  // width is carried by each GEMM
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`SMN_TAG_W-1:0] unused_tag = job_tag;
-  wire [`SMN_HIDDEN_W+`SMN_HEADS_W+`SMN_FFN_W-1:0] unused_shape = {job_hidden, job_heads, job_ffn};
+  wire [`SMN_FFN_W-1:0] unused_ffn = job_ffn;
   wire [`SMN_MASK_W-1:0] unused_mask = job_mask;
   wire unused_wt_done = wt_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -134,6 +164,8 @@ module smn_cmdproc #(
   reg [AW-1:0] prog_addr_reg;
   reg [LEN_W-1:0] prog_len_reg;
   reg [`SMN_SEQ_W-1:0] seq_len_reg;
+  reg [`SMN_HIDDEN_W-1:0] hidden_reg;
+  reg [`SMN_HEADS_W-1:0] heads_reg;
   reg [LEN_W-1:0] checkpoint_reg;
 
   wire launch = launch_reg && !abort;
@@ -156,7 +188,8 @@ module smn_cmdproc #(
   wire [AW-1:0] err_addr;
   wire step_valid;
   wire step_ready;
-  wire [2:0] step_kind;
+  wire [3:0] step_kind;
+  wire [`SMN_MODE_W-1:0] step_mode;
   wire [LEN_W-1:0] step_index;
   wire step_rd0_en;
   wire [15:0] step_rd0_lo;
@@ -182,8 +215,11 @@ module smn_cmdproc #(
   wire [SAW-1:0] step_r_addr;
   wire [15:0] step_x_pitch;
   wire [15:0] step_y_pitch;
+  wire [15:0] step_w_pitch;
   wire [9:0] step_k_chunks;
   wire [9:0] step_blocks;
+  wire [10:0] step_k_total;
+  wire [10:0] step_n_total;
   wire [7:0] step_sub_blocks;
   wire [PAY_W-1:0] step_payload;
   wire [PAY_W-1:0] step_bias_offset;
@@ -193,6 +229,8 @@ module smn_cmdproc #(
   wire [7:0] step_res_scale;
   wire step_gelu;
   wire step_residual;
+  wire [13:0] step_gamma;
+  wire [13:0] step_beta;
 
   // weight records
   wire wt_push;
@@ -221,22 +259,27 @@ module smn_cmdproc #(
   wire [1:0] bank_busy;
 
   // tile sequencer
-  wire gemm_valid;
-  wire gemm_ready;
+  wire tile_valid;
+  wire tile_ready;
   wire tc_release;
   wire tc_half;
   wire pass_start;
   wire pass_start_bank;
   wire pass_end;
   wire pass_end_bank;
-  wire gemm_done;
+  wire tile_done;
   wire tile_idle;
 
   // dispatch in program order
-  wire dispatch_ok = step_valid && run_reg && !halted_reg && !abort;
+  // a job-final event stops dispatch, except of a command already offered,
+  // which stays valid until it is taken or the abort comes
+  reg offered_reg;
+  wire dispatch_ok = step_valid && run_reg && (!halted_reg || offered_reg) && !abort;
   wire is_ld = (step_kind == KIND_LOAD) || (step_kind == KIND_PARAM);
   wire is_st = step_kind == KIND_STORE;
-  wire is_gemm = step_kind == KIND_GEMM;
+  wire is_tile = (step_kind == KIND_GEMM) || (step_kind == KIND_QK) || (step_kind == KIND_AV);
+  wire is_sx = step_kind == KIND_SOFTMAX;
+  wire is_ln = step_kind == KIND_LAYERNORM;
   wire is_barrier = (step_kind == KIND_BOUNDARY) || (step_kind == KIND_END);
   wire drained = sb_empty && tile_idle && wtload_idle && halves_idle;
   // a job whose program fetch failed waits at END for its abort, so a
@@ -267,10 +310,14 @@ module smn_cmdproc #(
         prog_addr_reg  <= job_prog_addr;
         prog_len_reg   <= job_prog_len;
         seq_len_reg    <= job_seq_len;
+        hidden_reg     <= job_hidden;
+        heads_reg      <= job_heads;
         checkpoint_reg <= {LEN_W{1'b0}};
       end else if (job_restart && loaded_reg) begin
         launch_reg <= 1'b1;
-      end else if (launch) begin
+      end else if (launch || abort) begin
+        // an abort in the cycle after job_start belongs to that job, which
+        // then runs again only after job_restart
         launch_reg <= 1'b0;
       end
 
@@ -316,13 +363,28 @@ module smn_cmdproc #(
 
   assign ld_valid   = dispatch_ok && is_ld && sb_go;
   assign st_valid   = dispatch_ok && is_st && sb_go;
-  assign gemm_valid = dispatch_ok && is_gemm && sb_go;
+  assign tile_valid = dispatch_ok && is_tile && sb_go;
+  assign sx_valid   = dispatch_ok && is_sx && sb_go;
+  assign ln_valid   = dispatch_ok && is_ln && sb_go;
 
   wire ld_fire = ld_valid && ld_ready;
   wire st_fire = st_valid && st_ready;
-  wire gemm_fire = gemm_valid && gemm_ready;
-  wire alloc = ld_fire || st_fire || gemm_fire;
-  wire [1:0] alloc_class = ld_fire ? CLASS_LD : st_fire ? CLASS_ST : CLASS_GEMM;
+  wire tile_fire = tile_valid && tile_ready;
+  wire sx_fire = sx_valid && sx_ready;
+  wire ln_fire = ln_valid && ln_ready;
+  wire alloc = ld_fire || st_fire || tile_fire || sx_fire || ln_fire;
+  wire offered = (ld_valid && !ld_ready) || (st_valid && !st_ready) || (sx_valid && !sx_ready)
+               || (ln_valid && !ln_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offered_reg <= 1'b0;
+    end else begin
+      offered_reg <= offered && !abort;
+    end
+  end
+  wire [2:0] alloc_class = ld_fire ? CLASS_LD : st_fire ? CLASS_ST : tile_fire ? CLASS_TILE
+                         : sx_fire ? CLASS_SX : CLASS_LN;
 
   assign step_ready = alloc || step_fire_barrier;
 
@@ -338,6 +400,23 @@ module smn_cmdproc #(
   assign st_rows = step_rows;
   assign st_mem_stride = step_mem_stride;
   assign st_spad_stride = step_spad_stride;
+
+  // row steps
+  assign sx_src_addr = step_x_addr;
+  assign sx_dst_addr = step_y_addr;
+  assign sx_src_pitch = step_x_pitch;
+  assign sx_dst_pitch = step_y_pitch;
+  assign sx_rows = step_rows[`SMN_SEQ_W-1:0];
+  assign sx_keys = seq_len_reg;
+  assign ln_src_addr = step_x_addr;
+  assign ln_dst_addr = step_y_addr;
+  assign ln_src_pitch = step_x_pitch;
+  assign ln_dst_pitch = step_y_pitch;
+  assign ln_rows = step_rows[`SMN_SEQ_W-1:0];
+  assign ln_hidden = hidden_reg;
+  assign ln_gamma = step_gamma;
+  assign ln_beta = step_beta;
+  assign ln_shift = step_shift;
 
   smn_cmdproc_fetch u_fetch (
       .clk         (clk),
@@ -367,14 +446,18 @@ module smn_cmdproc #(
   );
 
   smn_cmdproc_decode #(
-      .NUM_PE    (NUM_PE),
-      .PE_MULTS  (PE_MULTS),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .NUM_PE       (NUM_PE),
+      .PE_MULTS     (PE_MULTS),
+      .SPAD_DEPTH   (SPAD_DEPTH),
+      .HAS_SOFTMAX  (HAS_SOFTMAX),
+      .HAS_LAYERNORM(HAS_LAYERNORM)
   ) u_decode (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (flush),
       .seq_len           (seq_len_reg),
+      .hidden            (hidden_reg),
+      .heads             (heads_reg),
       .instr_valid       (instr_valid),
       .instr_ready       (instr_ready),
       .instr_data        (instr_data),
@@ -388,6 +471,7 @@ module smn_cmdproc #(
       .step_valid        (step_valid),
       .step_ready        (step_ready),
       .step_kind         (step_kind),
+      .step_mode         (step_mode),
       .step_index        (step_index),
       .step_rd0_en       (step_rd0_en),
       .step_rd0_lo       (step_rd0_lo),
@@ -413,8 +497,11 @@ module smn_cmdproc #(
       .step_r_addr       (step_r_addr),
       .step_x_pitch      (step_x_pitch),
       .step_y_pitch      (step_y_pitch),
+      .step_w_pitch      (step_w_pitch),
       .step_k_chunks     (step_k_chunks),
       .step_blocks       (step_blocks),
+      .step_k_total      (step_k_total),
+      .step_n_total      (step_n_total),
       .step_sub_blocks   (step_sub_blocks),
       .step_payload      (step_payload),
       .step_bias_offset  (step_bias_offset),
@@ -424,6 +511,8 @@ module smn_cmdproc #(
       .step_res_scale    (step_res_scale),
       .step_gelu         (step_gelu),
       .step_residual     (step_residual),
+      .step_gamma        (step_gamma),
+      .step_beta         (step_beta),
       .wt_push           (wt_push),
       .wt_room           (wt_room),
       .wt_push_addr      (wt_push_addr),
@@ -484,7 +573,9 @@ module smn_cmdproc #(
       .alloc_class      (alloc_class),
       .ld_done          (ld_done && run_reg),
       .st_done          (st_done && run_reg),
-      .gemm_done        (gemm_done),
+      .gemm_done        (tile_done),
+      .sx_done          (sx_done && run_reg),
+      .ln_done          (ln_done && run_reg),
       .go               (sb_go),
       .empty            (sb_empty),
       .half_load        (half_load),
@@ -516,25 +607,29 @@ module smn_cmdproc #(
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (flush),
-      .seq_len          (seq_len_reg),
-      .gemm_valid       (gemm_valid),
-      .gemm_ready       (gemm_ready),
-      .gemm_x_addr      (step_x_addr),
-      .gemm_y_addr      (step_y_addr),
-      .gemm_r_addr      (step_r_addr),
-      .gemm_x_pitch     (step_x_pitch),
-      .gemm_y_pitch     (step_y_pitch),
-      .gemm_k_chunks    (step_k_chunks),
-      .gemm_blocks      (step_blocks),
-      .gemm_sub_blocks  (step_sub_blocks),
-      .gemm_payload     (step_payload),
-      .gemm_bias_offset (step_bias_offset),
-      .gemm_factor      (step_factor),
-      .gemm_shift       (step_shift),
-      .gemm_res_shift   (step_res_shift),
-      .gemm_res_scale   (step_res_scale),
-      .gemm_gelu        (step_gelu),
-      .gemm_residual    (step_residual),
+      .step_valid       (tile_valid),
+      .step_ready       (tile_ready),
+      .step_mode        (step_mode),
+      .step_rows        (step_rows[`SMN_SEQ_W-1:0]),
+      .step_x_addr      (step_x_addr),
+      .step_y_addr      (step_y_addr),
+      .step_r_addr      (step_r_addr),
+      .step_x_pitch     (step_x_pitch),
+      .step_y_pitch     (step_y_pitch),
+      .step_w_pitch     (step_w_pitch),
+      .step_k_chunks    (step_k_chunks),
+      .step_blocks      (step_blocks),
+      .step_k_total     (step_k_total),
+      .step_n_total     (step_n_total),
+      .step_sub_blocks  (step_sub_blocks),
+      .step_payload     (step_payload),
+      .step_bias_offset (step_bias_offset),
+      .step_factor      (step_factor),
+      .step_shift       (step_shift),
+      .step_res_shift   (step_res_shift),
+      .step_res_scale   (step_res_scale),
+      .step_gelu        (step_gelu),
+      .step_residual    (step_residual),
       .half_ready       (half_ready),
       .half_ok0         (half_ok0),
       .half_ok1         (half_ok1),
@@ -579,19 +674,31 @@ module smn_cmdproc #(
       .pass_start_bank  (pass_start_bank),
       .pass_end         (pass_end),
       .pass_end_bank    (pass_end_bank),
-      .gemm_done        (gemm_done),
+      .step_done        (tile_done),
       .gemm_active      (gemm_active),
       .idle             (tile_idle)
   );
 
-  // events
-  assign ev_valid = err_valid;
-  assign ev_code  = err_code;
-  assign ev_unit  = `SMN_UNIT_CMDPROC;
-  assign ev_addr  = err_addr;
+  // an event is shown in the cycle it is found and held until the error
+  // manager takes it, through an abort
+  reg ev_held_reg;
 
-  assign job_end  = job_end_reg;
-  assign idle     = !run_reg && !launch_reg && fetch_idle && tile_idle && wtload_idle && sb_empty;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_held_reg <= 1'b0;
+    end else begin
+      ev_held_reg <= ev_valid && !ev_ready;
+    end
+  end
+
+  assign ev_valid = err_valid || ev_held_reg;
+  assign ev_code = err_code;
+  assign ev_unit = `SMN_UNIT_CMDPROC;
+  assign ev_addr = err_addr;
+
+  assign job_end = job_end_reg;
+  assign idle     = !run_reg && !launch_reg && fetch_idle && tile_idle && wtload_idle && sb_empty
+                  && !ev_held_reg;
 
 
 endmodule

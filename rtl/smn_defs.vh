@@ -92,6 +92,7 @@
 // instructions are two beats of 32 bytes
 `define SMN_INSTR_BYTES     64
 `define SMN_INSTR_W         512
+`define SMN_INSTR_ROWS_WORD 11
 `define SMN_OPCODE_W        8
 `define SMN_OP_LOAD         8'h01
 `define SMN_OP_STORE        8'h02

@@ -259,6 +259,29 @@ module smn_npu_top #(
   wire [                   5:0] rc_res_shift;
   wire                          rq_pass_done;
 
+  // row steps
+  wire                          sx_valid;
+  wire                          sx_ready;
+  wire [               SAW-1:0] sx_src_addr;
+  wire [               SAW-1:0] sx_dst_addr;
+  wire [                  15:0] sx_src_pitch;
+  wire [                  15:0] sx_dst_pitch;
+  wire [        `SMN_SEQ_W-1:0] sx_rows;
+  wire [        `SMN_SEQ_W-1:0] sx_keys;
+  wire                          sx_done;
+  wire                          ln_valid;
+  wire                          ln_ready;
+  wire [               SAW-1:0] ln_src_addr;
+  wire [               SAW-1:0] ln_dst_addr;
+  wire [                  15:0] ln_src_pitch;
+  wire [                  15:0] ln_dst_pitch;
+  wire [        `SMN_SEQ_W-1:0] ln_rows;
+  wire [     `SMN_HIDDEN_W-1:0] ln_hidden;
+  wire [                  13:0] ln_gamma;
+  wire [                  13:0] ln_beta;
+  wire [                   5:0] ln_shift;
+  wire                          ln_done;
+
   // array to accumulator
   wire                          ac_valid;
   wire                          ac_bank;
@@ -342,7 +365,17 @@ module smn_npu_top #(
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
 
-  // softmax and layer norm ports idle until those units are placed
+  // softmax and layer norm ports idle until those units are placed, and the
+  // command processor rejects their steps
+  assign sx_ready = 1'b0;
+  assign sx_done  = 1'b0;
+  assign ln_ready = 1'b0;
+  assign ln_done  = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_row_steps = ^{sx_valid, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_rows,
+                            sx_keys, ln_valid, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch,
+                            ln_rows, ln_hidden, ln_gamma, ln_beta, ln_shift};
+  /* verilator lint_on UNUSEDSIGNAL */
   assign smx_req_valid                                  = 1'b0;
   assign smx_req_write                                  = 1'b0;
   assign smx_req_addr                                   = {SAW{1'b0}};
@@ -623,7 +656,29 @@ module smn_npu_top #(
       .rc_res_scale    (rc_res_scale),
       .rc_res_shift    (rc_res_shift),
       .rq_pass_done    (rq_pass_done),
+      .sx_valid        (sx_valid),
+      .sx_ready        (sx_ready),
+      .sx_src_addr     (sx_src_addr),
+      .sx_dst_addr     (sx_dst_addr),
+      .sx_src_pitch    (sx_src_pitch),
+      .sx_dst_pitch    (sx_dst_pitch),
+      .sx_rows         (sx_rows),
+      .sx_keys         (sx_keys),
+      .sx_done         (sx_done),
+      .ln_valid        (ln_valid),
+      .ln_ready        (ln_ready),
+      .ln_src_addr     (ln_src_addr),
+      .ln_dst_addr     (ln_dst_addr),
+      .ln_src_pitch    (ln_src_pitch),
+      .ln_dst_pitch    (ln_dst_pitch),
+      .ln_rows         (ln_rows),
+      .ln_hidden       (ln_hidden),
+      .ln_gamma        (ln_gamma),
+      .ln_beta         (ln_beta),
+      .ln_shift        (ln_shift),
+      .ln_done         (ln_done),
       .ev_valid        (ev_valid[EV_CMDPROC]),
+      .ev_ready        (1'b1),
       .ev_code         (ev_code[EV_CMDPROC*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit         (ev_unit[EV_CMDPROC*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr         (ev_addr[EV_CMDPROC*AW+:AW])

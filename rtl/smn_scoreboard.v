@@ -18,10 +18,12 @@ module smn_scoreboard (
     input  wire [35:0] cand_mem_lo,
     input  wire [35:0] cand_mem_hi,
     input  wire        alloc,
-    input  wire [ 1:0] alloc_class,
+    input  wire [ 2:0] alloc_class,
     input  wire        ld_done,
     input  wire        st_done,
     input  wire        gemm_done,
+    input  wire        sx_done,
+    input  wire        ln_done,
     output wire        go,
     output wire        empty,
     input  wire        half_load,
@@ -48,9 +50,7 @@ module smn_scoreboard (
 
   localparam ENTRIES = 8;
   localparam ID_W = 3;
-  localparam CLASS_LD = 2'd0;
-  localparam CLASS_ST = 2'd1;
-  localparam CLASS_GEMM = 2'd2;
+  localparam CLASSES = 5;
 
   localparam HALF_EMPTY = 2'd0;
   localparam HALF_LOADING = 2'd1;
@@ -140,28 +140,25 @@ module smn_scoreboard (
     end
   end
 
-  // completion order per class
-  reg [ID_W-1:0] ld_ids_reg[0:ENTRIES-1];
-  reg [ID_W-1:0] st_ids_reg[0:ENTRIES-1];
-  reg [ID_W-1:0] gemm_ids_reg[0:ENTRIES-1];
-  reg [ID_W-1:0] ld_head_reg;
-  reg [ID_W-1:0] ld_tail_reg;
-  reg [ID_W-1:0] st_head_reg;
-  reg [ID_W-1:0] st_tail_reg;
-  reg [ID_W-1:0] gemm_head_reg;
-  reg [ID_W-1:0] gemm_tail_reg;
-
-  wire [ID_W-1:0] ld_retire_id = ld_ids_reg[ld_head_reg];
-  wire [ID_W-1:0] st_retire_id = st_ids_reg[st_head_reg];
-  wire [ID_W-1:0] gemm_retire_id = gemm_ids_reg[gemm_head_reg];
+  // completion order per class: load, store, tile, softmax, layer norm
+  reg [ID_W-1:0] order_reg[0:CLASSES*ENTRIES-1];
+  reg [ID_W-1:0] head_reg[0:CLASSES-1];
+  reg [ID_W-1:0] tail_reg[0:CLASSES-1];
+  wire [CLASSES-1:0] class_done = {ln_done, sx_done, gemm_done, st_done, ld_done};
 
   // the check is registered, so a new candidate waits one cycle for it.
   // Entries that retire in this cycle are left out of it, so a step held
   // back by one is dispatched in the cycle after that completion.
-  wire [ENTRIES-1:0] ld_retiring = retire_mask(ld_done, ld_retire_id);
-  wire [ENTRIES-1:0] st_retiring = retire_mask(st_done, st_retire_id);
-  wire [ENTRIES-1:0] gemm_retiring = retire_mask(gemm_done, gemm_retire_id);
-  wire [ENTRIES-1:0] retiring = ld_retiring | st_retiring | gemm_retiring;
+  reg [ID_W-1:0] retire_id[0:CLASSES-1];
+  reg [ENTRIES-1:0] retiring;
+  integer c;
+  always @(*) begin
+    retiring = {ENTRIES{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      retire_id[c] = order_reg[{c[2:0], head_reg[c]}];
+      retiring     = retiring | retire_mask(class_done[c], retire_id[c]);
+    end
+  end
   wire [ENTRIES-1:0] staying = valid_reg & ~retiring;
 
   always @(posedge clk) begin
@@ -182,45 +179,32 @@ module smn_scoreboard (
   // allocate and retire
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid_reg     <= {ENTRIES{1'b0}};
-      ld_head_reg   <= {ID_W{1'b0}};
-      ld_tail_reg   <= {ID_W{1'b0}};
-      st_head_reg   <= {ID_W{1'b0}};
-      st_tail_reg   <= {ID_W{1'b0}};
-      gemm_head_reg <= {ID_W{1'b0}};
-      gemm_tail_reg <= {ID_W{1'b0}};
+      valid_reg <= {ENTRIES{1'b0}};
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        head_reg[c] <= {ID_W{1'b0}};
+        tail_reg[c] <= {ID_W{1'b0}};
+      end
     end else begin
-      if (ld_done) begin
-        valid_reg[ld_retire_id] <= 1'b0;
-        ld_head_reg             <= ld_head_reg + 1'b1;
-      end
-      if (st_done) begin
-        valid_reg[st_retire_id] <= 1'b0;
-        st_head_reg             <= st_head_reg + 1'b1;
-      end
-      if (gemm_done) begin
-        valid_reg[gemm_retire_id] <= 1'b0;
-        gemm_head_reg             <= gemm_head_reg + 1'b1;
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        if (class_done[c]) begin
+          valid_reg[retire_id[c]] <= 1'b0;
+          head_reg[c]             <= head_reg[c] + 1'b1;
+        end
       end
       if (alloc) begin
         valid_reg[free_id] <= 1'b1;
-        case (alloc_class)
-          CLASS_LD: begin
-            ld_ids_reg[ld_tail_reg] <= free_id;
-            ld_tail_reg             <= ld_tail_reg + 1'b1;
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          if (alloc_class == c[2:0]) begin
+            tail_reg[c] <= tail_reg[c] + 1'b1;
           end
-          CLASS_ST: begin
-            st_ids_reg[st_tail_reg] <= free_id;
-            st_tail_reg             <= st_tail_reg + 1'b1;
-          end
-          CLASS_GEMM: begin
-            gemm_ids_reg[gemm_tail_reg] <= free_id;
-            gemm_tail_reg               <= gemm_tail_reg + 1'b1;
-          end
-          default: begin
-          end
-        endcase
+        end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      order_reg[{alloc_class, tail_reg[alloc_class]}] <= free_id;
     end
   end
 

@@ -7,25 +7,29 @@ module smn_tile_seq #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     clear,
-    input  wire [   `SMN_SEQ_W-1:0] seq_len,
-    input  wire                     gemm_valid,
-    output wire                     gemm_ready,
-    input  wire [ `SMN_SPAD_AW-1:0] gemm_x_addr,
-    input  wire [ `SMN_SPAD_AW-1:0] gemm_y_addr,
-    input  wire [ `SMN_SPAD_AW-1:0] gemm_r_addr,
-    input  wire [             15:0] gemm_x_pitch,
-    input  wire [             15:0] gemm_y_pitch,
-    input  wire [              9:0] gemm_k_chunks,
-    input  wire [              9:0] gemm_blocks,
-    input  wire [              7:0] gemm_sub_blocks,
-    input  wire [   `SMN_DIM_W+4:0] gemm_payload,
-    input  wire [   `SMN_DIM_W+4:0] gemm_bias_offset,
-    input  wire [             31:0] gemm_factor,
-    input  wire [              5:0] gemm_shift,
-    input  wire [              5:0] gemm_res_shift,
-    input  wire [              7:0] gemm_res_scale,
-    input  wire                     gemm_gelu,
-    input  wire                     gemm_residual,
+    input  wire                     step_valid,
+    output wire                     step_ready,
+    input  wire [  `SMN_MODE_W-1:0] step_mode,
+    input  wire [   `SMN_SEQ_W-1:0] step_rows,
+    input  wire [ `SMN_SPAD_AW-1:0] step_x_addr,
+    input  wire [ `SMN_SPAD_AW-1:0] step_y_addr,
+    input  wire [ `SMN_SPAD_AW-1:0] step_r_addr,
+    input  wire [             15:0] step_x_pitch,
+    input  wire [             15:0] step_y_pitch,
+    input  wire [             15:0] step_w_pitch,
+    input  wire [              9:0] step_k_chunks,
+    input  wire [              9:0] step_blocks,
+    input  wire [             10:0] step_k_total,
+    input  wire [             10:0] step_n_total,
+    input  wire [              7:0] step_sub_blocks,
+    input  wire [   `SMN_DIM_W+4:0] step_payload,
+    input  wire [   `SMN_DIM_W+4:0] step_bias_offset,
+    input  wire [             31:0] step_factor,
+    input  wire [              5:0] step_shift,
+    input  wire [              5:0] step_res_shift,
+    input  wire [              7:0] step_res_scale,
+    input  wire                     step_gelu,
+    input  wire                     step_residual,
     input  wire [              1:0] half_ready,
     input  wire [              7:0] half_ok0,
     input  wire [              7:0] half_ok1,
@@ -70,7 +74,7 @@ module smn_tile_seq #(
     output wire                     pass_start_bank,
     output wire                     pass_end,
     output wire                     pass_end_bank,
-    output wire                     gemm_done,
+    output wire                     step_done,
     output wire                     gemm_active,
     output wire                     idle
 );
@@ -78,6 +82,9 @@ module smn_tile_seq #(
   localparam SAW = `SMN_SPAD_AW;
   localparam PAY_W = `SMN_DIM_W + 5;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
+  localparam HALF = PE_MULTS / 2;
+  localparam PE_SHIFT = $clog2(NUM_PE);
+  localparam HALF_SHIFT = $clog2(PE_MULTS) - 1;
   localparam integer TILE_BYTES_INT = NUM_PE * PE_MULTS / 2;
   localparam [SAW-1:0] TILE_BYTES = TILE_BYTES_INT[SAW-1:0];
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
@@ -85,23 +92,33 @@ module smn_tile_seq #(
   localparam [ROW_W-1:0] MIN_ROWS = `SMN_MIN_PASS_ROWS;
   localparam [5:0] K_VALID = PE_MULTS[5:0];
   localparam [5:0] N_VALID = NUM_PE[5:0];
+  localparam [5:0] HALF_LANES = HALF[5:0];
+  localparam [10:0] HALF_COUNT = HALF[10:0];
+  localparam [10:0] PE_COUNT = NUM_PE[10:0];
   localparam [SAW-1:0] K_STEP = PE_MULTS[SAW-1:0];
+  localparam [SAW-1:0] HALF_STEP = HALF[SAW-1:0];
   localparam [SAW-1:0] N_STEP = NUM_PE[SAW-1:0];
   localparam ROW_SHIFT = `SMN_PSUM_ROW_W;
 
-  localparam RC_W = 1 + SAW + 16 + ROW_W + 32 + 6 + 1 + 1 + 1 + SAW + 8 + 6;
+  localparam RC_W = 1 + `SMN_MODE_W + SAW + 16 + ROW_W + 6 + 32 + 6 + 1 + 1 + 1 + SAW + 8 + 6;
   localparam RC_DEPTH = 2;
   localparam PASS_DEPTH = 4;
 
   // step constants
   reg busy_reg;
   reg started_reg;
+  reg [`SMN_MODE_W-1:0] mode_reg;
+  reg [9:0] rows_reg;
   reg [SAW-1:0] x_base_reg;
   reg [15:0] x_pitch_reg;
   reg [15:0] y_pitch_reg;
+  reg [15:0] w_pitch_reg;
   reg [9:0] k_chunks_reg;
+  reg [10:0] k_total_reg;
   reg [7:0] sub_blocks_reg;
-  reg [PAY_W-1:0] payload_reg;
+  reg [SAW-1:0] block_step_reg;
+  reg [SAW-1:0] w_step_reg;
+  reg [SAW-1:0] x_step_reg;
   reg [PAY_W-1:0] bias_offset_reg;
   reg [31:0] factor_reg;
   reg [5:0] shift_reg;
@@ -113,6 +130,8 @@ module smn_tile_seq #(
   // loop state of the next command
   reg [9:0] k_left_reg;
   reg first_k_reg;
+  reg [10:0] k_rest_reg;
+  reg [10:0] n_rest_reg;
   reg [9:0] rows_left_reg;
   reg [9:0] blocks_left_reg;
   reg [7:0] sub_left_reg;
@@ -131,14 +150,19 @@ module smn_tile_seq #(
 
   // command at the port
   reg tc_valid_reg;
+  reg [`SMN_MODE_W-1:0] tc_mode_reg;
   reg tc_bank_reg;
   reg tc_first_reg;
   reg tc_last_reg;
+  reg tc_bias_en_reg;
   reg [SAW-1:0] tc_w_addr_reg;
+  reg [15:0] tc_w_pitch_reg;
   reg [SAW-1:0] tc_bias_addr_reg;
   reg [SAW-1:0] tc_x_addr_reg;
   reg [ROW_W-1:0] tc_rows_reg;
   reg [ROW_W-1:0] tc_rows_valid_reg;
+  reg [5:0] tc_k_valid_reg;
+  reg [5:0] tc_n_valid_reg;
   reg [15:0] tc_x_pitch_reg;
   reg tc_release_reg;
   reg tc_half_reg;
@@ -148,23 +172,30 @@ module smn_tile_seq #(
   reg rc_head_reg;
   reg rc_tail_reg;
   reg [1:0] rc_count_reg;
-  reg [1:0] pass_fifo_reg[0:PASS_DEPTH-1];
+  reg [2:0] pass_fifo_reg[0:PASS_DEPTH-1];
   reg [1:0] pass_head_reg;
   reg [1:0] pass_tail_reg;
   reg [2:0] pass_count_reg;
+  reg [2:0] gemm_passes_reg;
 
+  wire gemm = mode_reg == `SMN_MODE_8X4;
+  wire accept_gemm = step_mode == `SMN_MODE_8X4;
+  wire accept_qk = step_mode == `SMN_MODE_QK;
   wire [7:0] half_ok = half_reg ? half_ok1 : half_ok0;
-  wire weights_ok = half_ready[half_reg] && (half_ok > block_in_sub_reg);
+  wire weights_ok = !gemm || (half_ready[half_reg] && (half_ok > block_in_sub_reg));
   wire last_k = k_left_reg == 10'd1;
   wire last_chunk = rows_left_reg <= CHUNK_ROWS;
-  wire last_in_sub = sub_left_reg == 8'd1;
+  wire last_in_sub = gemm && (sub_left_reg == 8'd1);
   wire last_block = blocks_left_reg == 10'd1;
   wire queues_ok = (rc_count_reg != RC_DEPTH[1:0]) && (pass_count_reg != PASS_DEPTH[2:0]);
   wire load = busy_reg && (!tc_valid_reg || tc_ready) && weights_ok && (!first_k_reg || queues_ok);
-  wire accept = gemm_valid && !busy_reg;
+  wire accept = step_valid && !busy_reg;
   wire rc_pop = rc_valid && rc_ready;
 
   wire [ROW_W-1:0] rows_valid_next = last_chunk ? rows_left_reg[ROW_W-1:0] : CHUNK_ROWS[ROW_W-1:0];
+  wire [5:0] k_valid_next = !gemm ? ((k_rest_reg < HALF_COUNT) ? k_rest_reg[5:0] : HALF_LANES)
+                          : K_VALID;
+  wire [5:0] n_valid_next = !gemm ? ((n_rest_reg < PE_COUNT) ? n_rest_reg[5:0] : N_VALID) : N_VALID;
   wire [SAW-1:0] x_chunk_step = {x_pitch_reg[SAW-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
   wire [SAW-1:0] y_chunk_step = {y_pitch_reg[SAW-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
   wire [SAW-1:0] x_row_next = x_row_reg + x_chunk_step;
@@ -172,30 +203,49 @@ module smn_tile_seq #(
   wire [SAW-1:0] r_row_next = r_row_reg + y_chunk_step;
   wire [SAW-1:0] y_col_next = y_col_reg + N_STEP;
   wire [SAW-1:0] r_col_next = r_col_reg + N_STEP;
-  wire [SAW-1:0] block_next = block_base_reg + payload_reg;
+  wire [SAW-1:0] block_next = block_base_reg + block_step_reg;
   wire [9:0] blocks_after = blocks_left_reg - 10'd1;
   wire [SAW-1:0] other_half_base = half_reg ? {SAW{1'b0}} : HALF1_BASE;
+  wire [SAW-1:0] first_block = !accept_gemm ? step_r_addr : half_reg ? HALF1_BASE : {SAW{1'b0}};
+  wire [SAW-1:0] pitch_wide = {{(SAW - 16) {1'b0}}, step_w_pitch};
 
   // step intake
   always @(posedge clk) begin
     if (accept) begin
-      x_base_reg      <= gemm_x_addr;
-      x_pitch_reg     <= gemm_x_pitch;
-      y_pitch_reg     <= gemm_y_pitch;
-      k_chunks_reg    <= gemm_k_chunks;
-      sub_blocks_reg  <= gemm_sub_blocks;
-      payload_reg     <= gemm_payload;
-      bias_offset_reg <= gemm_bias_offset;
-      factor_reg      <= gemm_factor;
-      shift_reg       <= gemm_shift;
-      res_shift_reg   <= gemm_res_shift;
-      res_scale_reg   <= gemm_res_scale;
-      gelu_reg        <= gemm_gelu;
-      residual_reg    <= gemm_residual;
+      mode_reg        <= step_mode;
+      rows_reg        <= step_rows;
+      x_base_reg      <= step_x_addr;
+      x_pitch_reg     <= step_x_pitch;
+      y_pitch_reg     <= step_y_pitch;
+      w_pitch_reg     <= step_w_pitch;
+      k_chunks_reg    <= step_k_chunks;
+      k_total_reg     <= step_k_total;
+      sub_blocks_reg  <= step_sub_blocks;
+      bias_offset_reg <= step_bias_offset;
+      factor_reg      <= step_factor;
+      shift_reg       <= step_shift;
+      res_shift_reg   <= step_res_shift;
+      res_scale_reg   <= step_res_scale;
+      gelu_reg        <= step_gelu;
+      residual_reg    <= step_residual;
+      // per k chunk and per block: packed tiles, key tiles or output tiles
+      if (accept_gemm) begin
+        w_step_reg     <= TILE_BYTES;
+        x_step_reg     <= K_STEP;
+        block_step_reg <= {{(SAW - PAY_W) {1'b0}}, step_payload};
+      end else if (accept_qk) begin
+        w_step_reg     <= HALF_STEP;
+        x_step_reg     <= HALF_STEP;
+        block_step_reg <= pitch_wide << PE_SHIFT;
+      end else begin
+        w_step_reg     <= pitch_wide << HALF_SHIFT;
+        x_step_reg     <= HALF_STEP;
+        block_step_reg <= N_STEP;
+      end
     end
   end
 
-  // tile loops: n-tile, then token chunk, then k chunk
+  // tile loops: block, then token chunk, then k chunk
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       busy_reg    <= 1'b0;
@@ -205,21 +255,23 @@ module smn_tile_seq #(
     end else if (accept) begin
       busy_reg <= 1'b1;
       started_reg <= 1'b0;
-      k_left_reg <= gemm_k_chunks;
+      k_left_reg <= step_k_chunks;
       first_k_reg <= 1'b1;
-      rows_left_reg <= seq_len;
-      blocks_left_reg <= gemm_blocks;
-      sub_left_reg <= ({2'd0, gemm_sub_blocks} < gemm_blocks) ? gemm_sub_blocks : gemm_blocks[7:0];
+      k_rest_reg <= step_k_total;
+      n_rest_reg <= step_n_total;
+      rows_left_reg <= step_rows;
+      blocks_left_reg <= step_blocks;
+      sub_left_reg <= ({2'd0, step_sub_blocks} < step_blocks) ? step_sub_blocks : step_blocks[7:0];
       block_in_sub_reg <= 8'd0;
       first_pass_reg <= 1'b1;
-      block_base_reg <= half_reg ? HALF1_BASE : {SAW{1'b0}};
-      w_addr_reg <= half_reg ? HALF1_BASE : {SAW{1'b0}};
-      x_row_reg <= gemm_x_addr;
-      x_addr_reg <= gemm_x_addr;
-      y_col_reg <= gemm_y_addr;
-      y_row_reg <= gemm_y_addr;
-      r_col_reg <= gemm_r_addr;
-      r_row_reg <= gemm_r_addr;
+      block_base_reg <= first_block;
+      w_addr_reg <= first_block;
+      x_row_reg <= step_x_addr;
+      x_addr_reg <= step_x_addr;
+      y_col_reg <= step_y_addr;
+      y_row_reg <= step_y_addr;
+      r_col_reg <= step_r_addr;
+      r_row_reg <= step_r_addr;
     end else if (load) begin
       started_reg <= 1'b1;
       if (first_k_reg) begin
@@ -228,11 +280,13 @@ module smn_tile_seq #(
       if (!last_k) begin
         k_left_reg  <= k_left_reg - 10'd1;
         first_k_reg <= 1'b0;
-        w_addr_reg  <= w_addr_reg + TILE_BYTES;
-        x_addr_reg  <= x_addr_reg + K_STEP;
+        k_rest_reg  <= k_rest_reg - HALF_COUNT;
+        w_addr_reg  <= w_addr_reg + w_step_reg;
+        x_addr_reg  <= x_addr_reg + x_step_reg;
       end else begin
         k_left_reg  <= k_chunks_reg;
         first_k_reg <= 1'b1;
+        k_rest_reg  <= k_total_reg;
         bank_reg    <= !bank_reg;
         if (!last_chunk) begin
           rows_left_reg <= rows_left_reg - CHUNK_ROWS;
@@ -242,13 +296,14 @@ module smn_tile_seq #(
           y_row_reg     <= y_row_next;
           r_row_reg     <= r_row_next;
         end else begin
-          rows_left_reg   <= seq_len;
+          rows_left_reg   <= rows_reg;
           x_row_reg       <= x_base_reg;
           x_addr_reg      <= x_base_reg;
           y_col_reg       <= y_col_next;
           y_row_reg       <= y_col_next;
           r_col_reg       <= r_col_next;
           r_row_reg       <= r_col_next;
+          n_rest_reg      <= n_rest_reg - PE_COUNT;
           blocks_left_reg <= blocks_after;
           if (!last_in_sub) begin
             sub_left_reg     <= sub_left_reg - 8'd1;
@@ -284,15 +339,20 @@ module smn_tile_seq #(
 
   always @(posedge clk) begin
     if (load) begin
+      tc_mode_reg       <= mode_reg;
       tc_bank_reg       <= bank_reg;
       tc_first_reg      <= first_k_reg;
       tc_last_reg       <= last_k;
+      tc_bias_en_reg    <= first_k_reg && gemm;
       tc_w_addr_reg     <= w_addr_reg;
+      tc_w_pitch_reg    <= w_pitch_reg;
       tc_bias_addr_reg  <= block_base_reg + bias_offset_reg;
       tc_x_addr_reg     <= x_addr_reg;
       tc_x_pitch_reg    <= x_pitch_reg;
       tc_rows_valid_reg <= rows_valid_next;
       tc_rows_reg       <= (rows_valid_next < MIN_ROWS) ? MIN_ROWS : rows_valid_next;
+      tc_k_valid_reg    <= k_valid_next;
+      tc_n_valid_reg    <= n_valid_next;
       tc_release_reg    <= last_k && last_chunk && last_in_sub;
       tc_half_reg       <= half_reg;
     end
@@ -303,9 +363,11 @@ module smn_tile_seq #(
   wire pass_pop = rq_pass_done && (pass_count_reg != 3'd0);
   wire [RC_W-1:0] rc_push_rec = {
     bank_reg,
+    mode_reg,
     y_row_reg,
     y_pitch_reg,
     rows_valid_next,
+    n_valid_next,
     factor_reg,
     shift_reg,
     gelu_reg,
@@ -319,18 +381,21 @@ module smn_tile_seq #(
   always @(posedge clk) begin
     if (pass_push) begin
       rc_fifo_reg[rc_tail_reg]     <= rc_push_rec;
-      pass_fifo_reg[pass_tail_reg] <= {last_chunk && last_block, bank_reg};
+      pass_fifo_reg[pass_tail_reg] <= {gemm, last_chunk && last_block, bank_reg};
     end
   end
 
+  wire [2:0] pass_head = pass_fifo_reg[pass_head_reg];
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      rc_head_reg    <= 1'b0;
-      rc_tail_reg    <= 1'b0;
-      rc_count_reg   <= 2'd0;
-      pass_head_reg  <= 2'd0;
-      pass_tail_reg  <= 2'd0;
-      pass_count_reg <= 3'd0;
+      rc_head_reg     <= 1'b0;
+      rc_tail_reg     <= 1'b0;
+      rc_count_reg    <= 2'd0;
+      pass_head_reg   <= 2'd0;
+      pass_tail_reg   <= 2'd0;
+      pass_count_reg  <= 3'd0;
+      gemm_passes_reg <= 3'd0;
     end else begin
       if (pass_push) begin
         rc_tail_reg   <= !rc_tail_reg;
@@ -342,48 +407,47 @@ module smn_tile_seq #(
       if (pass_pop) begin
         pass_head_reg <= pass_head_reg + 2'd1;
       end
-      rc_count_reg   <= rc_count_reg + (pass_push ? 2'd1 : 2'd0) - (rc_pop ? 2'd1 : 2'd0);
+      rc_count_reg <= rc_count_reg + (pass_push ? 2'd1 : 2'd0) - (rc_pop ? 2'd1 : 2'd0);
       pass_count_reg <= pass_count_reg + (pass_push ? 3'd1 : 3'd0) - (pass_pop ? 3'd1 : 3'd0);
+      gemm_passes_reg <= gemm_passes_reg + ((pass_push && gemm) ? 3'd1 : 3'd0)
+                       - ((pass_pop && pass_head[2]) ? 3'd1 : 3'd0);
     end
   end
 
-  wire [1:0] pass_head = pass_fifo_reg[pass_head_reg];
-
-  assign gemm_ready = !busy_reg;
+  assign step_ready = !busy_reg;
   assign half_consume = load && last_k && last_chunk && last_in_sub;
   assign half_consume_half = half_reg;
 
   assign tc_valid = tc_valid_reg;
-  assign tc_mode = `SMN_MODE_8X4;
+  assign tc_mode = tc_mode_reg;
   assign tc_bank = tc_bank_reg;
   assign tc_first = tc_first_reg;
   assign tc_last = tc_last_reg;
   assign tc_w_addr = tc_w_addr_reg;
-  assign tc_w_pitch = 16'd0;
-  assign tc_bias_en = tc_first_reg;
+  assign tc_w_pitch = tc_w_pitch_reg;
+  assign tc_bias_en = tc_bias_en_reg;
   assign tc_bias_addr = tc_bias_addr_reg;
   assign tc_x_addr = tc_x_addr_reg;
   assign tc_x_pitch = tc_x_pitch_reg;
   assign tc_rows = tc_rows_reg;
   assign tc_rows_valid = tc_rows_valid_reg;
-  assign tc_k_valid = K_VALID;
-  assign tc_n_valid = N_VALID;
+  assign tc_k_valid = tc_k_valid_reg;
+  assign tc_n_valid = tc_n_valid_reg;
   assign tc_release = tc_release_reg;
   assign tc_half = tc_half_reg;
 
   assign rc_valid = rc_count_reg != 2'd0;
-  assign rc_mode = `SMN_MODE_8X4;
-  assign rc_cols_valid = N_VALID;
-  assign {rc_bank, rc_dst_addr, rc_dst_pitch, rc_rows_valid, rc_factor, rc_shift, rc_gelu,
-          rc_gelu_load, rc_residual, rc_res_addr, rc_res_scale, rc_res_shift} =
+  assign {rc_bank, rc_mode, rc_dst_addr, rc_dst_pitch, rc_rows_valid, rc_cols_valid, rc_factor,
+          rc_shift, rc_gelu, rc_gelu_load, rc_residual, rc_res_addr, rc_res_scale, rc_res_shift} =
       rc_fifo_reg[rc_head_reg];
 
   assign pass_start = pass_push;
   assign pass_start_bank = bank_reg;
   assign pass_end = pass_pop;
   assign pass_end_bank = pass_head[0];
-  assign gemm_done = pass_pop && pass_head[1];
-  assign gemm_active = (busy_reg && started_reg) || tc_valid_reg || (pass_count_reg != 3'd0);
+  assign step_done = pass_pop && pass_head[1];
+  assign gemm_active = (busy_reg && started_reg && gemm) || (tc_valid_reg && (tc_mode_reg == `SMN_MODE_8X4))
+                     || (gemm_passes_reg != 3'd0);
   assign idle = !busy_reg && !tc_valid_reg && (pass_count_reg == 3'd0) && (rc_count_reg == 2'd0);
 
 endmodule

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -78,11 +79,15 @@ class Harness {
   bool trace = false;
   unsigned restarts = 0, restarts_past_zero = 0, fetch_errors = 0;
   unsigned end_aborts = 0;
+  // commands taken, tiles by mode
+  uint64_t tiles_taken[3] = {0, 0, 0};
+  uint64_t softmax_taken = 0, layernorm_taken = 0;
   // cycles from the last load or pass completion to each store command
   std::vector<uint64_t> store_waits;
 
   void reset(unsigned cycles) {
     dut_->rst_n = 0;
+    ev_held_ = false;
     drop_all(true);
     for (unsigned i = 0; i < cycles; ++i) cycle();
     dut_->rst_n = 1;
@@ -95,6 +100,8 @@ class Harness {
     std::vector<Instr> program;
     uint64_t prog_addr = 0;
     uint32_t seq_len = 64;
+    uint32_t hidden = 256;
+    uint32_t heads = 4;
     int abort_after = -1;        // cycles into the attempt, -1 for none
     int error_beat = -1;         // program beat answered with an error
     int reset_after = -1;        // cycles into the attempt
@@ -108,6 +115,7 @@ class Harness {
     program_ = setup.program;
     prog_addr_ = setup.prog_addr;
     seq_len_ = setup.seq_len;
+    shape_ = {setup.seq_len, setup.hidden, setup.heads};
     error_beat_ = setup.error_beat;
     error_used_ = false;
 
@@ -116,8 +124,8 @@ class Harness {
     dut_->job_prog_len = static_cast<uint32_t>(program_.size());
     dut_->job_seq_len = seq_len_;
     dut_->job_tag = static_cast<uint32_t>(rng_.next());
-    dut_->job_hidden = 256;
-    dut_->job_heads = 4;
+    dut_->job_hidden = setup.hidden;
+    dut_->job_heads = setup.heads;
     dut_->job_ffn = 1024;
     begin_attempt(0);
     if (trace) {
@@ -177,6 +185,16 @@ class Harness {
     for (unsigned i = 0; i < count && bench_.running(); ++i) cycle();
   }
 
+  // a dropped job must leave the unit idle, with no fetch of its program
+  bool stays_quiet(unsigned count) {
+    bool quiet = true;
+    for (unsigned i = 0; i < count && bench_.running(); ++i) {
+      cycle();
+      quiet = quiet && dut_->idle && !dut_->pf_req_valid && !dut_->ld_valid && !dut_->tc_valid;
+    }
+    return quiet;
+  }
+
   const Plan& plan() const { return plan_; }
   bool event_seen() const { return event_seen_; }
   uint8_t event_code() const { return event_code_; }
@@ -192,6 +210,7 @@ class Harness {
   std::vector<Instr> program_;
   uint64_t prog_addr_ = 0;
   uint32_t seq_len_ = 64;
+  ref::Shape shape_;
   int error_beat_ = -1;
   bool error_used_ = false;
   uint64_t error_cycle_ = 0;
@@ -206,6 +225,7 @@ class Harness {
 
   // progress of the attempt
   size_t seen_loads_ = 0, seen_stores_ = 0, seen_weights_ = 0, seen_tiles_ = 0, seen_contexts_ = 0;
+  size_t seen_softmax_ = 0, seen_layernorm_ = 0;
   size_t done_contexts_ = 0;
   std::vector<bool> started_, complete_;
   std::deque<int> load_steps_, store_steps_;
@@ -214,7 +234,7 @@ class Harness {
   std::deque<FetchReq> fetch_;
   unsigned fetch_beat_ = 0;
   uint64_t fetch_outstanding_ = 0;
-  std::deque<Timed> load_done_, store_done_, block_ok_, pass_done_;
+  std::deque<Timed> load_done_, store_done_, block_ok_, pass_done_, softmax_done_, layernorm_done_;
   std::deque<int> block_half_;
   uint64_t wt_free_at_ = 0;
   uint64_t last_completion_ = 0;
@@ -254,6 +274,11 @@ class Harness {
     dut_->tc_loaded = 0;
     dut_->rc_ready = 0;
     dut_->rq_pass_done = 0;
+    dut_->sx_ready = 0;
+    dut_->sx_done = 0;
+    dut_->ln_ready = 0;
+    dut_->ln_done = 0;
+    dut_->ev_ready = 0;
   }
 
   unsigned between(unsigned lo, unsigned hi) { return timing.fixed ? hi : lo + rng_.below(hi - lo + 1); }
@@ -270,6 +295,8 @@ class Harness {
     block_ok_.clear();
     block_half_.clear();
     pass_done_.clear();
+    softmax_done_.clear();
+    layernorm_done_.clear();
     load_steps_.clear();
     store_steps_.clear();
     shadow_ = ArraySlot();
@@ -283,10 +310,11 @@ class Harness {
   }
 
   void begin_attempt(int first) {
-    plan_ = ref::plan_attempt(program_, prog_addr_, seq_len_, first);
+    plan_ = ref::plan_attempt(program_, prog_addr_, shape_, first);
     ended_ = false;
     event_seen_ = false;
     seen_loads_ = seen_stores_ = seen_weights_ = seen_tiles_ = seen_contexts_ = 0;
+    seen_softmax_ = seen_layernorm_ = 0;
     done_contexts_ = 0;
     started_.assign(program_.size() + 1, false);
     complete_.assign(program_.size() + 1, false);
@@ -294,7 +322,8 @@ class Harness {
 
   bool is_work(const Step& s) const {
     return s.kind == Kind::kLoad || s.kind == Kind::kStore || s.kind == Kind::kParam ||
-           s.kind == Kind::kGemm;
+           s.kind == Kind::kGemm || s.kind == Kind::kQk || s.kind == Kind::kAv || s.kind == Kind::kSoftmax ||
+           s.kind == Kind::kLayernorm;
   }
 
   // a step may start only once older conflicting steps and older barriers are done
@@ -375,6 +404,13 @@ class Harness {
     unsigned held = static_cast<unsigned>(held_contexts_.size()) + (draining_ ? 1 : 0);
     dut_->rc_ready = held < 2 && ready_draw();
     dut_->rq_pass_done = !pass_done_.empty() && pass_done_.front().due <= now;
+    // each row-step unit takes one step at a time
+    dut_->sx_ready = !aborting_ && softmax_done_.empty() && ready_draw();
+    dut_->ln_ready = !aborting_ && layernorm_done_.empty() && ready_draw();
+    dut_->sx_done = !softmax_done_.empty() && softmax_done_.front().due <= now;
+    dut_->ln_done = !layernorm_done_.empty() && layernorm_done_.front().due <= now;
+    // the error manager may take an event some cycles late
+    dut_->ev_ready = timing.fixed || rng_.chance(40);
   }
 
   void observe() {
@@ -513,6 +549,10 @@ class Harness {
     // tile commands and the array
     if (dut_->tc_valid && !aborting_) {
       ref::TileCmd got{};
+      got.mode = dut_->tc_mode;
+      got.w_pitch = dut_->tc_w_pitch;
+      got.k_valid = dut_->tc_k_valid;
+      got.n_valid = dut_->tc_n_valid;
       got.bank = dut_->tc_bank;
       got.first = dut_->tc_first;
       got.last = dut_->tc_last;
@@ -523,28 +563,32 @@ class Harness {
       got.x_pitch = dut_->tc_x_pitch;
       got.rows = dut_->tc_rows;
       got.rows_valid = dut_->tc_rows_valid;
-      report_->check(dut_->tc_mode == 0 && dut_->tc_k_valid == ref::kPeMults && dut_->tc_n_valid == ref::kNumPe,
-                     "tile command mode or lane counts");
       if (tc_pending_) report_->check(got == tc_pending_cmd_, "tile command changed while waiting");
       tc_pending_ = !dut_->tc_ready;
       tc_pending_cmd_ = got;
       if (dut_->tc_ready) {
         if (report_->check(seen_tiles_ < plan_.tiles.size(), "unexpected tile command")) {
           const ref::TileCmd& want = plan_.tiles[seen_tiles_++];
+          if (want.mode < 3) ++tiles_taken[want.mode];
           report_->check(got == want,
-                         "tile %zu: got bank %u first %u w 0x%x bias 0x%x x 0x%x rows %u/%u, expected bank %u "
-                         "first %u w 0x%x bias 0x%x x 0x%x rows %u/%u",
-                         seen_tiles_ - 1, got.bank, got.first, got.w_addr, got.bias_addr, got.x_addr, got.rows,
-                         got.rows_valid, want.bank, want.first, want.w_addr, want.bias_addr, want.x_addr,
-                         want.rows, want.rows_valid);
-          HalfContent& half = half_[want.half];
-          bool holds = half.valid && half.step == want.step && want.block >= half.first &&
-                       want.block < half.first + half.blocks;
-          report_->check(holds && half.ok > want.block - half.first,
-                         "tile %zu reads block %u of half %d before it passed its check", seen_tiles_ - 1,
-                         want.block, want.half);
-          if (half.unaccepted) --half.unaccepted;
-          ++half.unloaded;
+                         "tile %zu: got mode %u bank %u first %u w 0x%x/%u bias %u 0x%x x 0x%x/%u rows %u/%u "
+                         "lanes %u/%u, expected mode %u bank %u first %u w 0x%x/%u bias %u 0x%x x 0x%x/%u rows "
+                         "%u/%u lanes %u/%u",
+                         seen_tiles_ - 1, got.mode, got.bank, got.first, got.w_addr, got.w_pitch, got.bias_en,
+                         got.bias_addr, got.x_addr, got.x_pitch, got.rows, got.rows_valid, got.k_valid,
+                         got.n_valid, want.mode, want.bank, want.first, want.w_addr, want.w_pitch, want.bias_en,
+                         want.bias_addr, want.x_addr, want.x_pitch, want.rows, want.rows_valid, want.k_valid,
+                         want.n_valid);
+          if (want.half >= 0) {
+            HalfContent& half = half_[want.half];
+            bool holds = half.valid && half.step == want.step && want.block >= half.first &&
+                         want.block < half.first + half.blocks;
+            report_->check(holds && half.ok > want.block - half.first,
+                           "tile %zu reads block %u of half %d before it passed its check", seen_tiles_ - 1,
+                           want.block, want.half);
+            if (half.unaccepted) --half.unaccepted;
+            ++half.unloaded;
+          }
           shadow_.valid = true;
           shadow_.loaded = false;
           shadow_.load_due = now + between(2, 6);
@@ -556,18 +600,22 @@ class Harness {
     }
     if (dut_->tc_loaded) {
       shadow_.loaded = true;
-      HalfContent& half = half_[shadow_.cmd.half];
-      if (half.unloaded) --half.unloaded;
+      if (shadow_.cmd.half >= 0) {
+        HalfContent& half = half_[shadow_.cmd.half];
+        if (half.unloaded) --half.unloaded;
+      }
     }
 
     // requantizer contexts
     if (dut_->rc_valid && dut_->rc_ready) {
       ref::Context got{-1,
                        false,
+                       dut_->rc_mode,
                        dut_->rc_bank,
                        dut_->rc_dst_addr,
                        dut_->rc_dst_pitch,
                        dut_->rc_rows_valid,
+                       dut_->rc_cols_valid,
                        dut_->rc_factor,
                        dut_->rc_shift,
                        dut_->rc_gelu,
@@ -576,15 +624,14 @@ class Harness {
                        dut_->rc_res_addr,
                        dut_->rc_res_scale,
                        dut_->rc_res_shift};
-      report_->check(dut_->rc_mode == 0 && dut_->rc_cols_valid == ref::kNumPe, "context mode or columns");
       if (report_->check(seen_contexts_ < plan_.contexts.size(), "unexpected requantizer context")) {
         const ref::Context& want = plan_.contexts[seen_contexts_++];
         report_->check(got == want,
-                       "context %zu: got bank %u dst 0x%x rows %u gelu %u/%u res 0x%x, expected bank %u dst 0x%x "
-                       "rows %u gelu %u/%u res 0x%x",
-                       seen_contexts_ - 1, got.bank, got.dst, got.rows_valid, got.gelu, got.gelu_load,
-                       got.res_addr, want.bank, want.dst, want.rows_valid, want.gelu, want.gelu_load,
-                       want.res_addr);
+                       "context %zu: got mode %u bank %u dst 0x%x/%u rows %u cols %u gelu %u/%u res 0x%x, expected "
+                       "mode %u bank %u dst 0x%x/%u rows %u cols %u gelu %u/%u res 0x%x",
+                       seen_contexts_ - 1, got.mode, got.bank, got.dst, got.pitch, got.rows_valid, got.cols_valid,
+                       got.gelu, got.gelu_load, got.res_addr, want.mode, want.bank, want.dst, want.pitch,
+                       want.rows_valid, want.cols_valid, want.gelu, want.gelu_load, want.res_addr);
         held_contexts_.push_back(want);
       }
     }
@@ -596,8 +643,58 @@ class Harness {
       }
     }
 
+    // row steps
+    if (dut_->sx_valid && dut_->sx_ready) {
+      ref::RowCmd got{-1, dut_->sx_src_addr, dut_->sx_dst_addr, dut_->sx_src_pitch, dut_->sx_dst_pitch,
+                      dut_->sx_rows, dut_->sx_keys, 0, 0, 0};
+      if (report_->check(seen_softmax_ < plan_.softmax.size(), "unexpected softmax step")) {
+        const ref::RowCmd& want = plan_.softmax[seen_softmax_++];
+        ++softmax_taken;
+        report_->check(got == want,
+                       "softmax %zu: got 0x%x/%u to 0x%x/%u rows %u keys %u, expected 0x%x/%u to 0x%x/%u rows %u "
+                       "keys %u",
+                       seen_softmax_ - 1, got.src, got.src_pitch, got.dst, got.dst_pitch, got.rows, got.size,
+                       want.src, want.src_pitch, want.dst, want.dst_pitch, want.rows, want.size);
+        check_start(want.step, "softmax");
+        softmax_done_.push_back({now + between(timing.xfer_latency_min, timing.xfer_latency_max), want.step});
+      }
+    }
+    if (dut_->sx_done) {
+      complete_step(softmax_done_.front().tag);
+      softmax_done_.pop_front();
+    }
+    if (dut_->ln_valid && dut_->ln_ready) {
+      ref::RowCmd got{-1,           dut_->ln_src_addr, dut_->ln_dst_addr, dut_->ln_src_pitch, dut_->ln_dst_pitch,
+                      dut_->ln_rows, dut_->ln_hidden,  dut_->ln_gamma,    dut_->ln_beta,      dut_->ln_shift};
+      if (report_->check(seen_layernorm_ < plan_.layernorm.size(), "unexpected layer-norm step")) {
+        const ref::RowCmd& want = plan_.layernorm[seen_layernorm_++];
+        ++layernorm_taken;
+        report_->check(got == want,
+                       "layer norm %zu: got 0x%x/%u to 0x%x/%u rows %u hidden %u gamma 0x%x beta 0x%x shift %u, "
+                       "expected 0x%x/%u to 0x%x/%u rows %u hidden %u gamma 0x%x beta 0x%x shift %u",
+                       seen_layernorm_ - 1, got.src, got.src_pitch, got.dst, got.dst_pitch, got.rows, got.size,
+                       got.gamma, got.beta, got.shift, want.src, want.src_pitch, want.dst, want.dst_pitch,
+                       want.rows, want.size, want.gamma, want.beta, want.shift);
+        check_start(want.step, "layer norm");
+        layernorm_done_.push_back({now + between(timing.xfer_latency_min, timing.xfer_latency_max), want.step});
+      }
+    }
+    if (dut_->ln_done) {
+      complete_step(layernorm_done_.front().tag);
+      layernorm_done_.pop_front();
+    }
+
+    // events are held until taken, and counted at the handshake
+    if (ev_held_) {
+      report_->check(dut_->ev_valid && dut_->ev_code == held_code_ && dut_->ev_addr == held_addr_,
+                     "event changed or dropped before it was taken");
+    }
+    ev_held_ = dut_->ev_valid && !dut_->ev_ready;
+    held_code_ = dut_->ev_code;
+    held_addr_ = dut_->ev_addr;
+
     // events and job end
-    if (dut_->ev_valid) {
+    if (dut_->ev_valid && dut_->ev_ready) {
       report_->check(!event_seen_, "second event from the command processor");
       event_seen_ = true;
       event_code_ = dut_->ev_code;
@@ -680,6 +777,10 @@ class Harness {
                    plan_.tiles.size());
     report_->check(done_contexts_ == plan_.contexts.size(), "%zu of %zu passes done", done_contexts_,
                    plan_.contexts.size());
+    report_->check(seen_softmax_ == plan_.softmax.size(), "%zu of %zu softmax steps seen", seen_softmax_,
+                   plan_.softmax.size());
+    report_->check(seen_layernorm_ == plan_.layernorm.size(), "%zu of %zu layer-norm steps seen",
+                   seen_layernorm_, plan_.layernorm.size());
     for (int i = plan_.first; i < plan_.stop; ++i) {
       if (is_work(plan_.steps[i])) report_->check(complete_[i], "instruction %d never completed", i);
     }
@@ -699,7 +800,8 @@ class Harness {
       if (hold > 4 && dut_->idle && fetch_.empty()) break;
     }
     report_->check(dut_->pf_req_valid == 0 && dut_->ld_valid == 0 && dut_->st_valid == 0 &&
-                       dut_->wt_valid == 0 && dut_->tc_valid == 0 && dut_->rc_valid == 0,
+                       dut_->wt_valid == 0 && dut_->tc_valid == 0 && dut_->rc_valid == 0 &&
+                       dut_->sx_valid == 0 && dut_->ln_valid == 0 && dut_->ev_valid == 0,
                    "a request is still pending after the abort drained");
     set_abort(0);
     aborting_ = false;
@@ -712,6 +814,9 @@ class Harness {
   }
 
   bool restart_at_release_ = false;
+  bool ev_held_ = false;
+  uint8_t held_code_ = 0;
+  uint64_t held_addr_ = 0;
 
   std::vector<int> allowed_restart_;
 
@@ -762,6 +867,11 @@ struct Builder {
   uint32_t seq_len;
   std::vector<Instr> program;
   unsigned gemm_count = 0;
+  uint32_t hidden = 256;
+  uint32_t heads = 4;
+  bool attention = false;
+
+  uint32_t head() const { return hidden / heads; }
 
   uint32_t group_bytes() const { return 64 * ref::kSpadDepth; }
 
@@ -826,13 +936,114 @@ struct Builder {
     g.rshift = rng.below(64);
     g.rscale = rng.below(256);
     g.sub_blocks = 1 + rng.below(3);
+    if (rng.chance(30)) {
+      uint32_t first = 0;
+      g.rows = pick_rows(first);
+      g.x += first * g.x_pitch;
+      g.y += first * g.y_pitch;
+      if (g.r) g.r += first * g.y_pitch;
+    }
     ++gemm_count;
     program.push_back(ref::make_gemm(g));
+  }
+
+  // rows of a compute step: all L, or a chunk that starts at row first
+  uint32_t pick_rows(uint32_t& first) {
+    first = 0;
+    if (rng.chance(50)) return 0;
+    uint32_t rows = 1 + rng.below(seq_len);
+    first = rng.below(seq_len - rows + 1);
+    return rows;
+  }
+
+  void shuffle_groups(unsigned* groups) {
+    for (unsigned i = 0; i < 6; ++i) groups[i] = 2 + i;
+    for (int i = 5; i > 0; --i) std::swap(groups[i], groups[rng.below(i + 1)]);
+  }
+
+  uint32_t score_pitch() { return (seq_len + 31) / 32 * 32 + 32 * rng.below(2); }
+
+  // one head of a layer whose Q, K, V and O are L x hidden in their own groups
+  void add_attention(bool qk) {
+    unsigned groups[6];
+    shuffle_groups(groups);
+    uint32_t dh = head(), column = dh * rng.below(heads), first = 0;
+    ref::AttnArgs t;
+    t.head = dh;
+    t.rows = pick_rows(first);
+    t.factor = static_cast<uint32_t>(rng.next());
+    t.shift = rng.below(64);
+    uint32_t scores = score_pitch();
+    if (qk) {
+      t.pitch_lo = hidden;
+      t.pitch_hi = scores;
+      t.a = slot(groups[0], column) + first * hidden;
+      t.b = slot(rng.chance(20) ? groups[0] : groups[1], dh * rng.below(heads));
+      t.c = slot(groups[2], 0) + first * scores;
+    } else {
+      t.pitch_lo = scores;
+      t.pitch_hi = hidden;
+      t.a = slot(groups[0], 0) + first * scores;
+      t.b = slot(groups[1], column);
+      t.c = slot(groups[2], column) + first * hidden;
+    }
+    program.push_back(ref::make_attention(qk ? ref::kOpQk : ref::kOpAv, t));
+  }
+
+  void add_softmax() {
+    unsigned groups[6];
+    shuffle_groups(groups);
+    uint32_t first = 0;
+    ref::RowArgs r;
+    r.rows = pick_rows(first);
+    r.src_pitch = score_pitch();
+    r.src = slot(groups[0], 0) + first * r.src_pitch;
+    if (rng.chance(40)) {
+      r.dst = r.src;
+      r.dst_pitch = r.src_pitch;
+    } else {
+      r.dst_pitch = score_pitch();
+      r.dst = slot(groups[1], 0) + first * r.dst_pitch;
+    }
+    program.push_back(ref::make_softmax(r));
+  }
+
+  void add_layernorm() {
+    unsigned groups[6];
+    shuffle_groups(groups);
+    uint32_t first = 0;
+    ref::RowArgs r;
+    r.rows = pick_rows(first);
+    r.src_pitch = hidden;
+    r.src = slot(groups[0], 0) + first * hidden;
+    if (rng.chance(40)) {
+      r.dst = r.src;
+      r.dst_pitch = r.src_pitch;
+    } else {
+      r.dst_pitch = hidden;
+      r.dst = slot(groups[1], 0) + first * hidden;
+    }
+    uint32_t places = (ref::kParamBytes - 0x200 - hidden) / 32 + 1;
+    r.gamma = 0x200 + 32 * rng.below(places);
+    r.beta = 0x200 + 32 * rng.below(places);
+    r.shift = rng.below(64);
+    program.push_back(ref::make_layernorm(r));
   }
 
   void add_random(unsigned count, uint32_t max_k, uint32_t max_n) {
     for (unsigned i = 0; i < count; ++i) {
       unsigned pick = rng.below(100);
+      if (attention && pick >= 40 && pick < 70) {
+        if (pick < 50)
+          add_attention(true);
+        else if (pick < 60)
+          add_attention(false);
+        else if (pick < 65)
+          add_softmax();
+        else
+          add_layernorm();
+        continue;
+      }
       if (pick < 25)
         add_load();
       else if (pick < 35)
@@ -859,8 +1070,11 @@ struct Builder {
 
 // one field of one instruction is broken
 void corrupt(smn::Random& rng, Instr& in) {
-  unsigned pick = rng.below(15);
+  unsigned pick = rng.below(18);
   switch (pick) {
+    case 15: in.w[11] = (in.w[11] & ~0x3ffu) | 0x3ff; break;
+    case 16: in.w[6] += 4; break;
+    case 17: in.w[0] = (in.w[0] & ~0xffu) | (rng.chance(50) ? ref::kOpSoftmax : ref::kOpAv); break;
     case 0: in.w[0] = (in.w[0] & ~0xffu) | 0x77; break;
     case 1: in.w[0] |= 1u << (16 + rng.below(16)); break;
     case 2: in.w[15] |= 1u << rng.below(32); break;
@@ -889,6 +1103,19 @@ uint32_t pick_seq_len(smn::Random& rng) {
   static const uint32_t small[] = {8, 13, 40, 64};
   if (ref::kSpadDepth >= 1024) return big[rng.below(10)];
   return small[rng.below(4)];
+}
+
+// head sizes from 4 to 1,024, with the whole layer of L rows in one group
+void pick_shape(smn::Random& rng, Harness::JobSetup& job) {
+  static const uint32_t shapes[][2] = {{64, 16},  {256, 4}, {576, 16}, {192, 3}, {128, 2},
+                                       {1024, 1}, {320, 10}, {64, 1},  {512, 8}, {256, 8}};
+  for (;;) {
+    const uint32_t* pick = shapes[rng.below(10)];
+    if (job.seq_len * pick[0] > 64 * ref::kSpadDepth) continue;
+    job.hidden = pick[0];
+    job.heads = pick[1];
+    return;
+  }
 }
 
 uint32_t max_dim() { return ref::kNumPe <= 8 || ref::kPeMults <= 8 ? 64 : 128; }
@@ -950,7 +1177,8 @@ void test_random(Harness& h, smn::Report& r, unsigned jobs, bool faults) {
     Harness::JobSetup job;
     job.seq_len = pick_seq_len(h.rng());
     job.prog_addr = pick_prog_addr(h.rng());
-    Builder b{h.rng(), job.seq_len, {}, 0};
+    pick_shape(h.rng(), job);
+    Builder b{h.rng(), job.seq_len, {}, 0, job.hidden, job.heads, true};
     b.add_random(4 + h.rng().below(10), max_dim(), max_dim());
     if (faults && h.rng().chance(60)) {
       size_t victim = h.rng().below(static_cast<uint32_t>(b.program.size() - 1));
@@ -967,7 +1195,11 @@ void test_random(Harness& h, smn::Report& r, unsigned jobs, bool faults) {
     h.idle_cycles(h.rng().below(5));
   }
   std::printf("jobs %u, ended %u, rejected %u\n", jobs, ended, evented);
+  std::printf("tiles 8x4 %" PRIu64 ", QK %" PRIu64 ", AV %" PRIu64 ", softmax steps %" PRIu64
+              ", layer-norm steps %" PRIu64 "\n",
+              h.tiles_taken[0], h.tiles_taken[1], h.tiles_taken[2], h.softmax_taken, h.layernorm_taken);
   r.check(ended > 0, "no job ended");
+  r.check(h.tiles_taken[1] > 0 && h.tiles_taken[2] > 0, "no QK or no AV tile command was taken");
   if (faults) r.check(evented > 0, "no job was rejected");
 }
 
@@ -1005,7 +1237,8 @@ void test_end_abort(Harness& h, smn::Report& r, unsigned jobs) {
     Harness::JobSetup job;
     job.seq_len = pick_seq_len(h.rng());
     job.prog_addr = pick_prog_addr(h.rng());
-    Builder b{h.rng(), job.seq_len, {}, 0};
+    pick_shape(h.rng(), job);
+    Builder b{h.rng(), job.seq_len, {}, 0, job.hidden, job.heads, true};
     b.add_random(3 + h.rng().below(6), max_dim(), max_dim());
     if (h.rng().chance(50)) b.program.insert(b.program.begin() + 1, ref::make_plain(ref::kOpBoundary));
     b.add_tail(h.rng().below(4));
@@ -1019,12 +1252,43 @@ void test_end_abort(Harness& h, smn::Report& r, unsigned jobs) {
   r.check(h.end_aborts == jobs, "%u of %u jobs aborted at their end", h.end_aborts, jobs);
 }
 
+// an abort in the cycle after job_start belongs to that job: without a
+// restart the job is dropped, with one it runs from instruction 0
+void test_start_abort(Harness& h, smn::Report& r, unsigned jobs) {
+  unsigned dropped = 0, rerun = 0;
+  for (unsigned j = 0; j < jobs && r.ok(); ++j) {
+    Harness::JobSetup job;
+    job.seq_len = pick_seq_len(h.rng());
+    job.prog_addr = pick_prog_addr(h.rng());
+    pick_shape(h.rng(), job);
+    Builder b{h.rng(), job.seq_len, {}, 0, job.hidden, job.heads, true};
+    b.add_random(2 + h.rng().below(6), max_dim(), max_dim());
+    job.program = b.program;
+    job.abort_after = 0;
+    bool restart = j % 2 == 1;
+    Harness::Outcome outcome = h.run_job(job, restart);
+    if (restart) {
+      ++rerun;
+      bool want_event = h.plan().code != ref::kEvNone;
+      r.check(outcome == (want_event ? Harness::Outcome::kEvent : Harness::Outcome::kEnd),
+              "job %u: restarted job ended with outcome %d", j, static_cast<int>(outcome));
+    } else {
+      ++dropped;
+      r.check(outcome == Harness::Outcome::kAborted, "job %u: outcome %d, expected the abort", j,
+              static_cast<int>(outcome));
+      r.check(h.stays_quiet(300), "job %u: the unit ran a job whose abort ended without a restart", j);
+    }
+  }
+  std::printf("jobs dropped %u, run again %u\n", dropped, rerun);
+}
+
 void test_reset(Harness& h, smn::Report& r, unsigned jobs) {
   for (unsigned j = 0; j < jobs && r.ok(); ++j) {
     Harness::JobSetup job;
     job.seq_len = pick_seq_len(h.rng());
     job.prog_addr = pick_prog_addr(h.rng());
-    Builder b{h.rng(), job.seq_len, {}, 0};
+    pick_shape(h.rng(), job);
+    Builder b{h.rng(), job.seq_len, {}, 0, job.hidden, job.heads, true};
     b.add_random(6 + h.rng().below(8), max_dim(), max_dim());
     job.program = b.program;
     job.reset_after = static_cast<int>(20 + h.rng().below(2000));
@@ -1036,6 +1300,261 @@ void test_reset(Harness& h, smn::Report& r, unsigned jobs) {
   }
 }
 
+// one case per rule of the attention and row steps and of the rows field,
+// each with the event the specification gives it
+template <typename Case>
+void add_step_cases(std::vector<Case>& cases) {
+  const uint8_t ok = ref::kEvNone, bad = ref::kEvBadInstr;
+  const uint8_t softmax_ok = ref::kHasSoftmax ? ok : ref::kEvNotBuilt;
+  const uint8_t layernorm_ok = ref::kHasLayernorm ? ok : ref::kEvNotBuilt;
+  const uint32_t seq = 16;
+  auto add = [&](const char* name, const Instr& in, uint8_t expect, uint32_t seq_len = 16, uint32_t hidden = 256,
+                 uint32_t heads = 4) {
+    Case c{name, {ref::make_plain(ref::kOpBoundary), in, ref::make_plain(ref::kOpEnd)}, seq_len, expect};
+    c.hidden = hidden;
+    c.heads = heads;
+    cases.push_back(c);
+  };
+  auto with = [](Instr in, int word, uint32_t value) {
+    in.w[word] = value;
+    return in;
+  };
+  auto with_or = [](Instr in, int word, uint32_t value) {
+    in.w[word] |= value;
+    return in;
+  };
+
+  // QK: Q 16 x 256 in group 2, K in group 3, S 16 x 32 in group 4
+  ref::AttnArgs qk;
+  qk.a = 0x40000;
+  qk.b = 0x60000;
+  qk.c = 0x80000;
+  qk.head = 64;
+  qk.pitch_lo = 256;
+  qk.pitch_hi = 32;
+  qk.factor = 0x4000;
+  qk.shift = 12;
+  auto make_qk = [&](const ref::AttnArgs& t) { return ref::make_attention(ref::kOpQk, t); };
+  auto qk_with = [&](std::function<void(ref::AttnArgs&)> change) {
+    ref::AttnArgs t = qk;
+    change(t);
+    return make_qk(t);
+  };
+  add("QK", make_qk(qk), ok);
+  add("QK, Q in the middle of a word", qk_with([](ref::AttnArgs& t) { t.a += 4; }), ok);
+  add("QK, K in the middle of a word", qk_with([](ref::AttnArgs& t) { t.b += 0x24; }), ok);
+  add("QK, head of five words",
+      qk_with([](ref::AttnArgs& t) {
+        t.head = 36;
+        t.pitch_lo = 576;
+        t.a += 3 * 36;
+        t.b += 5 * 36;
+      }),
+      ok, seq, 576, 16);
+  add("QK, head size 4", qk_with([](ref::AttnArgs& t) {
+        t.head = 4;
+        t.pitch_lo = 64;
+        t.a += 60;
+      }),
+      ok, seq, 64, 16);
+  add("QK, head size 1,024", qk_with([](ref::AttnArgs& t) {
+        t.head = 1024;
+        t.pitch_lo = 1024;
+      }),
+      ok, seq, 1024, 1);
+  add("QK, three heads", qk_with([](ref::AttnArgs& t) { t.pitch_lo = 192; }), ok, seq, 192, 3);
+  add("QK, rows equal to L", qk_with([](ref::AttnArgs& t) { t.rows = seq; }), ok);
+  add("QK, one row", qk_with([](ref::AttnArgs& t) { t.rows = 1; }), ok);
+  add("QK, rows past L", qk_with([](ref::AttnArgs& t) { t.rows = seq + 1; }), bad);
+  add("QK, reserved bit above the rows", with_or(make_qk(qk), 11, 1u << 10), bad);
+  add("QK, flag", with_or(make_qk(qk), 0, 0x100), bad);
+  add("QK, word 0 high half", with_or(make_qk(qk), 0, 1u << 20), bad);
+  add("QK, word 1", with(make_qk(qk), 1, 32), bad);
+  add("QK, word 2", with(make_qk(qk), 2, 1), bad);
+  add("QK, word 10", with(make_qk(qk), 10, 1), bad);
+  add("QK, word 12", with(make_qk(qk), 12, 1), bad);
+  add("QK, word 15", with(make_qk(qk), 15, 1u << 31), bad);
+  add("QK, address bit 21", with_or(make_qk(qk), 3, 1u << 21), bad);
+  add("QK, head size high half", with_or(make_qk(qk), 6, 1u << 16), bad);
+  add("QK, shift reserved bit", with_or(make_qk(qk), 9, 0x40), bad);
+  add("QK, Q not a multiple of 4", qk_with([](ref::AttnArgs& t) { t.a += 2; }), bad);
+  add("QK, K not a multiple of 4", qk_with([](ref::AttnArgs& t) { t.b += 1; }), bad);
+  add("QK, S not a multiple of 32", qk_with([](ref::AttnArgs& t) { t.c += 4; }), bad);
+  add("QK, Q and K pitch not a multiple of 32", qk_with([](ref::AttnArgs& t) { t.pitch_lo = 272; }), bad);
+  add("QK, S pitch not a multiple of 32", qk_with([](ref::AttnArgs& t) { t.pitch_hi = 48; }), bad);
+  add("QK, Q and K pitch below the head", qk_with([](ref::AttnArgs& t) { t.pitch_lo = 32; }), bad);
+  add("QK, S pitch below L", make_qk(qk), bad, 40);
+  add("QK, head size not hidden over heads", qk_with([](ref::AttnArgs& t) { t.head = 32; }), bad);
+  add("QK, S over Q", qk_with([](ref::AttnArgs& t) { t.c = 0x40100; }), bad);
+  add("QK, S over K", qk_with([](ref::AttnArgs& t) { t.c = 0x60f20; }), bad);
+  add("QK, S right after Q", qk_with([](ref::AttnArgs& t) { t.c = 0x40f40; }), ok);
+  add("QK, S right after a mid-word Q of one row", qk_with([](ref::AttnArgs& t) {
+        t.a = 0x40004;
+        t.rows = 1;
+        t.c = 0x40060;
+      }),
+      ok);
+  add("QK, S on the last word of a mid-word Q of one row", qk_with([](ref::AttnArgs& t) {
+        t.a = 0x40004;
+        t.rows = 1;
+        t.c = 0x40040;
+      }),
+      bad);
+  add("QK, Q below the activations", qk_with([](ref::AttnArgs& t) { t.a = 0x3fffc; }), bad);
+  add("QK, K past the activations", qk_with([](ref::AttnArgs& t) { t.b = 0xfffc0; }), bad);
+  // the last K byte sits in row 312 of its group
+  add("QK, K past the rows of a small build", qk_with([](ref::AttnArgs& t) { t.b = 0x63f00; }),
+      ref::kSpadDepth <= 312 ? ref::kEvNoFit : ok);
+
+  // AV: P 16 x 32 in group 4, V in group 3, O in group 5
+  ref::AttnArgs av;
+  av.a = 0x80000;
+  av.b = 0x60000;
+  av.c = 0xa0000;
+  av.head = 64;
+  av.pitch_lo = 32;
+  av.pitch_hi = 256;
+  av.factor = 0x100;
+  av.shift = 8;
+  auto make_av = [&](const ref::AttnArgs& t) { return ref::make_attention(ref::kOpAv, t); };
+  auto av_with = [&](std::function<void(ref::AttnArgs&)> change) {
+    ref::AttnArgs t = av;
+    change(t);
+    return make_av(t);
+  };
+  add("AV", make_av(av), ok);
+  add("AV, O and V in the middle of a word", av_with([](ref::AttnArgs& t) {
+        t.b += 4;
+        t.c += 0x44;
+      }),
+      ok);
+  add("AV, head of five words",
+      av_with([](ref::AttnArgs& t) {
+        t.head = 36;
+        t.pitch_hi = 576;
+        t.b += 7 * 36;
+        t.c += 9 * 36;
+      }),
+      ok, seq, 576, 16);
+  add("AV, head size 4", av_with([](ref::AttnArgs& t) {
+        t.head = 4;
+        t.pitch_hi = 64;
+        t.c += 12;
+      }),
+      ok, seq, 64, 16);
+  add("AV, rows past L", av_with([](ref::AttnArgs& t) { t.rows = seq + 1; }), bad);
+  add("AV, three rows", av_with([](ref::AttnArgs& t) { t.rows = 3; }), ok);
+  add("AV, word 2", with(make_av(av), 2, 1u << 8), bad);
+  add("AV, word 13", with(make_av(av), 13, 4), bad);
+  add("AV, P not a multiple of 32", av_with([](ref::AttnArgs& t) { t.a += 4; }), bad);
+  add("AV, V not a multiple of 4", av_with([](ref::AttnArgs& t) { t.b += 2; }), bad);
+  add("AV, O not a multiple of 4", av_with([](ref::AttnArgs& t) { t.c += 3; }), bad);
+  add("AV, P pitch below L", make_av(av), bad, 40);
+  add("AV, V and O pitch below the head", av_with([](ref::AttnArgs& t) { t.pitch_hi = 32; }), bad);
+  add("AV, head size not hidden over heads", av_with([](ref::AttnArgs& t) { t.head = 128; }), bad);
+  add("AV, O over P", av_with([](ref::AttnArgs& t) { t.c = 0x80100; }), bad);
+  add("AV, O over V", av_with([](ref::AttnArgs& t) { t.c = 0x60040; }), bad);
+  add("AV, O right after V", av_with([](ref::AttnArgs& t) { t.c = 0x60f40; }), ok);
+  add("AV, O past the activations", av_with([](ref::AttnArgs& t) { t.c = 0xff100; }), bad);
+
+  // SOFTMAX: S 16 x 32 in group 4, P in group 5
+  ref::RowArgs sx;
+  sx.src = 0x80000;
+  sx.dst = 0xa0000;
+  sx.src_pitch = 32;
+  sx.dst_pitch = 32;
+  auto sx_with = [&](std::function<void(ref::RowArgs&)> change) {
+    ref::RowArgs t = sx;
+    change(t);
+    return ref::make_softmax(t);
+  };
+  add("SOFTMAX", ref::make_softmax(sx), softmax_ok);
+  add("SOFTMAX in place", sx_with([](ref::RowArgs& t) { t.dst = t.src; }), softmax_ok);
+  add("SOFTMAX, five rows", sx_with([](ref::RowArgs& t) { t.rows = 5; }), softmax_ok);
+  add("SOFTMAX in place with another pitch", sx_with([](ref::RowArgs& t) {
+        t.dst = t.src;
+        t.dst_pitch = 64;
+      }),
+      bad);
+  add("SOFTMAX, P over S", sx_with([](ref::RowArgs& t) { t.dst = 0x80020; }), bad);
+  add("SOFTMAX, S not a multiple of 32", sx_with([](ref::RowArgs& t) { t.src += 16; }), bad);
+  add("SOFTMAX, pitch not a multiple of 32", sx_with([](ref::RowArgs& t) { t.dst_pitch = 40; }), bad);
+  add("SOFTMAX, pitch below L", ref::make_softmax(sx), bad, 40);
+  add("SOFTMAX, word 5", with(ref::make_softmax(sx), 5, 0x40000), bad);
+  add("SOFTMAX, word 8", with(ref::make_softmax(sx), 8, 1), bad);
+  add("SOFTMAX, word 9", with(ref::make_softmax(sx), 9, 1), bad);
+  add("SOFTMAX, flag", with_or(ref::make_softmax(sx), 0, 0x200), bad);
+  add("SOFTMAX, rows past L", sx_with([](ref::RowArgs& t) { t.rows = seq + 1; }), bad);
+  add("SOFTMAX, P past the activations", sx_with([](ref::RowArgs& t) { t.dst = 0xfff00; }), bad);
+  // the last S byte sits in row 263 of its group
+  add("SOFTMAX past the rows of a small build", sx_with([](ref::RowArgs& t) { t.src = 0x84000; }),
+      !ref::kHasSoftmax ? ref::kEvNotBuilt : ref::kSpadDepth <= 263 ? ref::kEvNoFit : ok);
+
+  // LAYERNORM: 16 x 256 from group 2 to group 3, gamma and beta in the free part
+  ref::RowArgs ln;
+  ln.src = 0x40000;
+  ln.dst = 0x60000;
+  ln.src_pitch = 256;
+  ln.dst_pitch = 256;
+  ln.gamma = 0x200;
+  ln.beta = 0x300;
+  ln.shift = 20;
+  auto ln_with = [&](std::function<void(ref::RowArgs&)> change) {
+    ref::RowArgs t = ln;
+    change(t);
+    return ref::make_layernorm(t);
+  };
+  add("LAYERNORM", ref::make_layernorm(ln), layernorm_ok);
+  add("LAYERNORM in place", ln_with([](ref::RowArgs& t) { t.dst = t.src; }), layernorm_ok);
+  add("LAYERNORM, gamma at the end of the store", ln_with([](ref::RowArgs& t) { t.gamma = 16384 - 256; }),
+      layernorm_ok);
+  add("LAYERNORM, beta past the store", ln_with([](ref::RowArgs& t) { t.beta = 16384 - 224; }), bad);
+  add("LAYERNORM, gamma not a multiple of 32", ln_with([](ref::RowArgs& t) { t.gamma = 0x210; }), bad);
+  add("LAYERNORM, gamma bit 14", with_or(ref::make_layernorm(ln), 5, 1u << 14), bad);
+  add("LAYERNORM, destination over the source", ln_with([](ref::RowArgs& t) { t.dst = 0x40100; }), bad);
+  add("LAYERNORM, pitch below H", ln_with([](ref::RowArgs& t) { t.src_pitch = 224; }), bad);
+  add("LAYERNORM, word 8", with(ref::make_layernorm(ln), 8, 1), bad);
+  add("LAYERNORM, shift reserved bit", with_or(ref::make_layernorm(ln), 9, 1u << 8), bad);
+  add("LAYERNORM, rows past L", ln_with([](ref::RowArgs& t) { t.rows = seq + 1; }), bad);
+  add("LAYERNORM, hidden 64", ln_with([](ref::RowArgs& t) {
+        t.src_pitch = 64;
+        t.dst_pitch = 96;
+      }),
+      layernorm_ok, seq, 64, 1);
+
+  // GEMM rows
+  ref::GemmArgs g;
+  g.x = 0x40000;
+  g.y = 0x60000;
+  g.k = 64;
+  g.n = 64;
+  g.x_pitch = 64;
+  g.y_pitch = 64;
+  g.weights = 0x2000000000ull;
+  auto gemm_with = [&](std::function<void(ref::GemmArgs&)> change) {
+    ref::GemmArgs t = g;
+    change(t);
+    return ref::make_gemm(t);
+  };
+  uint8_t gemm_ok = (64 % ref::kPeMults || 64 % ref::kNumPe) ? ref::kEvNoFit : ok;
+  add("GEMM of five rows", gemm_with([](ref::GemmArgs& t) { t.rows = 5; }), gemm_ok);
+  add("GEMM of five rows from row 3", gemm_with([](ref::GemmArgs& t) {
+        t.rows = 5;
+        t.x += 3 * 64;
+        t.y += 3 * 64;
+      }),
+      gemm_ok);
+  add("GEMM, rows past L", gemm_with([](ref::GemmArgs& t) { t.rows = seq + 1; }), bad);
+  add("GEMM, reserved bit above the rows", with_or(ref::make_gemm(g), 11, 1u << 12), bad);
+  add("GEMM, word 12", with(ref::make_gemm(g), 12, 1), bad);
+  // Y overlaps X only in rows that a step of five rows does not reach
+  add("GEMM, Y after the rows of X", gemm_with([](ref::GemmArgs& t) {
+        t.rows = 5;
+        t.y = 0x40000 + 5 * 64;
+      }),
+      gemm_ok);
+}
+
 // each case names the event the specification gives it
 void test_errors(Harness& h, smn::Report& r) {
   struct Case {
@@ -1043,6 +1562,8 @@ void test_errors(Harness& h, smn::Report& r) {
     std::vector<Instr> program;
     uint32_t seq_len;
     uint8_t expect;
+    uint32_t hidden = 256;
+    uint32_t heads = 4;
   };
   std::vector<Case> cases;
   ref::GemmArgs big;
@@ -1063,10 +1584,6 @@ void test_errors(Harness& h, smn::Report& r) {
                    {ref::make_load(0x1000000000ull, 0x40000 + 0x10000, 32, 8, 32, 32), ref::make_plain(ref::kOpEnd)},
                    8,
                    static_cast<uint8_t>(ref::kSpadDepth <= 1024 ? ref::kEvNoFit : ref::kEvNone)});
-  cases.push_back({"softmax not built",
-                   {ref::make_plain(ref::kOpBoundary), ref::make_plain(ref::kOpSoftmax), ref::make_plain(ref::kOpEnd)},
-                   8,
-                   ref::kEvNotBuilt});
   cases.push_back({"program without END",
                    {ref::make_load(0x1000000000ull, 0x40000, 32, 8, 32, 32), ref::make_plain(ref::kOpBoundary)},
                    8,
@@ -1112,6 +1629,8 @@ void test_errors(Harness& h, smn::Report& r) {
   both.gelu = both.residual = true;
   cases.push_back({"GELU with a residual", {ref::make_gemm(both), ref::make_plain(ref::kOpEnd)}, 16,
                    ref::kEvBadInstr});
+  add_step_cases(cases);
+
   // END must wait for the fetches still in flight behind it
   for (int i = 0; i < 4; ++i) {
     std::vector<Instr> early{ref::make_plain(ref::kOpEnd)};
@@ -1123,6 +1642,8 @@ void test_errors(Harness& h, smn::Report& r) {
     if (!r.ok()) break;
     Harness::JobSetup job;
     job.seq_len = c.seq_len;
+    job.hidden = c.hidden;
+    job.heads = c.heads;
     job.prog_addr = pick_prog_addr(h.rng());
     job.program = c.program;
     Harness::Outcome outcome = h.run_job(job, false);
@@ -1232,6 +1753,8 @@ int main(int argc, char** argv) {
     test_random(h, report, jobs, true);
   } else if (mode == "abort") {
     test_abort(h, report, jobs);
+  } else if (mode == "start_abort") {
+    test_start_abort(h, report, jobs);
   } else if (mode == "reset") {
     test_reset(h, report, jobs);
   } else if (mode == "end_abort") {

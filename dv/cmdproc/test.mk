@@ -1,4 +1,4 @@
-CMDPROC_RTL := +incdir+rtl rtl/smn_cmdproc.v rtl/smn_cmdproc_fetch.v rtl/smn_cmdproc_decode.v \
+CMDPROC_RTL := +incdir+rtl rtl/smn_cmdproc.v rtl/smn_cmdproc_fetch.v rtl/smn_cmdproc_decode.v rtl/smn_cmdproc_check.v \
 	rtl/smn_cmdproc_wtload.v rtl/smn_scoreboard.v rtl/smn_tile_seq.v rtl/smn_ram_1r1w.v \
 	rtl/models/fakeregfile_64x64.v rtl/checkers/smn_cmdproc_chk.sv
 CMDPROC_CPP := dv/cmdproc/cmdproc_main.cpp
@@ -6,7 +6,8 @@ CMDPROC_CPP := dv/cmdproc/cmdproc_main.cpp
 cmdproc_TOP := smn_cmdproc
 cmdproc_RTL := $(CMDPROC_RTL)
 cmdproc_CPP := $(CMDPROC_CPP)
-cmdproc_FLAGS :=
+cmdproc_FLAGS := -GHAS_SOFTMAX=1 -GHAS_LAYERNORM=1 \
+	-CFLAGS -DSMN_HAS_SOFTMAX=1 -CFLAGS -DSMN_HAS_LAYERNORM=1
 
 cmdproc_small_TOP := smn_cmdproc
 cmdproc_small_RTL := $(CMDPROC_RTL)
@@ -17,12 +18,13 @@ cmdproc_small_FLAGS := -GNUM_PE=8 -GPE_MULTS=8 -GSPAD_DEPTH=256 \
 cmdproc_wide_TOP := smn_cmdproc
 cmdproc_wide_RTL := $(CMDPROC_RTL)
 cmdproc_wide_CPP := $(CMDPROC_CPP)
-cmdproc_wide_FLAGS := -GNUM_PE=8 -GPE_MULTS=32 -GSPAD_DEPTH=512 \
-	-CFLAGS -DSMN_NUM_PE=8 -CFLAGS -DSMN_PE_MULTS=32 -CFLAGS -DSMN_SPAD_DEPTH=512
+cmdproc_wide_FLAGS := -GNUM_PE=8 -GPE_MULTS=32 -GSPAD_DEPTH=512 -GHAS_SOFTMAX=1 \
+	-CFLAGS -DSMN_NUM_PE=8 -CFLAGS -DSMN_PE_MULTS=32 -CFLAGS -DSMN_SPAD_DEPTH=512 -CFLAGS -DSMN_HAS_SOFTMAX=1
 
 TESTS += cmdproc_directed cmdproc_random cmdproc_faults cmdproc_abort cmdproc_reset \
 	cmdproc_errors cmdproc_perf cmdproc_dispatch cmdproc_end_abort cmdproc_small_random \
-	cmdproc_small_faults cmdproc_small_abort cmdproc_small_errors cmdproc_wide_random cmdproc_wide_errors
+	cmdproc_small_faults cmdproc_small_abort cmdproc_small_errors cmdproc_wide_random cmdproc_wide_errors \
+	cmdproc_start_abort
 
 cmdproc_directed_MODEL := cmdproc
 cmdproc_directed_ARGS := +mode=directed
@@ -46,6 +48,9 @@ cmdproc_dispatch_ARGS := +mode=dispatch
 cmdproc_end_abort_MODEL := cmdproc
 cmdproc_end_abort_ARGS := +mode=end_abort +jobs=10
 cmdproc_end_abort_SEED := 19
+cmdproc_start_abort_MODEL := cmdproc
+cmdproc_start_abort_ARGS := +mode=start_abort +jobs=12
+cmdproc_start_abort_SEED := 23
 
 cmdproc_small_random_MODEL := cmdproc_small
 cmdproc_small_random_ARGS := +mode=random +jobs=16

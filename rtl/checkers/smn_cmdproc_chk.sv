@@ -1,12 +1,21 @@
 `include "smn_defs.vh"
 
-module smn_cmdproc_chk (
+module smn_cmdproc_chk #(
+    parameter NUM_PE   = 32,
+    parameter PE_MULTS = 32
+) (
     input wire                     clk,
     input wire                     rst_n,
     input wire                     abort,
     input wire                     idle,
     input wire                     job_end,
     input wire                     ev_valid,
+    input wire                     ev_ready,
+    input wire [  `SMN_CODE_W-1:0] ev_code,
+    input wire [  `SMN_AXI_AW-1:0] ev_addr,
+    input wire                     err_valid,
+    input wire                     ev_held,
+    input wire                     offered,
     input wire                     pf_req_valid,
     input wire                     pf_req_ready,
     input wire [  `SMN_AXI_AW-1:0] pf_req_addr,
@@ -44,6 +53,21 @@ module smn_cmdproc_chk (
     input wire                     rc_bank,
     input wire [ `SMN_SPAD_AW-1:0] rc_dst_addr,
     input wire [`SMN_PSUM_ROW_W:0] rc_rows_valid,
+    input wire [              5:0] rc_cols_valid,
+    input wire [  `SMN_MODE_W-1:0] tc_mode,
+    input wire [              5:0] tc_k_valid,
+    input wire [              5:0] tc_n_valid,
+    input wire                     tc_bias_en,
+    input wire                     sx_valid,
+    input wire                     sx_ready,
+    input wire [ `SMN_SPAD_AW-1:0] sx_src_addr,
+    input wire [ `SMN_SPAD_AW-1:0] sx_dst_addr,
+    input wire [   `SMN_SEQ_W-1:0] sx_rows,
+    input wire                     ln_valid,
+    input wire                     ln_ready,
+    input wire [ `SMN_SPAD_AW-1:0] ln_src_addr,
+    input wire [ `SMN_SPAD_AW-1:0] ln_dst_addr,
+    input wire [   `SMN_SEQ_W-1:0] ln_rows,
     input wire                     run,
     input wire                     halted,
     input wire                     fetch_idle,
@@ -57,6 +81,9 @@ module smn_cmdproc_chk (
 );
 
   localparam PAGE_BEATS = 128;
+  localparam [5:0] ELEMENTS = NUM_PE[5:0];
+  localparam [5:0] LANES = PE_MULTS[5:0];
+  localparam [5:0] HALF_LANES = LANES / 2;
 
   // command ports hold their fields until taken, unless the job is aborted
   property hold_until_taken(valid, ready, fields);
@@ -84,6 +111,12 @@ module smn_cmdproc_chk (
       tc_valid, tc_ready, {tc_bank, tc_first, tc_last, tc_w_addr, tc_x_addr, tc_rows}
   ))
   else $error("tile command changed before it was taken");
+  a_sx_hold :
+  assert property (hold_until_taken(sx_valid, sx_ready, {sx_src_addr, sx_dst_addr, sx_rows}))
+  else $error("softmax step changed before it was taken");
+  a_ln_hold :
+  assert property (hold_until_taken(ln_valid, ln_ready, {ln_src_addr, ln_dst_addr, ln_rows}))
+  else $error("layer-norm step changed before it was taken");
   a_rc_hold :
   assert property (hold_until_taken(rc_valid, rc_ready, {rc_bank, rc_dst_addr, rc_rows_valid}))
   else $error("requantizer context changed before it was taken");
@@ -114,8 +147,17 @@ module smn_cmdproc_chk (
 
   a_rc_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rc_valid |-> (rc_rows_valid != 0) && (rc_rows_valid <= `SMN_PSUM_ROWS))
-  else $error("requantizer context row count out of range");
+    rc_valid |-> (rc_rows_valid != 0) && (rc_rows_valid <= `SMN_PSUM_ROWS)
+                 && (rc_cols_valid != 0) && (rc_cols_valid <= ELEMENTS))
+  else $error("requantizer context row or column count out of range");
+
+  // lane counts of a tile command, and biases only with 8x4 tiles
+  a_tc_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tc_valid |-> (tc_k_valid != 0) && (tc_n_valid != 0) && (tc_n_valid <= ELEMENTS)
+                 && ((tc_mode == `SMN_MODE_8X4) ? (tc_k_valid == LANES) && (tc_n_valid == ELEMENTS)
+                                                 : (tc_k_valid <= HALF_LANES) && !tc_bias_en))
+  else $error("tile command lane counts do not fit its mode");
 
   // the dispatch check leaves out retiring entries, so each must be a live step
   a_sb_retire :
@@ -134,9 +176,16 @@ module smn_cmdproc_chk (
   else $error("weight block passed with no half loading");
 
   // job control
-  a_ev_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |=> !ev_valid)
-  else $error("command processor raised two events in a row");
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_valid && !ev_ready |=> ev_valid && $stable(
+      {ev_code, ev_addr}
+  ))
+  else $error("command processor event changed before it was taken");
+
+  a_ev_single :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !ev_held)
+  else $error("command processor found an event while it still held one");
 
   a_end_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,24 +193,35 @@ module smn_cmdproc_chk (
   else $error("job ended with steps or fetches outstanding");
 
   a_halted_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || abort) halted |-> !ld_valid && !st_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+    halted && !offered |-> !ld_valid && !st_valid && !sx_valid && !ln_valid)
   else $error("step dispatched after a job-final event");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     idle |-> (bank_busy == 2'b00) && !pf_req_valid && !ld_valid && !st_valid && !wt_valid && !tc_valid && !rc_valid
+             && !sx_valid && !ln_valid && !ev_valid
              && (pf_outstanding == 7'd0))
   else $error("idle while a request is pending");
 
 endmodule
 
-bind smn_cmdproc smn_cmdproc_chk u_cmdproc_chk (
+bind smn_cmdproc smn_cmdproc_chk #(
+    .NUM_PE  (NUM_PE),
+    .PE_MULTS(PE_MULTS)
+) u_cmdproc_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .abort         (abort),
     .idle          (idle),
     .job_end       (job_end),
     .ev_valid      (ev_valid),
+    .ev_ready      (ev_ready),
+    .ev_code       (ev_code),
+    .ev_addr       (ev_addr),
+    .err_valid     (err_valid),
+    .ev_held       (ev_held_reg),
+    .offered       (offered_reg),
     .pf_req_valid  (pf_req_valid),
     .pf_req_ready  (pf_req_ready),
     .pf_req_addr   (pf_req_addr),
@@ -199,6 +259,21 @@ bind smn_cmdproc smn_cmdproc_chk u_cmdproc_chk (
     .rc_bank       (rc_bank),
     .rc_dst_addr   (rc_dst_addr),
     .rc_rows_valid (rc_rows_valid),
+    .rc_cols_valid (rc_cols_valid),
+    .tc_mode       (tc_mode),
+    .tc_k_valid    (tc_k_valid),
+    .tc_n_valid    (tc_n_valid),
+    .tc_bias_en    (tc_bias_en),
+    .sx_valid      (sx_valid),
+    .sx_ready      (sx_ready),
+    .sx_src_addr   (sx_src_addr),
+    .sx_dst_addr   (sx_dst_addr),
+    .sx_rows       (sx_rows),
+    .ln_valid      (ln_valid),
+    .ln_ready      (ln_ready),
+    .ln_src_addr   (ln_src_addr),
+    .ln_dst_addr   (ln_dst_addr),
+    .ln_rows       (ln_rows),
     .run           (run_reg),
     .halted        (halted_reg),
     .fetch_idle    (fetch_idle),

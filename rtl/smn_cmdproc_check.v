@@ -1,0 +1,604 @@
+`include "smn_defs.vh"
+
+module smn_cmdproc_check #(
+    parameter NUM_PE        = 32,
+    parameter PE_MULTS      = 32,
+    parameter SPAD_DEPTH    = 2048,
+    parameter HAS_SOFTMAX   = 0,
+    parameter HAS_LAYERNORM = 0
+) (
+    input  wire                     clk,
+    input  wire                     run,
+    input  wire [ `SMN_INSTR_W-1:0] instr_data,
+    input  wire [   `SMN_SEQ_W-1:0] seq_len,
+    input  wire [`SMN_HIDDEN_W-1:0] hidden,
+    input  wire [ `SMN_HEADS_W-1:0] heads,
+    output wire                     done,
+    output wire [              3:0] kind,
+    output wire                     bad,
+    output wire                     unbuilt,
+    output wire                     nofit,
+    output wire [             15:0] rows,
+    output wire [              9:0] k_chunks,
+    output wire [              9:0] blocks,
+    output wire [             10:0] k_total,
+    output wire [             10:0] n_total,
+    output wire [   `SMN_DIM_W+4:0] payload,
+    output wire [   `SMN_DIM_W+4:0] bias_offset,
+    output wire [             24:0] sub_step,
+    output wire [             15:0] rd0_lo,
+    output wire [             15:0] rd0_hi,
+    output wire [             15:0] rd1_lo,
+    output wire [             15:0] rd1_hi,
+    output wire [             15:0] wr_lo,
+    output wire [             15:0] wr_hi,
+    output wire [             35:0] mem_lo,
+    output wire [             35:0] mem_hi
+);
+
+  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam END_W = 38;
+
+  localparam [3:0] KIND_LOAD = 4'd0;
+  localparam [3:0] KIND_STORE = 4'd1;
+  localparam [3:0] KIND_PARAM = 4'd2;
+  localparam [3:0] KIND_GEMM = 4'd3;
+  localparam [3:0] KIND_BOUNDARY = 4'd4;
+  localparam [3:0] KIND_END = 4'd5;
+  localparam [3:0] KIND_QK = 4'd6;
+  localparam [3:0] KIND_AV = 4'd7;
+  localparam [3:0] KIND_SOFTMAX = 4'd8;
+  localparam [3:0] KIND_LAYERNORM = 4'd9;
+
+  // phases after the field cycle
+  localparam [3:0] PH_FIELDS = 4'd0;
+  localparam [3:0] PH_MUL_LAST = 4'd6;
+  localparam [3:0] PH_CAPTURE = 4'd4;
+  localparam [3:0] PH_CAPTURE_LAST = 4'd9;
+  localparam [3:0] PH_SUM_A = 4'd10;
+  localparam [3:0] PH_SUM_B = 4'd11;
+  localparam [3:0] PH_COMPARE = 4'd12;
+  localparam [3:0] PH_DONE = 4'd13;
+
+  // limits in bytes and 32-byte lines
+  localparam [END_W-1:0] ACT_LO = 38'h4_0000;
+  localparam [END_W-1:0] ACT_HI = 38'h10_0000;
+  localparam [15:0] PARAM_LINE = 16'h8000;
+  localparam [15:0] GELU_LINES = 16'd8;
+  localparam [15:0] EXP_LINE = 16'd8;
+  localparam [15:0] EXP_LINES = 16'd8;
+  localparam [9:0] PARAM_LINES = 10'd512;
+  localparam [14:0] PARAM_BYTES = 15'd16384;
+  localparam [35:0] MEM_LINES = 36'h8_0000_0000;
+  localparam integer HALF_LINES_INT = 2 * SPAD_DEPTH;
+  localparam [35:0] HALF_LINES = {4'd0, HALF_LINES_INT[31:0]};
+  localparam [15:0] DEPTH_ROWS = SPAD_DEPTH[15:0];
+  localparam integer BIAS_BYTES_INT = 4 * NUM_PE;
+  localparam [PAY_W-1:0] BIAS_BYTES = BIAS_BYTES_INT[PAY_W-1:0];
+  localparam SMALL_BUILD = SPAD_DEPTH < `SMN_SPAD_MAX_DEPTH;
+
+  localparam PE_SHIFT = $clog2(NUM_PE);
+  localparam MULT_SHIFT = $clog2(PE_MULTS);
+  localparam HALF_SHIFT = MULT_SHIFT - 1;
+  localparam TILE_LINE_SHIFT = PE_SHIFT - 1;
+  localparam BIAS_LINES = NUM_PE / 8;
+  localparam integer HALF_ROUND_INT = PE_MULTS / 2 - 1;
+  localparam integer PE_ROUND_INT = NUM_PE - 1;
+  localparam [15:0] HALF_ROUND = HALF_ROUND_INT[15:0];
+  localparam [15:0] PE_ROUND = PE_ROUND_INT[15:0];
+
+  // instruction words
+  wire [31:0] word[0:15];
+  genvar w;
+  generate
+    for (w = 0; w < 16; w = w + 1) begin : g_word
+      assign word[w] = instr_data[32*w+:32];
+    end
+  endgenerate
+
+  wire    [ 7:0] opcode = word[0][7:0];
+  wire    [ 7:0] flags = word[0][15:8];
+  wire           word0_high = word[0][31:16] != 16'd0;
+  wire           gelu_flag = flags[`SMN_FLAG_GELU];
+  wire           residual_flag = flags[`SMN_FLAG_RESIDUAL];
+
+  reg     [15:0] tail_zero;
+  integer        idx;
+  always @(*) begin
+    tail_zero[15] = word[15] == 32'd0;
+    for (idx = 14; idx >= 0; idx = idx - 1) begin
+      tail_zero[idx] = tail_zero[idx+1] && (word[idx] == 32'd0);
+    end
+  end
+
+  wire is_load = opcode == `SMN_OP_LOAD;
+  wire is_store = opcode == `SMN_OP_STORE;
+  wire is_param = opcode == `SMN_OP_LOAD_PARAM;
+  wire is_gemm = opcode == `SMN_OP_GEMM;
+  wire is_qk = opcode == `SMN_OP_QK;
+  wire is_av = opcode == `SMN_OP_AV;
+  wire is_softmax = opcode == `SMN_OP_SOFTMAX;
+  wire is_layernorm = opcode == `SMN_OP_LAYERNORM;
+  wire is_boundary = opcode == `SMN_OP_BOUNDARY;
+  wire is_end = opcode == `SMN_OP_END;
+
+  // row count of the compute steps
+  wire [9:0] rows_field = word[`SMN_INSTR_ROWS_WORD][9:0];
+  wire bad_rows = (word[`SMN_INSTR_ROWS_WORD][31:10] != 22'd0) || (rows_field > seq_len);
+  wire [9:0] step_rows = (rows_field == 10'd0) ? seq_len : rows_field;
+  wire [15:0] step_minus = {6'd0, step_rows - 10'd1};
+  wire [15:0] seq_minus = {6'd0, seq_len - 10'd1};
+  wire [15:0] seq_bytes = {6'd0, seq_len};
+  wire [15:0] hidden_bytes = {5'd0, hidden};
+
+  // common fields
+  wire [15:0] pitch_lo = word[7][15:0];
+  wire [15:0] pitch_hi = word[7][31:16];
+  wire [15:0] head = word[6][15:0];
+  wire addr_high = (word[3][31:21] != 11'd0) || (word[4][31:21] != 11'd0)
+                 || (word[5][31:21] != 11'd0);
+  wire pitch_odd = (pitch_lo[4:0] != 5'd0) || (pitch_hi[4:0] != 5'd0);
+  wire step_head = flags != 8'd0 || word0_high || (word[1] != 32'd0) || (word[2] != 32'd0)
+                 || (word[10] != 32'd0) || !tail_zero[12] || bad_rows || pitch_odd;
+
+  // transfer fields
+  wire [15:0] row_bytes = word[4][15:0];
+  wire [15:0] xfer_rows = word[4][31:16];
+  wire [15:0] xfer_minus = xfer_rows - 16'd1;
+
+  wire bad_transfer = (flags != 8'd0) || word0_high || (word[2][31:8] != 24'd0)
+                    || (word[3][31:21] != 11'd0) || (word[6][31:21] != 11'd0) || !tail_zero[7]
+                    || (word[1][4:0] != 5'd0) || (word[3][4:0] != 5'd0) || (row_bytes[4:0] != 5'd0)
+                    || (row_bytes == 16'd0) || (xfer_rows == 16'd0) || (word[5][4:0] != 5'd0)
+                    || (word[6][4:0] != 5'd0);
+
+  wire bad_param = (flags != 8'd0) || word0_high || (word[2][31:8] != 24'd0)
+                 || (word[3][31:14] != 18'd0) || (word[5] != 32'd0) || (word[6] != 32'd0)
+                 || !tail_zero[7] || (word[1][4:0] != 5'd0) || (word[3][4:0] != 5'd0)
+                 || (row_bytes[4:0] != 5'd0) || (row_bytes == 16'd0) || (xfer_rows != 16'd1);
+
+  // gemm fields
+  wire [15:0] dim_k = word[6][15:0];
+  wire [15:0] dim_n = word[6][31:16];
+  wire [7:0] sub_blocks = word[10][7:0];
+
+  wire dim_k_bad = (dim_k[4:0] != 5'd0) || (dim_k < 16'd32) || (dim_k > 16'd4096);
+  wire dim_n_bad = (dim_n[4:0] != 5'd0) || (dim_n < 16'd32) || (dim_n > 16'd4096);
+
+  wire bad_gemm = (flags[7:2] != 6'd0) || (gelu_flag && residual_flag) || word0_high
+                || (word[1][4:0] != 5'd0) || (word[2][15:8] != 8'd0) || addr_high
+                || (word[3][4:0] != 5'd0) || (word[4][4:0] != 5'd0) || (word[5][4:0] != 5'd0)
+                || dim_k_bad || dim_n_bad || pitch_odd || (pitch_lo < dim_k) || (pitch_hi < dim_n)
+                || (word[9][7:6] != 2'd0) || (word[9][15:14] != 2'd0) || (word[9][31:24] != 8'd0)
+                || (word[10][31:8] != 24'd0) || (sub_blocks == 8'd0) || !tail_zero[12] || bad_rows;
+
+  wire nofit_gemm = (dim_k[MULT_SHIFT-1:0] != {MULT_SHIFT{1'b0}})
+                  || (dim_n[PE_SHIFT-1:0] != {PE_SHIFT{1'b0}});
+
+  // attention fields, the head size is compared with the job's in the range phases
+  wire bad_qk = step_head || addr_high || (word[3][1:0] != 2'd0) || (word[4][4:0] != 5'd0)
+              || (word[5][1:0] != 2'd0) || (word[6][31:16] != 16'd0) || (pitch_lo < head)
+              || (pitch_hi < seq_bytes) || (word[9][31:6] != 26'd0);
+
+  wire bad_av = step_head || addr_high || (word[3][4:0] != 5'd0) || (word[4][1:0] != 2'd0)
+              || (word[5][1:0] != 2'd0) || (word[6][31:16] != 16'd0) || (pitch_lo < seq_bytes)
+              || (pitch_hi < head) || (word[9][31:6] != 26'd0);
+
+  // row steps
+  wire bad_softmax = step_head || (word[3][31:21] != 11'd0) || (word[4][31:21] != 11'd0)
+                   || (word[3][4:0] != 5'd0) || (word[4][4:0] != 5'd0) || (word[5] != 32'd0)
+                   || (word[6] != 32'd0) || (pitch_lo < seq_bytes) || (pitch_hi < seq_bytes)
+                   || (word[8] != 32'd0) || (word[9] != 32'd0);
+
+  wire bad_layernorm = step_head || (word[3][31:21] != 11'd0) || (word[4][31:21] != 11'd0)
+                     || (word[3][4:0] != 5'd0) || (word[4][4:0] != 5'd0)
+                     || (word[5][31:14] != 18'd0) || (word[5][4:0] != 5'd0)
+                     || (word[6][31:14] != 18'd0) || (word[6][4:0] != 5'd0)
+                     || (pitch_lo < hidden_bytes) || (pitch_hi < hidden_bytes)
+                     || (word[8] != 32'd0) || (word[9][31:6] != 26'd0);
+
+  wire bad_barrier = (flags != 8'd0) || word0_high || !tail_zero[1];
+
+  // derived sizes
+  wire [9:0] gemm_blocks = dim_n[PE_SHIFT+9:PE_SHIFT];
+  wire [11:0] payload_lines = ({4'd0, dim_k[12:5]} << TILE_LINE_SHIFT) + BIAS_LINES[11:0];
+  wire [15:0] stride_lines = {4'd0, payload_lines} + 16'd1;
+  wire [7:0] sub_eff = ({2'd0, sub_blocks} < gemm_blocks) ? sub_blocks : gemm_blocks[7:0];
+  // chunk and tile counts round up, so the low bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] head_round = head + HALF_ROUND;
+  wire [15:0] seq_round = seq_bytes + HALF_ROUND;
+  wire [15:0] seq_tiles = seq_bytes + PE_ROUND;
+  wire [15:0] head_tiles = head + PE_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // tensors: a and b are read, c is written (the gemm residual is b)
+  reg [3:0] kind_next;
+  reg bad_next;
+  reg nofit_next;
+  reg unbuilt_next;
+  reg [15:0] rows_next;
+  reg [9:0] k_chunks_next;
+  reg [9:0] blocks_next;
+  reg [10:0] k_total_next;
+  reg [10:0] n_total_next;
+  reg [15:0] a_bytes_next;
+  reg [15:0] b_bytes_next;
+  reg [15:0] c_bytes_next;
+  reg [95:0] op_a_next;
+  reg [95:0] op_b_next;
+
+  always @(*) begin
+    kind_next     = KIND_BOUNDARY;
+    bad_next      = 1'b1;
+    nofit_next    = 1'b0;
+    unbuilt_next  = 1'b0;
+    rows_next     = {6'd0, step_rows};
+    k_chunks_next = dim_k[MULT_SHIFT+9:MULT_SHIFT];
+    blocks_next   = gemm_blocks;
+    k_total_next  = head[10:0];
+    n_total_next  = {1'b0, seq_len};
+    a_bytes_next  = 16'd0;
+    b_bytes_next  = 16'd0;
+    c_bytes_next  = 16'd0;
+    op_a_next     = 96'd0;
+    op_b_next     = 96'd0;
+    if (is_load || is_store) begin
+      kind_next    = is_load ? KIND_LOAD : KIND_STORE;
+      bad_next     = bad_transfer;
+      rows_next    = xfer_rows;
+      a_bytes_next = row_bytes;
+      op_a_next    = {16'd0, xfer_minus, xfer_minus, 16'd0, 16'd0, xfer_minus};
+      op_b_next    = {16'd0, {5'd0, word[5][31:21]}, word[5][20:5], 16'd0, 16'd0, word[6][20:5]};
+    end else if (is_param) begin
+      kind_next = KIND_PARAM;
+      bad_next  = bad_param;
+      rows_next = xfer_rows;
+    end else if (is_gemm) begin
+      kind_next = KIND_GEMM;
+      bad_next = bad_gemm;
+      nofit_next = nofit_gemm;
+      a_bytes_next = dim_k;
+      b_bytes_next = dim_n;
+      c_bytes_next = dim_n;
+      op_a_next = {
+        {6'd0, gemm_blocks}, {8'd0, sub_blocks}, {8'd0, sub_eff}, step_minus, step_minus, step_minus
+      };
+      op_b_next = {
+        stride_lines,
+        stride_lines,
+        {4'd0, payload_lines},
+        {5'd0, pitch_hi[15:5]},
+        {5'd0, pitch_hi[15:5]},
+        {5'd0, pitch_lo[15:5]}
+      };
+    end else if (is_qk || is_av) begin
+      kind_next = is_qk ? KIND_QK : KIND_AV;
+      bad_next = is_qk ? bad_qk : bad_av;
+      k_chunks_next = is_qk ? head_round[HALF_SHIFT+9:HALF_SHIFT] : seq_round[HALF_SHIFT+9:HALF_SHIFT];
+      blocks_next = is_qk ? seq_tiles[PE_SHIFT+9:PE_SHIFT] : head_tiles[PE_SHIFT+9:PE_SHIFT];
+      k_total_next = is_qk ? head[10:0] : {1'b0, seq_len};
+      n_total_next = is_qk ? {1'b0, seq_len} : head[10:0];
+      a_bytes_next = is_qk ? head : seq_bytes;
+      b_bytes_next = head;
+      c_bytes_next = is_qk ? seq_bytes : head;
+      op_a_next = {16'd0, 16'd0, head, step_minus, seq_minus, step_minus};
+      op_b_next = {
+        16'd0,
+        16'd0,
+        {11'd0, heads},
+        {5'd0, pitch_hi[15:5]},
+        {5'd0, is_qk ? pitch_lo[15:5] : pitch_hi[15:5]},
+        {5'd0, pitch_lo[15:5]}
+      };
+    end else if (is_softmax || is_layernorm) begin
+      kind_next    = is_softmax ? KIND_SOFTMAX : KIND_LAYERNORM;
+      bad_next     = is_softmax ? bad_softmax : bad_layernorm;
+      unbuilt_next = is_softmax ? (HAS_SOFTMAX == 0) : (HAS_LAYERNORM == 0);
+      a_bytes_next = is_softmax ? seq_bytes : hidden_bytes;
+      c_bytes_next = a_bytes_next;
+      op_a_next    = {16'd0, 16'd0, 16'd0, step_minus, 16'd0, step_minus};
+      op_b_next    = {16'd0, 16'd0, 16'd0, {5'd0, pitch_hi[15:5]}, 16'd0, {5'd0, pitch_lo[15:5]}};
+    end else if (is_boundary || is_end) begin
+      kind_next = is_end ? KIND_END : KIND_BOUNDARY;
+      bad_next  = bad_barrier;
+    end
+  end
+
+  // field cycle
+  reg [3:0] phase_reg;
+  reg [3:0] kind_reg;
+  reg bad_reg;
+  reg nofit_reg;
+  reg unbuilt_reg;
+  reg gelu_reg;
+  reg residual_reg;
+  reg [15:0] rows_reg;
+  reg [9:0] k_chunks_reg;
+  reg [9:0] blocks_reg;
+  reg [10:0] k_total_reg;
+  reg [10:0] n_total_reg;
+  reg [11:0] payload_lines_reg;
+  reg [15:0] row_lines_reg;
+  reg [15:0] a_bytes_reg;
+  reg [15:0] b_bytes_reg;
+  reg [15:0] c_bytes_reg;
+  reg [95:0] op_a_reg;
+  reg [95:0] op_b_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      phase_reg <= PH_FIELDS;
+    end else if (phase_reg != PH_DONE) begin
+      phase_reg <= phase_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run && phase_reg == PH_FIELDS) begin
+      kind_reg          <= kind_next;
+      bad_reg           <= bad_next;
+      nofit_reg         <= nofit_next;
+      unbuilt_reg       <= unbuilt_next;
+      gelu_reg          <= gelu_flag;
+      residual_reg      <= residual_flag;
+      rows_reg          <= rows_next;
+      k_chunks_reg      <= k_chunks_next;
+      blocks_reg        <= blocks_next;
+      k_total_reg       <= k_total_next;
+      n_total_reg       <= n_total_next;
+      payload_lines_reg <= payload_lines;
+      row_lines_reg     <= {5'd0, row_bytes[15:5]};
+      a_bytes_reg       <= a_bytes_next;
+      b_bytes_reg       <= b_bytes_next;
+      c_bytes_reg       <= c_bytes_next;
+      op_a_reg          <= op_a_next;
+      op_b_reg          <= op_b_next;
+    end
+  end
+
+  // products, one 16x16 multiplier shared by the phases and split into two
+  // 16x8 halves to keep it inside a cycle
+  reg  [15:0] mul_a_reg;
+  reg  [15:0] mul_b_reg;
+  reg  [23:0] mul_low_reg;
+  reg  [23:0] mul_high_reg;
+  reg  [31:0] mul_p_reg;
+  reg  [31:0] prod_reg                                                           [0:5];
+  wire        mul_phase = (phase_reg != PH_FIELDS) && (phase_reg <= PH_MUL_LAST);
+  wire [ 3:0] mul_index = phase_reg - 4'd1;
+  wire [ 2:0] prod_index = phase_reg[2:0] - PH_CAPTURE[2:0];
+
+  always @(posedge clk) begin
+    mul_a_reg <= mul_phase ? op_a_reg[16*mul_index+:16] : 16'd0;
+    mul_b_reg <= mul_phase ? op_b_reg[16*mul_index+:16] : 16'd0;
+    mul_low_reg <= mul_a_reg * mul_b_reg[7:0];
+    mul_high_reg <= mul_a_reg * mul_b_reg[15:8];
+    mul_p_reg <= {8'd0, mul_low_reg} + {mul_high_reg, 8'd0};
+    if (phase_reg >= PH_CAPTURE && phase_reg <= PH_CAPTURE_LAST) begin
+      prod_reg[prod_index] <= mul_p_reg;
+    end
+  end
+
+  // tensor ends in bytes
+  wire [     20:0] a_addr = word[3][20:0];
+  wire [     20:0] c_addr = word[4][20:0];
+  wire [     20:0] b_addr = word[5][20:0];
+  wire [     34:0] mem_first = {word[2][7:0], word[1][31:5]};
+
+  reg  [END_W-1:0] a_end_reg;
+  reg  [END_W-1:0] b_end_reg;
+  reg  [END_W-1:0] c_end_reg;
+  reg  [     43:0] span_reg;
+  reg  [     11:0] param_end_reg;
+  reg  [     45:0] mem_end_reg;
+  reg  [     35:0] wt_end_reg;
+  reg  [     19:6] a_last_reg;
+  reg  [     19:6] b_last_reg;
+  reg  [     19:6] c_last_reg;
+  reg  [     15:0] a_hi_reg;
+  reg  [     15:0] b_hi_reg;
+  reg  [     15:0] c_hi_reg;
+
+  function automatic [END_W-1:0] tensor_end;
+    input [20:0] addr;
+    input [31:0] lines;
+    input [15:0] bytes;
+    begin
+      tensor_end = {17'd0, addr} + {1'b0, lines, 5'd0} + {22'd0, bytes};
+    end
+  endfunction
+
+  // row and group of the last byte
+  function automatic [19:6] last_row;
+    input [19:0] range_end;
+    begin
+      last_row = range_end[19:6] - {13'd0, range_end[5:0] == 6'd0};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (phase_reg == PH_SUM_A) begin
+      a_end_reg     <= tensor_end(a_addr, prod_reg[0], a_bytes_reg);
+      b_end_reg     <= tensor_end(b_addr, prod_reg[1], b_bytes_reg);
+      c_end_reg     <= tensor_end(c_addr, prod_reg[2], c_bytes_reg);
+      span_reg      <= {12'd0, prod_reg[3]} + ({12'd0, prod_reg[4]} << 16);
+      param_end_reg <= {3'd0, word[3][13:5]} + row_lines_reg[11:0];
+    end
+    if (phase_reg == PH_SUM_B) begin
+      mem_end_reg <= {11'd0, mem_first} + {2'd0, span_reg} + {30'd0, row_lines_reg};
+      wt_end_reg  <= {1'd0, mem_first} + {4'd0, prod_reg[5]};
+      a_last_reg  <= last_row(a_end_reg[19:0]);
+      b_last_reg  <= last_row(b_end_reg[19:0]);
+      c_last_reg  <= last_row(c_end_reg[19:0]);
+      a_hi_reg    <= a_end_reg[20:5] + {15'd0, a_end_reg[4:0] != 5'd0};
+      b_hi_reg    <= b_end_reg[20:5] + {15'd0, b_end_reg[4:0] != 5'd0};
+      c_hi_reg    <= c_end_reg[20:5] + {15'd0, c_end_reg[4:0] != 5'd0};
+    end
+  end
+
+  // a range of a small build must stay inside the rows of one group
+  function automatic fits_build;
+    input [13:0] first;
+    input [13:0] last;
+    begin
+      if (SMALL_BUILD) begin
+        fits_build = ({5'd0, first[10:0]} < DEPTH_ROWS) && ({5'd0, last[10:0]} < DEPTH_ROWS)
+                   && (first[13:11] == last[13:11]);
+      end else begin
+        fits_build = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic in_act;
+    input [20:0] lo;
+    input [END_W-1:0] hi;
+    begin
+      in_act = ({17'd0, lo} >= ACT_LO) && (hi <= ACT_HI);
+    end
+  endfunction
+
+  function automatic overlap;
+    input [20:0] a_lo;
+    input [END_W-1:0] a_hi;
+    input [20:0] b_lo;
+    input [END_W-1:0] b_hi;
+    begin
+      overlap = ({17'd0, a_lo} < b_hi) && ({17'd0, b_lo} < a_hi);
+    end
+  endfunction
+
+  wire a_ok = in_act(a_addr, a_end_reg);
+  wire b_ok = in_act(b_addr, b_end_reg);
+  wire c_ok = in_act(c_addr, c_end_reg);
+  wire a_fits = fits_build(a_addr[19:6], a_last_reg);
+  wire b_fits = fits_build(b_addr[19:6], b_last_reg);
+  wire c_fits = fits_build(c_addr[19:6], c_last_reg);
+  wire ac_overlap = overlap(a_addr, a_end_reg, c_addr, c_end_reg);
+  wire bc_overlap = overlap(b_addr, b_end_reg, c_addr, c_end_reg);
+  wire in_place = (a_addr == c_addr) && (pitch_lo == pitch_hi);
+  wire head_bad = prod_reg[3] != {21'd0, hidden};
+  wire mem_bad = mem_end_reg > {10'd0, MEM_LINES};
+
+  // gamma and beta of a layer norm
+  wire [13:0] gamma = word[5][13:0];
+  wire [13:0] beta = word[6][13:0];
+  wire [14:0] gamma_end = {1'b0, gamma} + {4'd0, hidden};
+  wire [14:0] beta_end = {1'b0, beta} + {4'd0, hidden};
+  wire [13:5] vector_lo = (gamma < beta) ? gamma[13:5] : beta[13:5];
+  wire [14:5] vector_hi = (gamma_end < beta_end) ? beta_end[14:5] : gamma_end[14:5];
+
+  reg bad_range;
+  reg nofit_range;
+  always @(*) begin
+    bad_range   = 1'b0;
+    nofit_range = 1'b0;
+    case (kind_reg)
+      KIND_LOAD, KIND_STORE: begin
+        bad_range   = !a_ok || mem_bad;
+        nofit_range = !a_fits;
+      end
+      KIND_PARAM: begin
+        bad_range = (param_end_reg > {2'd0, PARAM_LINES}) || mem_bad;
+      end
+      KIND_GEMM: begin
+        bad_range   = !a_ok || !c_ok || ac_overlap || (residual_reg && (!b_ok || bc_overlap))
+                    || (wt_end_reg > MEM_LINES);
+        nofit_range = ({4'd0, prod_reg[3]} > HALF_LINES) || !a_fits || !c_fits
+                    || (residual_reg && !b_fits);
+      end
+      KIND_QK, KIND_AV: begin
+        bad_range   = !a_ok || !b_ok || !c_ok || ac_overlap || bc_overlap || head_bad;
+        nofit_range = !a_fits || !b_fits || !c_fits;
+      end
+      KIND_SOFTMAX: begin
+        bad_range   = !a_ok || !c_ok || (ac_overlap && !in_place);
+        nofit_range = !a_fits || !c_fits;
+      end
+      KIND_LAYERNORM: begin
+        bad_range   = !a_ok || !c_ok || (ac_overlap && !in_place) || (gamma_end > PARAM_BYTES)
+                    || (beta_end > PARAM_BYTES);
+        nofit_range = !a_fits || !c_fits;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // verdict and scoreboard ranges, the decode picks those that apply
+  reg verdict_bad_reg;
+  reg verdict_nofit_reg;
+  reg [15:0] rd0_lo_reg;
+  reg [15:0] rd0_hi_reg;
+  reg [15:0] rd1_lo_reg;
+  reg [15:0] rd1_hi_reg;
+  reg [15:0] wr_lo_reg;
+  reg [15:0] wr_hi_reg;
+  reg [35:0] mem_hi_reg;
+
+  always @(posedge clk) begin
+    if (phase_reg == PH_COMPARE) begin
+      verdict_bad_reg   <= bad_reg || bad_range;
+      verdict_nofit_reg <= nofit_reg || nofit_range;
+      rd0_lo_reg        <= a_addr[20:5];
+      rd0_hi_reg        <= a_hi_reg;
+      rd1_lo_reg        <= b_addr[20:5];
+      rd1_hi_reg        <= b_hi_reg;
+      wr_lo_reg         <= c_addr[20:5];
+      wr_hi_reg         <= c_hi_reg;
+      mem_hi_reg        <= mem_end_reg[35:0];
+      case (kind_reg)
+        KIND_LOAD: begin
+          wr_lo_reg <= a_addr[20:5];
+          wr_hi_reg <= a_hi_reg;
+        end
+        KIND_PARAM: begin
+          wr_lo_reg <= PARAM_LINE + {7'd0, word[3][13:5]};
+          wr_hi_reg <= PARAM_LINE + {4'd0, param_end_reg};
+        end
+        KIND_GEMM: begin
+          if (gelu_reg) begin
+            rd1_lo_reg <= PARAM_LINE;
+            rd1_hi_reg <= PARAM_LINE + GELU_LINES;
+          end
+        end
+        KIND_SOFTMAX: begin
+          rd1_lo_reg <= PARAM_LINE + EXP_LINE;
+          rd1_hi_reg <= PARAM_LINE + EXP_LINE + EXP_LINES;
+        end
+        KIND_LAYERNORM: begin
+          rd1_lo_reg <= PARAM_LINE + {7'd0, vector_lo};
+          rd1_hi_reg <= PARAM_LINE + {6'd0, vector_hi};
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  wire [PAY_W-1:0] payload_bytes = {4'd0, payload_lines_reg, 5'd0};
+
+  assign done        = run && (phase_reg == PH_DONE);
+  assign kind        = kind_reg;
+  assign bad         = verdict_bad_reg;
+  assign unbuilt     = unbuilt_reg;
+  assign nofit       = verdict_nofit_reg;
+  assign rows        = rows_reg;
+  assign k_chunks    = k_chunks_reg;
+  assign blocks      = blocks_reg;
+  assign k_total     = k_total_reg;
+  assign n_total     = n_total_reg;
+  assign payload     = payload_bytes;
+  assign bias_offset = payload_bytes - BIAS_BYTES;
+  assign sub_step    = {prod_reg[4][19:0], 5'd0};
+  assign rd0_lo      = rd0_lo_reg;
+  assign rd0_hi      = rd0_hi_reg;
+  assign rd1_lo      = rd1_lo_reg;
+  assign rd1_hi      = rd1_hi_reg;
+  assign wr_lo       = wr_lo_reg;
+  assign wr_hi       = wr_hi_reg;
+  assign mem_lo      = {1'b0, mem_first};
+  assign mem_hi      = mem_hi_reg;
+
+endmodule

@@ -96,9 +96,9 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Softmax and layer norm units are not built. QK, AV, SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`, although the array computes
-  both 8x8 modes and the model holds all four steps.
+- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
+  instructions are rejected with `NOT_BUILT`. QK and AV run, and no
+  top-level test checks them against the model yet.
 - The target layer cannot be run, because attention and layer norm are not
   built. Its six GEMMs with their loads and stores take 61,217 cycles, which
   leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
