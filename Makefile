@@ -21,7 +21,7 @@ MODEL_LIST := rtl/smn_models.f
 CHECKER_LIST := rtl/smn_checkers.f
 # units that are built and tested but not placed in the top level yet, read
 # by lint so that their bound checkers find their modules
-UNPLACED_LISTS := rtl/smn_softmax.f rtl/smn_layernorm.f
+UNPLACED_LISTS :=
 WAIVERS := rtl/lint/verilator.vlt
 MODEL_FILES = $(filter %.v %.sv,$(shell sed 's://.*::' $(MODEL_LIST)))
 

@@ -739,8 +739,8 @@ is legal but exceeds this build: a scratchpad row at or past ``SPAD_DEPTH``, a
 sub-stage larger than a weight half, or ``K`` or ``N`` that is not a multiple
 of ``PE_MULTS`` or ``NUM_PE``. An instruction that is both is ``BAD_INSTR``. A
 legal instruction of a unit not in this build is ``NOT_BUILT``, which is
-checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release SOFTMAX
-and LAYERNORM are ``NOT_BUILT``.
+checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release every
+instruction is built, so no instruction is ``NOT_BUILT``.
 
 A range above is the bytes from a tensor's address to the end of its last
 row's bytes, that is ``addr`` to ``addr + (rows - 1) * pitch + row bytes``.

@@ -7,6 +7,8 @@
 -f rtl/smn_array.f
 -f rtl/smn_accum.f
 -f rtl/smn_requant.f
+-f rtl/smn_softmax.f
+-f rtl/smn_layernorm.f
 -f rtl/smn_ram.f
 rtl/smn_npu_top.v
 --top smn_npu_top

@@ -153,6 +153,8 @@ module smn_npu_top #(
   wire                          array_idle;
   wire                          accum_idle;
   wire                          requant_idle;
+  wire                          softmax_idle;
+  wire                          layernorm_idle;
 
   // counters
   wire [         SAT_INC_W-1:0] sat_inc;
@@ -378,27 +380,7 @@ module smn_npu_top #(
   assign erw_req_valid                                  = 1'b0;
   assign erw_req_addr                                   = {SAW{1'b0}};
 
-  // softmax and layer norm ports idle until those units are placed, and the
-  // command processor rejects their steps
-  assign sx_ready = 1'b0;
-  assign sx_done  = 1'b0;
-  assign ln_ready = 1'b0;
-  assign ln_done  = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_row_steps = ^{sx_valid, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_rows,
-                            sx_keys, ln_valid, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch,
-                            ln_rows, ln_hidden, ln_gamma, ln_beta, ln_shift};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign smx_req_valid                                  = 1'b0;
-  assign smx_req_write                                  = 1'b0;
-  assign smx_req_addr                                   = {SAW{1'b0}};
-  assign smx_req_wdata                                  = {DW{1'b0}};
-  assign smx_req_wstrb                                  = {(DW / 8) {1'b0}};
-  assign lnm_req_valid                                  = 1'b0;
-  assign lnm_req_write                                  = 1'b0;
-  assign lnm_req_addr                                   = {SAW{1'b0}};
-  assign lnm_req_wdata                                  = {WIDE_W{1'b0}};
-  assign lnm_req_wstrb                                  = {(WIDE_W / 8) {1'b0}};
+  // softmax and layer norm report through the scratchpad, so their sources stay idle
   assign ev_valid[EV_SOFTMAX]                           = 1'b0;
   assign ev_code[EV_SOFTMAX*`SMN_CODE_W+:`SMN_CODE_W]   = `SMN_EV_NONE;
   assign ev_unit[EV_SOFTMAX*`SMN_UNIT_W+:`SMN_UNIT_W]   = `SMN_UNIT_SOFTMAX;
@@ -549,7 +531,7 @@ module smn_npu_top #(
       .job_end          (job_end),
       .job_restart      (job_restart),
       .cmdq_idle        (cmdq_idle),
-      .cmdproc_idle     (cmdproc_idle),
+      .cmdproc_idle     (cmdproc_idle && softmax_idle && layernorm_idle),
       .dma_idle         (dma_idle),
       .array_idle       (array_idle),
       .accum_idle       (accum_idle),
@@ -579,9 +561,11 @@ module smn_npu_top #(
   );
 
   smn_cmdproc #(
-      .NUM_PE    (NUM_PE),
-      .PE_MULTS  (PE_MULTS),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .NUM_PE       (NUM_PE),
+      .PE_MULTS     (PE_MULTS),
+      .SPAD_DEPTH   (SPAD_DEPTH),
+      .HAS_SOFTMAX  (1),
+      .HAS_LAYERNORM(1)
   ) u_cmdproc (
       .clk             (clk),
       .rst_n           (engine_rst_n),
@@ -877,6 +861,62 @@ module smn_npu_top #(
       .ev_unit        (ev_unit[EV_SPAD*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr        (ev_addr[EV_SPAD*AW+:AW]),
       .idle           (spad_idle)
+  );
+
+  smn_softmax u_softmax (
+      .clk           (clk),
+      .rst_n         (engine_rst_n),
+      .abort         (engine_abort),
+      .idle          (softmax_idle),
+      .sx_valid      (sx_valid),
+      .sx_ready      (sx_ready),
+      .sx_src_addr   (sx_src_addr),
+      .sx_dst_addr   (sx_dst_addr),
+      .sx_src_pitch  (sx_src_pitch),
+      .sx_dst_pitch  (sx_dst_pitch),
+      .sx_rows       (sx_rows),
+      .sx_keys       (sx_keys),
+      .sx_done       (sx_done),
+      .job_mask      (job_mask),
+      .smx_req_valid (smx_req_valid),
+      .smx_req_ready (smx_req_ready),
+      .smx_req_write (smx_req_write),
+      .smx_req_addr  (smx_req_addr),
+      .smx_req_wdata (smx_req_wdata),
+      .smx_req_wstrb (smx_req_wstrb),
+      .smx_rsp_valid (smx_rsp_valid),
+      .smx_rsp_data  (smx_rsp_data),
+      .smx_rsp_poison(smx_rsp_poison),
+      .smx_wack      (smx_wack)
+  );
+
+  smn_layernorm u_layernorm (
+      .clk           (clk),
+      .rst_n         (engine_rst_n),
+      .abort         (engine_abort),
+      .idle          (layernorm_idle),
+      .ln_valid      (ln_valid),
+      .ln_ready      (ln_ready),
+      .ln_src_addr   (ln_src_addr),
+      .ln_dst_addr   (ln_dst_addr),
+      .ln_src_pitch  (ln_src_pitch),
+      .ln_dst_pitch  (ln_dst_pitch),
+      .ln_rows       (ln_rows),
+      .ln_hidden     (ln_hidden),
+      .ln_gamma      (ln_gamma),
+      .ln_beta       (ln_beta),
+      .ln_shift      (ln_shift),
+      .ln_done       (ln_done),
+      .lnm_req_valid (lnm_req_valid),
+      .lnm_req_ready (lnm_req_ready),
+      .lnm_req_write (lnm_req_write),
+      .lnm_req_addr  (lnm_req_addr),
+      .lnm_req_wdata (lnm_req_wdata),
+      .lnm_req_wstrb (lnm_req_wstrb),
+      .lnm_rsp_valid (lnm_rsp_valid),
+      .lnm_rsp_data  (lnm_rsp_data),
+      .lnm_rsp_poison(lnm_rsp_poison),
+      .lnm_wack      (lnm_wack)
   );
 
   smn_array #(

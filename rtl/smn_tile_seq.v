@@ -346,7 +346,7 @@ module smn_tile_seq #(
       tc_bias_en_reg    <= first_k_reg && gemm;
       tc_w_addr_reg     <= w_addr_reg;
       tc_w_pitch_reg    <= w_pitch_reg;
-      tc_bias_addr_reg  <= block_base_reg + bias_offset_reg;
+      tc_bias_addr_reg  <= gemm ? block_base_reg + bias_offset_reg : {SAW{1'b0}};
       tc_x_addr_reg     <= x_addr_reg;
       tc_x_pitch_reg    <= x_pitch_reg;
       tc_rows_valid_reg <= rows_valid_next;

@@ -870,6 +870,7 @@ struct Builder {
   uint32_t hidden = 256;
   uint32_t heads = 4;
   bool attention = false;
+  bool built_only = false;  // no step that this build rejects as not built
 
   uint32_t head() const { return hidden / heads; }
 
@@ -911,6 +912,10 @@ struct Builder {
     uint32_t bytes = 32 * (1 + rng.below(8));
     uint32_t offset = rng.chance(30) ? 0 : 32 * rng.below(64);
     program.push_back(ref::make_param(mem_buffer(4) + 32 * rng.below(16), offset, bytes));
+    // a second copy into the same bytes must wait for the first
+    if (rng.chance(30)) {
+      program.push_back(ref::make_param(mem_buffer(5) + 32 * rng.below(16), offset + 32 * rng.below(2), bytes));
+    }
   }
 
   void add_gemm(uint32_t max_k, uint32_t max_n) {
@@ -1023,7 +1028,8 @@ struct Builder {
       r.dst_pitch = hidden;
       r.dst = slot(groups[1], 0) + first * hidden;
     }
-    uint32_t places = (ref::kParamBytes - 0x200 - hidden) / 32 + 1;
+    // near the start of the free part, where parameter loads land too
+    uint32_t places = std::min<uint32_t>((ref::kParamBytes - 0x200 - hidden) / 32 + 1, 64);
     r.gamma = 0x200 + 32 * rng.below(places);
     r.beta = 0x200 + 32 * rng.below(places);
     r.shift = rng.below(64);
@@ -1032,18 +1038,23 @@ struct Builder {
 
   void add_random(unsigned count, uint32_t max_k, uint32_t max_n) {
     for (unsigned i = 0; i < count; ++i) {
-      unsigned pick = rng.below(100);
-      if (attention && pick >= 40 && pick < 70) {
-        if (pick < 50)
+      // a quarter of the steps are attention and row steps, the rest keep
+      // the mix of the GEMM programs
+      if (attention && rng.chance(25)) {
+        unsigned kind = rng.below(6);
+        if (kind < 2)
           add_attention(true);
-        else if (pick < 60)
+        else if (kind < 4)
           add_attention(false);
-        else if (pick < 65)
+        else if (kind < 5 && (ref::kHasSoftmax || !built_only))
           add_softmax();
-        else
+        else if (kind == 5 && (ref::kHasLayernorm || !built_only))
           add_layernorm();
+        else
+          add_attention(rng.chance(50));
         continue;
       }
+      unsigned pick = rng.below(100);
       if (pick < 25)
         add_load();
       else if (pick < 35)
@@ -1209,13 +1220,23 @@ void test_abort(Harness& h, smn::Report& r, unsigned jobs) {
     Harness::JobSetup job;
     job.seq_len = pick_seq_len(h.rng());
     job.prog_addr = pick_prog_addr(h.rng());
-    Builder b{h.rng(), job.seq_len, {}, 0};
+    pick_shape(h.rng(), job);
+    Builder b{h.rng(), job.seq_len, {}, 0, job.hidden, job.heads, true, true};
     // an early BOUNDARY gives most restarts a checkpoint past zero
     b.add_random(6 + h.rng().below(10), max_dim(), max_dim());
-    b.program.insert(b.program.begin() + 1 + h.rng().below(3), ref::make_plain(ref::kOpBoundary));
+    bool late = j % 3 == 2;
+    if (late) {
+      // a one-row load and a BOUNDARY, then an abort long after them
+      b.program.insert(b.program.begin(), ref::make_plain(ref::kOpBoundary));
+      b.program.insert(b.program.begin(), ref::make_load(0x1000000000ull, 0x40000, 32, 1, 32, 32));
+    } else {
+      b.program.insert(b.program.begin() + 1 + h.rng().below(3), ref::make_plain(ref::kOpBoundary));
+    }
     b.add_tail(h.rng().below(10));
     job.program = b.program;
-    if (h.rng().chance(50)) {
+    if (late) {
+      job.abort_after = static_cast<int>(800 + h.rng().below(2000));
+    } else if (h.rng().chance(50)) {
       job.error_beat = static_cast<int>(h.rng().below(static_cast<uint32_t>(2 * job.program.size())));
     } else {
       job.abort_after = static_cast<int>(200 + h.rng().below(3000));

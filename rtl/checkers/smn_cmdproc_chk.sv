@@ -58,6 +58,8 @@ module smn_cmdproc_chk #(
     input wire [              5:0] tc_k_valid,
     input wire [              5:0] tc_n_valid,
     input wire                     tc_bias_en,
+    input wire [              2:0] tc_bias_low,
+    input wire [              1:0] tc_x_pitch_low,
     input wire                     sx_valid,
     input wire                     sx_ready,
     input wire [ `SMN_SPAD_AW-1:0] sx_src_addr,
@@ -150,6 +152,13 @@ module smn_cmdproc_chk #(
     rc_valid |-> (rc_rows_valid != 0) && (rc_rows_valid <= `SMN_PSUM_ROWS)
                  && (rc_cols_valid != 0) && (rc_cols_valid <= ELEMENTS))
   else $error("requantizer context row or column count out of range");
+
+  // the array reads words, and biases as whole 8-byte words
+  a_tc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tc_valid |-> (tc_w_addr[1:0] == 2'b00) && (tc_bias_low == 3'b000)
+                 && (tc_x_addr[1:0] == 2'b00) && (tc_x_pitch_low == 2'b00))
+  else $error("tile command address not aligned");
 
   // lane counts of a tile command, and biases only with 8x4 tiles
   a_tc_lanes :
@@ -264,6 +273,8 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .tc_k_valid    (tc_k_valid),
     .tc_n_valid    (tc_n_valid),
     .tc_bias_en    (tc_bias_en),
+    .tc_bias_low   (tc_bias_addr[2:0]),
+    .tc_x_pitch_low(tc_x_pitch[1:0]),
     .sx_valid      (sx_valid),
     .sx_ready      (sx_ready),
     .sx_src_addr   (sx_src_addr),

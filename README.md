@@ -80,7 +80,7 @@ builds are listed in `rtl/build_*.f`.
 |---|---|---|---|
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,217 (66,207 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,216 (66,123 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -99,12 +99,24 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`. QK and AV run, and no
-  top-level test checks them against the model yet.
-- The target layer cannot be run, because attention and layer norm are not
-  built. Its six GEMMs with their loads and stores take 61,217 cycles, which
-  leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
+- QK, AV, SOFTMAX and LAYERNORM run at the top level, and no top-level test
+  checks them against the model yet.
+- `top_malformed` and `top_d256_malformed` fail. They queue well-formed QK,
+  AV, SOFTMAX and LAYERNORM steps and expect them to be rejected as not
+  built, and the model holds one switch for all four steps, which is off. The
+  test must expect these jobs to run, and the model must know that every step
+  is built.
+- The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
+  from the 8-byte boundary below each row's address, so it reads up to 60
+  bytes past the head. When a head ends near the end of the last row of a
+  group, the window wraps into a row that a smaller build does not have,
+  which an assertion of the scratchpad reports, and in every build a
+  double-bit error in those extra bytes raises a fault that the step does not
+  depend on. The command processor passes such steps, since the
+  specification allows them.
+- The target layer has not been run at the top level yet. Its six GEMMs
+  with their loads and stores take 61,216 cycles, which leaves 2,784 of the
+  64,000 for attention (about 4,400 by the budget) and
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
