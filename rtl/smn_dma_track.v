@@ -1,8 +1,9 @@
 `include "smn_defs.vh"
 
 module smn_dma_track #(
-    parameter DEPTH  = 32,
-    parameter INFO_W = 8
+    parameter DEPTH        = 32,
+    parameter INFO_W       = 8,
+    parameter RESPONSE_LAG = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -44,12 +45,14 @@ module smn_dma_track #(
   reg  [ CNT_W-1:0] orphan_reg;
   reg  [ CNT_W-1:0] drop_reg;
 
-  reg               index_valid_reg;
-  reg  [ PTR_W-1:0] index_reg;
+  reg               start_valid_reg;
+  reg  [ PTR_W-1:0] start_index_reg;
+  reg  [      31:0] start_reg;
   reg               age_valid_reg;
   reg  [ PTR_W-1:0] age_index_reg;
   reg  [      31:0] age_reg;
   reg  [      31:0] limit_reg;
+  reg               enable_reg;
 
   wire [ PTR_W-1:0] live_index;
   wire              has_live;
@@ -58,6 +61,7 @@ module smn_dma_track #(
   wire [ CNT_W-1:0] orphan_mid;
   wire [ CNT_W-1:0] drop_mid;
   wire              push_counts_orphan;
+  wire              live_moves;
 
   assign live_index = head_reg + orphan_reg[PTR_W-1:0];
   assign has_live = (count_reg != orphan_reg);
@@ -120,27 +124,39 @@ module smn_dma_track #(
     end
   end
 
-  // only the oldest live entry is timed because it always expires first, and its
-  // age lags by two cycles, which only delays the event
+  // only the oldest live entry is timed, because it always expires first
+  //
+  // Its start time is read in one cycle and subtracted in the next, so the age
+  // is one cycle behind the clock. With the limit lowered by one and raised by
+  // the cycles a response takes from the bus to the pop, an entry whose
+  // handshake was in cycle T is orphaned in cycle T + timeout + RESPONSE_LAG,
+  // and a response that was on the bus by T + timeout pops no later and wins.
+  // A move of the oldest live entry empties both stages, so no age is taken
+  // for the entry behind it.
+  assign live_moves = live_pops || tmo_take || push_counts_orphan || !engine_rst_n;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      index_valid_reg <= 1'b0;
+      start_valid_reg <= 1'b0;
       age_valid_reg <= 1'b0;
       limit_reg <= 32'd0;
+      enable_reg <= 1'b0;
     end else begin
-      index_valid_reg <= has_live && (cfg_timeout != 32'd0);
-      age_valid_reg <= index_valid_reg;
-      limit_reg <= cfg_timeout;
+      start_valid_reg <= has_live && (cfg_timeout != 32'd0) && !live_moves;
+      age_valid_reg <= start_valid_reg && !live_moves;
+      limit_reg <= cfg_timeout + RESPONSE_LAG - 32'd1;
+      enable_reg <= (cfg_timeout != 32'd0);
     end
   end
 
   always @(posedge clk) begin
-    index_reg <= live_index;
-    age_index_reg <= index_reg;
-    age_reg <= now - time_mem[index_reg];
+    start_index_reg <= live_index;
+    start_reg <= time_mem[live_index];
+    age_index_reg <= start_index_reg;
+    age_reg <= now - start_reg;
   end
 
-  assign tmo_valid = age_valid_reg && (age_reg >= limit_reg) && (limit_reg != 32'd0) &&
+  assign tmo_valid = age_valid_reg && (age_reg >= limit_reg) && enable_reg &&
       has_live && (age_index_reg == live_index) && !live_pops && engine_rst_n;
   assign tmo_addr = addr_mem[age_index_reg];
   assign tmo_info = info_mem[age_index_reg];

@@ -508,8 +508,9 @@ module smn_dma_wr (
   assign q_push[Q_RECORD] = aw_handshake && (aw_id_reg == `SMN_ID_RECORD);
 
   smn_dma_track #(
-      .DEPTH (STORE_DEPTH),
-      .INFO_W(1)
+      .DEPTH       (STORE_DEPTH),
+      .INFO_W      (1),
+      .RESPONSE_LAG(0)
   ) u_store_track (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -538,8 +539,9 @@ module smn_dma_wr (
   );
 
   smn_dma_track #(
-      .DEPTH (RECORD_DEPTH),
-      .INFO_W(1)
+      .DEPTH       (RECORD_DEPTH),
+      .INFO_W      (1),
+      .RESPONSE_LAG(0)
   ) u_record_track (
       .clk         (clk),
       .rst_n       (rst_n),
