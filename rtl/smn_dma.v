@@ -80,6 +80,7 @@ module smn_dma (
     input  wire [            15:0] st_rows,
     input  wire [            31:0] st_mem_stride,
     input  wire [`SMN_SPAD_AW-1:0] st_spad_stride,
+    output wire                    st_read_done,
     output wire                    st_done,
 
     input  wire                    wt_valid,
@@ -114,12 +115,17 @@ module smn_dma (
     output wire                   ev_valid,
     output wire [`SMN_CODE_W-1:0] ev_code,
     output wire [`SMN_UNIT_W-1:0] ev_unit,
-    output wire [`SMN_AXI_AW-1:0] ev_addr
+    output wire [`SMN_AXI_AW-1:0] ev_addr,
+    input  wire                   ev_ready
 );
 
   localparam AW = `SMN_AXI_AW;
   localparam CW = `SMN_CODE_W;
   localparam NUM_SLOTS = 5;
+  localparam EV_DEPTH = 4;
+  localparam EV_W = CW + AW;
+  localparam OPEN_W = 6;
+  localparam [OPEN_W-1:0] OPEN_MAX = {OPEN_W{1'b1}};
 
   reg     [            31:0] now_reg;
 
@@ -141,6 +147,10 @@ module smn_dma (
   wire                       wr_idle;
   wire                       rd_ld_done;
   wire                       wr_st_done;
+  wire                       rd_ld_valid;
+  wire                       rd_ld_ready;
+  wire                       wr_st_valid;
+  wire                       wr_st_ready;
 
   wire    [   NUM_SLOTS-1:0] slot_pending;
   wire    [NUM_SLOTS*CW-1:0] slot_code;
@@ -148,9 +158,13 @@ module smn_dma (
   reg     [   NUM_SLOTS-1:0] slot_ack;
   reg     [          CW-1:0] pick_code;
   reg     [          AW-1:0] pick_addr;
-  reg                        ev_valid_reg;
-  reg     [          CW-1:0] ev_code_reg;
-  reg     [          AW-1:0] ev_addr_reg;
+  wire                       ev_queue_ready;
+  wire                       ev_queue_valid;
+  wire    [        EV_W-1:0] ev_queue_data;
+  // outputs kept for other users of the shared blocks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [             2:0] ev_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer                    slot;
 
   // time base for the response time-outs
@@ -196,8 +210,8 @@ module smn_dma (
       .pf_rsp_data     (pf_rsp_data),
       .pf_rsp_last     (pf_rsp_last),
       .pf_rsp_err      (pf_rsp_err),
-      .ld_valid        (ld_valid),
-      .ld_ready        (ld_ready),
+      .ld_valid        (rd_ld_valid),
+      .ld_ready        (rd_ld_ready),
       .ld_mem_addr     (ld_mem_addr),
       .ld_spad_addr    (ld_spad_addr),
       .ld_row_bytes    (ld_row_bytes),
@@ -249,14 +263,15 @@ module smn_dma (
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
-      .st_valid       (st_valid),
-      .st_ready       (st_ready),
+      .st_valid       (wr_st_valid),
+      .st_ready       (wr_st_ready),
       .st_mem_addr    (st_mem_addr),
       .st_spad_addr   (st_spad_addr),
       .st_row_bytes   (st_row_bytes),
       .st_rows        (st_rows),
       .st_mem_stride  (st_mem_stride),
       .st_spad_stride (st_spad_stride),
+      .st_read_done   (st_read_done),
       .st_done        (wr_st_done),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
@@ -291,7 +306,7 @@ module smn_dma (
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'd0;
 
-  // event slots, lowest index first
+  // event slots, lowest index first, into a queue the error manager empties
   assign slot_pending = {wr_ev_pending, rd_ev_pending};
   assign slot_code = {wr_ev_codes, rd_ev_codes};
   assign slot_addr = {wr_ev_addrs, rd_ev_addrs};
@@ -301,7 +316,7 @@ module smn_dma (
     pick_code = `SMN_EV_NONE;
     pick_addr = {AW{1'b0}};
     for (slot = NUM_SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (slot_pending[slot]) begin
+      if (slot_pending[slot] && ev_queue_ready) begin
         slot_ack = {NUM_SLOTS{1'b0}};
         slot_ack[slot] = 1'b1;
         pick_code = slot_code[slot*CW+:CW];
@@ -310,54 +325,74 @@ module smn_dma (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_valid_reg <= 1'b0;
-    end else begin
-      ev_valid_reg <= (slot_pending != {NUM_SLOTS{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    ev_code_reg <= pick_code;
-    ev_addr_reg <= pick_addr;
-  end
+  smn_dma_fifo #(
+      .WIDTH(EV_W),
+      .DEPTH(EV_DEPTH)
+  ) u_ev_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (slot_ack != {NUM_SLOTS{1'b0}}),
+      .in_ready (ev_queue_ready),
+      .in_data  ({pick_code, pick_addr}),
+      .out_valid(ev_queue_valid),
+      .out_ready(ev_ready),
+      .out_data (ev_queue_data),
+      .count    (ev_queue_count)
+  );
 
   // a done waits while an event is pending, so the fault of a failed transfer
   // reaches the error manager before END can complete on that done
-  localparam DONE_W = 3;
-
-  reg  [DONE_W-1:0] ld_held_reg;
-  reg  [DONE_W-1:0] st_held_reg;
+  reg  [OPEN_W-1:0] ld_open_reg;
+  reg  [OPEN_W-1:0] st_open_reg;
+  reg  [OPEN_W-1:0] ld_held_reg;
+  reg  [OPEN_W-1:0] st_held_reg;
   wire              event_hold;
+  wire              ld_take;
+  wire              st_take;
   wire              ld_release;
   wire              st_release;
 
-  assign event_hold = (slot_pending != {NUM_SLOTS{1'b0}}) || ev_valid_reg;
-  assign ld_release = (ld_held_reg != {DONE_W{1'b0}}) && !event_hold && !abort;
-  assign st_release = (st_held_reg != {DONE_W{1'b0}}) && !event_hold && !abort;
+  assign event_hold = (slot_pending != {NUM_SLOTS{1'b0}}) || ev_queue_valid;
+  assign ld_release = (ld_held_reg != {OPEN_W{1'b0}}) && !event_hold && !abort;
+  assign st_release = (st_held_reg != {OPEN_W{1'b0}}) && !event_hold && !abort;
+
+  // commands are taken only while their count of open commands has room, so
+  // the held dones cannot overflow however long an event waits
+  assign rd_ld_valid = ld_valid && (ld_open_reg != OPEN_MAX);
+  assign wr_st_valid = st_valid && (st_open_reg != OPEN_MAX);
+  assign ld_ready = rd_ld_ready && (ld_open_reg != OPEN_MAX);
+  assign st_ready = wr_st_ready && (st_open_reg != OPEN_MAX);
+  assign ld_take = ld_valid && ld_ready;
+  assign st_take = st_valid && st_ready;
 
   always @(posedge clk) begin
     if (!rst_n || !engine_rst_n || abort) begin
-      ld_held_reg <= {DONE_W{1'b0}};
-      st_held_reg <= {DONE_W{1'b0}};
+      ld_open_reg <= {OPEN_W{1'b0}};
+      st_open_reg <= {OPEN_W{1'b0}};
+      ld_held_reg <= {OPEN_W{1'b0}};
+      st_held_reg <= {OPEN_W{1'b0}};
     end else begin
-      ld_held_reg <= ld_held_reg + {{(DONE_W - 1) {1'b0}}, rd_ld_done} -
-          {{(DONE_W - 1) {1'b0}}, ld_release};
-      st_held_reg <= st_held_reg + {{(DONE_W - 1) {1'b0}}, wr_st_done} -
-          {{(DONE_W - 1) {1'b0}}, st_release};
+      ld_open_reg <= ld_open_reg + {{(OPEN_W - 1) {1'b0}}, ld_take} -
+          {{(OPEN_W - 1) {1'b0}}, ld_release};
+      st_open_reg <= st_open_reg + {{(OPEN_W - 1) {1'b0}}, st_take} -
+          {{(OPEN_W - 1) {1'b0}}, st_release};
+      ld_held_reg <= ld_held_reg + {{(OPEN_W - 1) {1'b0}}, rd_ld_done} -
+          {{(OPEN_W - 1) {1'b0}}, ld_release};
+      st_held_reg <= st_held_reg + {{(OPEN_W - 1) {1'b0}}, wr_st_done} -
+          {{(OPEN_W - 1) {1'b0}}, st_release};
     end
   end
 
   assign ld_done = ld_release;
   assign st_done = st_release;
 
-  assign ev_valid = ev_valid_reg;
-  assign ev_code = ev_code_reg;
+  assign ev_valid = ev_queue_valid;
+  assign ev_code = ev_queue_data[AW+:CW];
   assign ev_unit = `SMN_UNIT_DMA;
-  assign ev_addr = ev_addr_reg;
+  assign ev_addr = ev_queue_data[AW-1:0];
 
-  assign idle = rd_idle && wr_idle && !ev_valid_reg && (ld_held_reg == {DONE_W{1'b0}}) &&
-      (st_held_reg == {DONE_W{1'b0}});
+  assign idle = rd_idle && wr_idle && !ev_queue_valid && (ld_held_reg == {OPEN_W{1'b0}}) &&
+      (st_held_reg == {OPEN_W{1'b0}});
 
 endmodule

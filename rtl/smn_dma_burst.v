@@ -1,7 +1,8 @@
 `include "smn_defs.vh"
 
 module smn_dma_burst #(
-    parameter ROW_W = 16
+    parameter ROW_W = 16,
+    parameter CHAIN = 0
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -50,6 +51,7 @@ module smn_dma_burst #(
 
   wire              take_cmd;
   wire              step;
+  wire              last_step;
   wire [       7:0] beats_to_page;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BEAT_W-1:0] row_limited;
@@ -59,9 +61,12 @@ module smn_dma_burst #(
   wire [    AW-1:0] next_row_mem;
   wire [   SAW-1:0] next_row_spad;
 
-  assign cmd_ready = rst_n && !active_reg;
-  assign take_cmd = cmd_valid && cmd_ready;
+  // a chained generator takes the next command with the last burst of the
+  // current one, which puts cmd_ready behind burst_ready
   assign step = active_reg && (!out_valid_reg || burst_ready);
+  assign last_step = step && row_end && (rows_left_reg == 16'd1);
+  assign cmd_ready = rst_n && (!active_reg || ((CHAIN != 0) && last_step));
+  assign take_cmd = cmd_valid && cmd_ready;
 
   // a burst ends at the row end, after eight beats or at the 4 KiB page
   assign beats_to_page = 8'd128 - {1'b0, mem_reg[11:5]};

@@ -96,6 +96,8 @@ module smn_dma_rd (
   localparam LOAD_INFO_W = 4 + SAW + 1;
   localparam WEIGHT_INFO_W = 4;
   localparam AR_INFO_W = 1 + 1 + SAW + 4;
+  localparam LD_CMD_W = AW + SAW + 16 + 16 + 32 + SAW;
+  localparam LD_CMD_DEPTH = 4;
   localparam LD_BUF_W = 2 + SAW + DW;
 
   // event slots
@@ -110,6 +112,18 @@ module smn_dma_rd (
   localparam SRC_WT = 3;
 
   wire                     eng_rst_n;
+
+  // load commands
+  wire                     ld_cmdq_ready;
+  wire                     ld_cmd_valid;
+  wire                     ld_cmd_take;
+  wire [     LD_CMD_W-1:0] ld_cmd_data;
+  wire [           AW-1:0] ld_cmd_mem_addr;
+  wire [          SAW-1:0] ld_cmd_spad_addr;
+  wire [             15:0] ld_cmd_row_bytes;
+  wire [             15:0] ld_cmd_rows;
+  wire [             31:0] ld_cmd_mem_stride;
+  wire [          SAW-1:0] ld_cmd_spad_stride;
 
   // burst sources
   wire                     ld_burst_valid;
@@ -139,8 +153,7 @@ module smn_dma_rd (
   wire                     ar_room;
   wire [              3:0] request;
   wire [              3:0] grant;
-  wire [              2:0] rotated;
-  wire [              1:0] pick_offset;
+  reg  [              1:0] shared_pick;
   wire [              1:0] pick;
   reg  [          IDW-1:0] pick_id;
   reg  [           AW-1:0] pick_addr;
@@ -172,6 +185,7 @@ module smn_dma_rd (
   wire [WEIGHT_INFO_W-1:0] unused_weight_tmo_info;
   wire [              1:0] unused_r_count;
   wire [              2:0] unused_ld_buf_count;
+  wire [              2:0] unused_ld_cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ FETCH_INFO_W-1:0] fetch_head_info;
   wire [ FETCH_INFO_W-1:0] fetch_tmo_info;
@@ -257,21 +271,44 @@ module smn_dma_rd (
 
   assign eng_rst_n = rst_n && engine_rst_n;
 
+  // load command queue
+  smn_dma_fifo #(
+      .WIDTH(LD_CMD_W),
+      .DEPTH(LD_CMD_DEPTH)
+  ) u_ld_cmdq (
+      .clk(clk),
+      .rst_n(eng_rst_n),
+      .flush(abort),
+      .in_valid(ld_valid && ld_ready),
+      .in_ready(ld_cmdq_ready),
+      .in_data({ld_mem_addr, ld_spad_addr, ld_row_bytes, ld_rows, ld_mem_stride, ld_spad_stride}),
+      .out_valid(ld_cmd_valid),
+      .out_ready(ld_cmd_take),
+      .out_data(ld_cmd_data),
+      .count(unused_ld_cmd_count)
+  );
+
+  assign {ld_cmd_mem_addr, ld_cmd_spad_addr, ld_cmd_row_bytes, ld_cmd_rows, ld_cmd_mem_stride,
+      ld_cmd_spad_stride} = ld_cmd_data;
+  assign ld_ready = ld_cmdq_ready && eng_rst_n && !abort;
+  assign ld_cmd_take = ld_cmd_valid && ld_gen_ready && !abort;
+
   // burst generators
   smn_dma_burst #(
-      .ROW_W(16)
+      .ROW_W(16),
+      .CHAIN(1)
   ) u_ld_burst (
       .clk            (clk),
       .rst_n          (eng_rst_n),
       .flush          (abort),
-      .cmd_valid      (ld_valid && !abort),
+      .cmd_valid      (ld_cmd_valid && !abort),
       .cmd_ready      (ld_gen_ready),
-      .cmd_mem_addr   (ld_mem_addr),
-      .cmd_spad_addr  (ld_spad_addr),
-      .cmd_row_bytes  (ld_row_bytes),
-      .cmd_rows       (ld_rows),
-      .cmd_mem_stride (ld_mem_stride),
-      .cmd_spad_stride(ld_spad_stride),
+      .cmd_mem_addr   (ld_cmd_mem_addr),
+      .cmd_spad_addr  (ld_cmd_spad_addr),
+      .cmd_row_bytes  (ld_cmd_row_bytes),
+      .cmd_rows       (ld_cmd_rows),
+      .cmd_mem_stride (ld_cmd_mem_stride),
+      .cmd_spad_stride(ld_cmd_spad_stride),
       .burst_valid    (ld_burst_valid),
       .burst_ready    (ld_burst_ready),
       .burst_mem_addr (ld_burst_addr),
@@ -315,9 +352,8 @@ module smn_dma_rd (
   );
 
   assign wt_busy = wt_path_busy;
-  assign ld_ready = ld_gen_ready && !abort;
 
-  // address arbitration, round robin over the four sources
+  // address arbitration
   assign queue_room[Q_FETCH] = ({1'b0, fetch_count} +
       {4'd0, ar_valid_reg && (ar_id_reg == `SMN_ID_FETCH)}) < FETCH_DEPTH;
   assign queue_room[Q_LOAD] = (load_count +
@@ -333,11 +369,17 @@ module smn_dma_rd (
   assign request[SRC_LD] = ld_burst_valid && !abort && !q_orphans[Q_LOAD] && queue_room[Q_LOAD];
   assign request[SRC_WT] = wt_burst_valid && !abort && !q_orphans[Q_WEIGHT] && queue_room[Q_WEIGHT];
 
-  assign rotated = (ar_last_grant_reg == 2'd0) ? request[3:1] :
-      (ar_last_grant_reg == 2'd1) ? {request[0], request[3:2]} :
-      (ar_last_grant_reg == 2'd2) ? {request[1:0], request[3]} : request[2:0];
-  assign pick_offset = rotated[0] ? 2'd0 : rotated[1] ? 2'd1 : rotated[2] ? 2'd2 : 2'd3;
-  assign pick = ar_last_grant_reg + 2'd1 + pick_offset;
+  // fetches and loads take turns, and a weight burst goes only when none of
+  // them asks, so a load is never queued behind a long weight prefetch
+  always @(*) begin
+    case (ar_last_grant_reg)
+      2'd0: shared_pick = request[SRC_PF] ? 2'd1 : request[SRC_LD] ? 2'd2 : 2'd0;
+      2'd1: shared_pick = request[SRC_LD] ? 2'd2 : request[SRC_DQ] ? 2'd0 : 2'd1;
+      default: shared_pick = request[SRC_DQ] ? 2'd0 : request[SRC_PF] ? 2'd1 : 2'd2;
+    endcase
+  end
+
+  assign pick = (request[SRC_LD:SRC_DQ] != 3'd0) ? shared_pick : 2'd3;
   assign ar_load = ar_room && (request != 4'd0);
   assign grant = ar_load ? (4'd1 << pick) : 4'd0;
 
@@ -377,11 +419,11 @@ module smn_dma_rd (
     if (!rst_n) begin
       ar_valid_reg <= 1'b0;
       ar_cancel_reg <= 1'b0;
-      ar_last_grant_reg <= 2'd3;
+      ar_last_grant_reg <= 2'd2;
     end else if (ar_load) begin
       ar_valid_reg <= 1'b1;
       ar_cancel_reg <= 1'b0;
-      ar_last_grant_reg <= pick;
+      ar_last_grant_reg <= (pick == 2'd3) ? ar_last_grant_reg : pick;
     end else begin
       if (m_axi_arready) begin
         ar_valid_reg <= 1'b0;
@@ -760,7 +802,7 @@ module smn_dma_rd (
 
   assign ld_done = ld_buf_pop && ld_buf_last && !abort;
 
-  assign idle = !ld_busy && !wt_busy && !ld_buf_valid && !(ar_valid_reg && !ar_cancel_reg) &&
+  assign idle = !ld_cmd_valid && !ld_busy && !wt_busy && !ld_buf_valid && !(ar_valid_reg && !ar_cancel_reg) &&
       (q_live == 3'd0) && !fill_active_reg && !dq_valid_reg && !pf_valid_reg &&
       !err_valid_reg && !tmo_valid_reg;
 

@@ -33,6 +33,7 @@ module smn_dma_wr (
     input  wire [            15:0] st_rows,
     input  wire [            31:0] st_mem_stride,
     input  wire [`SMN_SPAD_AW-1:0] st_spad_stride,
+    output wire                    st_read_done,
     output wire                    st_done,
 
     input  wire                   rec_valid,
@@ -76,6 +77,8 @@ module smn_dma_wr (
   localparam STORE_DEPTH = 32;
   localparam RECORD_DEPTH = 2;
   localparam WQ_W = 5;
+  localparam ST_CMD_W = AW + SAW + 16 + 16 + 32 + SAW;
+  localparam ST_CMD_DEPTH = 4;
 
   // queues and event slots
   localparam Q_STORE = 0;
@@ -83,148 +86,186 @@ module smn_dma_wr (
   localparam EV_BRESP = 0;
   localparam EV_TMO = 1;
 
-  wire              eng_rst_n;
+  wire                eng_rst_n;
 
   // outputs kept for other users of the shared blocks
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       4:0] unused_pend_count;
-  wire              unused_wq_ready;
-  wire [       5:0] unused_wq_count;
-  wire              unused_store_tmo_info;
-  wire              unused_store_tmo_head;
-  wire [    AW-1:0] unused_record_head_addr;
-  wire              unused_record_head_info;
-  wire              unused_record_tmo_info;
-  wire              unused_record_tmo_head;
+  wire [         4:0] unused_pend_count;
+  wire                unused_wq_ready;
+  wire [         5:0] unused_wq_count;
+  wire                unused_store_tmo_info;
+  wire                unused_store_tmo_head;
+  wire [      AW-1:0] unused_record_head_addr;
+  wire                unused_record_head_info;
+  wire                unused_record_tmo_info;
+  wire                unused_record_tmo_head;
+  wire [         2:0] unused_st_cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // store commands
+  wire                st_cmdq_ready;
+  wire                st_cmd_valid;
+  wire                st_cmd_take;
+  wire [ST_CMD_W-1:0] st_cmd_data;
+  wire [      AW-1:0] st_cmd_mem_addr;
+  wire [     SAW-1:0] st_cmd_spad_addr;
+  wire [        15:0] st_cmd_row_bytes;
+  wire [        15:0] st_cmd_rows;
+  wire [        31:0] st_cmd_mem_stride;
+  wire [     SAW-1:0] st_cmd_spad_stride;
+
   // store bursts
-  wire              gen_ready;
-  wire              gen_valid;
-  wire              gen_take;
-  wire [    AW-1:0] gen_addr;
-  wire [   SAW-1:0] gen_spad;
-  wire [       3:0] gen_beats;
-  wire              gen_last;
-  wire              gen_busy;
+  wire                gen_ready;
+  wire                gen_valid;
+  wire                gen_take;
+  wire [      AW-1:0] gen_addr;
+  wire [     SAW-1:0] gen_spad;
+  wire [         3:0] gen_beats;
+  wire                gen_last;
+  wire                gen_busy;
 
   // scratchpad reads
-  reg               reader_active_reg;
-  reg  [   SAW-1:0] reader_spad_reg;
-  reg  [       3:0] reader_left_reg;
-  reg  [   LAT-1:0] latency_reg;
-  wire              reader_handshake;
-  wire              ring_room;
+  reg                 reader_active_reg;
+  reg  [     SAW-1:0] reader_spad_reg;
+  reg  [         3:0] reader_left_reg;
+  reg                 reader_last_reg;
+  reg  [     LAT-1:0] latency_reg;
+  reg  [     LAT-1:0] command_end_reg;
+  wire                reader_handshake;
+  wire                ring_room;
 
   // issued beats survive an engine reset, gathered ones do not
-  reg  [ PTR_W-1:0] send_ptr_reg;
-  reg  [ PTR_W-1:0] issue_ptr_reg;
-  reg  [ PTR_W-1:0] reserve_ptr_reg;
-  reg  [ PTR_W-1:0] return_ptr_reg;
-  reg               poison_valid_reg;
-  reg  [ PTR_W-1:0] poison_ptr_reg;
-  wire              beat_returns;
-  wire [ PTR_W-1:0] gathered;
-  wire [ PTR_W-1:0] poison_offset;
+  reg  [   PTR_W-1:0] send_ptr_reg;
+  reg  [   PTR_W-1:0] issue_ptr_reg;
+  reg  [   PTR_W-1:0] reserve_ptr_reg;
+  reg  [   PTR_W-1:0] return_ptr_reg;
+  reg                 poison_valid_reg;
+  reg  [   PTR_W-1:0] poison_ptr_reg;
+  wire                beat_returns;
+  wire [   PTR_W-1:0] gathered;
+  wire [   PTR_W-1:0] poison_offset;
 
   // bursts waiting for their data
-  wire              pend_valid;
-  wire              pend_in_ready;
-  wire [PEND_W-1:0] pend_data;
-  wire              pend_pop;
-  wire [    AW-1:0] pend_addr;
-  wire [       3:0] pend_beats;
-  wire              pend_last;
-  wire              pend_complete;
-  wire              pend_poisoned;
+  wire                pend_valid;
+  wire                pend_in_ready;
+  wire [  PEND_W-1:0] pend_data;
+  wire                pend_pop;
+  wire [      AW-1:0] pend_addr;
+  wire [         3:0] pend_beats;
+  wire                pend_last;
+  wire                pend_complete;
+  wire                pend_poisoned;
 
   // address channel
-  reg               aw_valid_reg;
-  reg  [   IDW-1:0] aw_id_reg;
-  reg  [    AW-1:0] aw_addr_reg;
-  reg  [       3:0] aw_beats_reg;
-  reg               aw_last_reg;
-  reg               aw_cancel_reg;
-  reg  [       5:0] total_reg;
-  reg               fence_reg;
-  wire              aw_free;
-  wire              aw_handshake;
-  wire              aw_common;
-  wire              rec_take;
-  wire              store_issue;
-  wire              store_room;
-  wire              record_room;
-  wire [       5:0] store_count;
-  wire [       1:0] record_count;
+  reg                 aw_valid_reg;
+  reg  [     IDW-1:0] aw_id_reg;
+  reg  [      AW-1:0] aw_addr_reg;
+  reg  [         3:0] aw_beats_reg;
+  reg                 aw_last_reg;
+  reg                 aw_cancel_reg;
+  reg  [         5:0] total_reg;
+  reg                 fence_reg;
+  wire                aw_free;
+  wire                aw_handshake;
+  wire                aw_common;
+  wire                rec_take;
+  wire                store_issue;
+  wire                store_room;
+  wire                record_room;
+  wire [         5:0] store_count;
+  wire [         1:0] record_count;
 
   // completion record data
-  reg               rec_busy_reg;
-  reg  [    DW-1:0] rec_data_reg;
+  reg                 rec_busy_reg;
+  reg  [      DW-1:0] rec_data_reg;
 
   // write data
-  wire              wq_valid;
-  wire              wq_pop;
-  wire [  WQ_W-1:0] wq_data;
-  wire              wq_rec;
-  wire [       3:0] wq_beats;
-  reg  [       3:0] wq_beat_reg;
-  reg               stage_valid_reg;
-  reg               stage_rec_reg;
-  reg               stage_last_reg;
-  reg               w_valid_reg;
-  reg  [    DW-1:0] w_data_reg;
-  reg               w_last_reg;
-  wire              w_advance;
-  wire              stage_advance;
-  wire              stage_load;
-  wire [    DW-1:0] ring_rd_data;
-  wire              w_busy;
+  wire                wq_valid;
+  wire                wq_pop;
+  wire [    WQ_W-1:0] wq_data;
+  wire                wq_rec;
+  wire [         3:0] wq_beats;
+  reg  [         3:0] wq_beat_reg;
+  reg                 stage_valid_reg;
+  reg                 stage_rec_reg;
+  reg                 stage_last_reg;
+  reg                 w_valid_reg;
+  reg  [      DW-1:0] w_data_reg;
+  reg                 w_last_reg;
+  wire                w_advance;
+  wire                stage_advance;
+  wire                stage_load;
+  wire [      DW-1:0] ring_rd_data;
+  wire                w_busy;
 
   // responses
-  wire [       1:0] q_push;
-  wire [       1:0] q_live;
-  wire [       1:0] q_orphans;
-  wire [       1:0] q_head_valid;
-  wire [       1:0] q_head_drop;
-  wire [       1:0] q_head_orphan;
-  wire [       1:0] q_pop;
-  wire [       1:0] q_tmo_valid;
-  wire [       1:0] q_tmo_take;
-  wire [    AW-1:0] store_head_addr;
-  wire [    AW-1:0] store_tmo_addr;
-  wire [    AW-1:0] record_tmo_addr;
-  wire              store_head_last;
-  wire              b_handshake;
-  wire              b_store;
-  wire              b_record;
-  wire              b_known;
-  wire              b_error;
+  wire [         1:0] q_push;
+  wire [         1:0] q_live;
+  wire [         1:0] q_orphans;
+  wire [         1:0] q_head_valid;
+  wire [         1:0] q_head_drop;
+  wire [         1:0] q_head_orphan;
+  wire [         1:0] q_pop;
+  wire [         1:0] q_tmo_valid;
+  wire [         1:0] q_tmo_take;
+  wire [      AW-1:0] store_head_addr;
+  wire [      AW-1:0] store_tmo_addr;
+  wire [      AW-1:0] record_tmo_addr;
+  wire                store_head_last;
+  wire                b_handshake;
+  wire                b_store;
+  wire                b_record;
+  wire                b_known;
+  wire                b_error;
 
-  reg               bev_valid_reg;
-  reg  [    CW-1:0] bev_code_reg;
-  reg  [    AW-1:0] bev_addr_reg;
-  reg               tmo_valid_reg;
-  reg  [    AW-1:0] tmo_addr_reg;
-  reg               rec_done_reg;
-  reg               rec_err_reg;
-  wire              orphaning;
+  reg                 bev_valid_reg;
+  reg  [      CW-1:0] bev_code_reg;
+  reg  [      AW-1:0] bev_addr_reg;
+  reg                 tmo_valid_reg;
+  reg  [      AW-1:0] tmo_addr_reg;
+  reg                 rec_done_reg;
+  reg                 rec_err_reg;
+  wire                orphaning;
 
   assign eng_rst_n = rst_n && engine_rst_n;
 
+  // store command queue
+  smn_dma_fifo #(
+      .WIDTH(ST_CMD_W),
+      .DEPTH(ST_CMD_DEPTH)
+  ) u_st_cmdq (
+      .clk(clk),
+      .rst_n(eng_rst_n),
+      .flush(abort),
+      .in_valid(st_valid && st_ready),
+      .in_ready(st_cmdq_ready),
+      .in_data({st_mem_addr, st_spad_addr, st_row_bytes, st_rows, st_mem_stride, st_spad_stride}),
+      .out_valid(st_cmd_valid),
+      .out_ready(st_cmd_take),
+      .out_data(st_cmd_data),
+      .count(unused_st_cmd_count)
+  );
+
+  assign {st_cmd_mem_addr, st_cmd_spad_addr, st_cmd_row_bytes, st_cmd_rows, st_cmd_mem_stride,
+      st_cmd_spad_stride} = st_cmd_data;
+  assign st_ready = st_cmdq_ready && eng_rst_n && !abort;
+  assign st_cmd_take = st_cmd_valid && gen_ready && !abort;
+
   smn_dma_burst #(
-      .ROW_W(16)
+      .ROW_W(16),
+      .CHAIN(1)
   ) u_st_burst (
       .clk            (clk),
       .rst_n          (eng_rst_n),
       .flush          (abort),
-      .cmd_valid      (st_valid && !abort),
+      .cmd_valid      (st_cmd_valid && !abort),
       .cmd_ready      (gen_ready),
-      .cmd_mem_addr   (st_mem_addr),
-      .cmd_spad_addr  (st_spad_addr),
-      .cmd_row_bytes  (st_row_bytes),
-      .cmd_rows       (st_rows),
-      .cmd_mem_stride (st_mem_stride),
-      .cmd_spad_stride(st_spad_stride),
+      .cmd_mem_addr   (st_cmd_mem_addr),
+      .cmd_spad_addr  (st_cmd_spad_addr),
+      .cmd_row_bytes  (st_cmd_row_bytes),
+      .cmd_rows       (st_cmd_rows),
+      .cmd_mem_stride (st_cmd_mem_stride),
+      .cmd_spad_stride(st_cmd_spad_stride),
       .burst_valid    (gen_valid),
       .burst_ready    (gen_take),
       .burst_mem_addr (gen_addr),
@@ -233,8 +274,6 @@ module smn_dma_wr (
       .burst_last     (gen_last),
       .busy           (gen_busy)
   );
-
-  assign st_ready = gen_ready && !abort;
 
   // scratchpad reads, one slot of the ring reserved for each
   assign ring_room = ((reserve_ptr_reg - send_ptr_reg) != RING[PTR_W-1:0]);
@@ -249,8 +288,12 @@ module smn_dma_wr (
       reader_active_reg <= 1'b0;
       reader_left_reg <= 4'd0;
       latency_reg <= {LAT{1'b0}};
+      command_end_reg <= {LAT{1'b0}};
     end else begin
       latency_reg <= {latency_reg[LAT-2:0], reader_handshake};
+      command_end_reg <= {
+        command_end_reg[LAT-2:0], reader_handshake && reader_last_reg && reader_left_reg == 4'd1
+      };
       if (gen_take) begin
         reader_active_reg <= 1'b1;
         reader_left_reg   <= gen_beats;
@@ -266,12 +309,16 @@ module smn_dma_wr (
   always @(posedge clk) begin
     if (gen_take) begin
       reader_spad_reg <= gen_spad;
+      reader_last_reg <= gen_last;
     end else if (reader_handshake) begin
       reader_spad_reg <= reader_spad_reg + {{(SAW - 6) {1'b0}}, 6'd32};
     end
   end
 
   assign beat_returns = latency_reg[LAT-1] && spr_rsp_valid;
+
+  // the last beat of a store is out of the scratchpad
+  assign st_read_done = beat_returns && command_end_reg[LAT-1] && !abort;
 
   smn_dma_fifo #(
       .WIDTH(PEND_W),
@@ -639,7 +686,7 @@ module smn_dma_wr (
   assign ev_codes = {`SMN_EV_AXI_TIMEOUT, bev_code_reg};
   assign ev_addrs = {tmo_addr_reg, bev_addr_reg};
 
-  assign idle = !gen_busy && !pend_valid && !reader_active_reg && (latency_reg == {LAT{1'b0}}) &&
+  assign idle = !st_cmd_valid && !gen_busy && !pend_valid && !reader_active_reg && (latency_reg == {LAT{1'b0}}) &&
       (reserve_ptr_reg == issue_ptr_reg) && !(aw_valid_reg && !aw_cancel_reg) && (q_live == 2'd0) && !bev_valid_reg && !tmo_valid_reg;
 
 endmodule

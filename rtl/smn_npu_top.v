@@ -208,6 +208,7 @@ module smn_npu_top #(
   wire [                  31:0] st_mem_stride;
   wire [               SAW-1:0] st_spad_stride;
   wire                          st_done;
+  wire                          dma_st_read_done;
 
   // weight prefetch
   wire                          wt_valid;
@@ -703,6 +704,7 @@ module smn_npu_top #(
       .st_rows         (st_rows),
       .st_mem_stride   (st_mem_stride),
       .st_spad_stride  (st_spad_stride),
+      .st_read_done    (dma_st_read_done),
       .st_done         (st_done),
       .wt_valid        (wt_valid),
       .wt_ready        (wt_ready),
@@ -733,7 +735,8 @@ module smn_npu_top #(
       .ev_valid        (ev_valid[EV_DMA]),
       .ev_code         (ev_code[EV_DMA*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit         (ev_unit[EV_DMA*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr         (ev_addr[EV_DMA*AW+:AW])
+      .ev_addr         (ev_addr[EV_DMA*AW+:AW]),
+      .ev_ready        (1'b1)
   );
 
   smn_spad #(

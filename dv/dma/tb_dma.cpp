@@ -115,6 +115,14 @@ struct WriteResponse {
   bool orphan = false;
 };
 
+// an address handshake and the transactions then in flight, itself included
+struct Issue {
+  uint64_t cycle;
+  unsigned id;
+  uint64_t address;
+  unsigned in_flight;
+};
+
 struct Event {
   unsigned code;
   uint64_t address;
@@ -133,6 +141,8 @@ struct SlaveConfig {
   unsigned read_error = 0;
   unsigned write_error = 0;
   unsigned late_error_last = 0;
+  // an error write response waits for a read beat that raises an event
+  bool pair_errors = false;
 };
 
 struct LoadCommand {
@@ -187,6 +197,12 @@ class Harness {
   bool abort = false;
   bool hold_wready = false;
   uint32_t timeout = 0;
+  // the error manager holds ev_ready low for stretches of up to ev_hold_max cycles
+  unsigned ev_hold_chance = 0;
+  unsigned ev_hold_max = 0;
+  bool ev_block = false;
+  // scratchpad bytes of a store are overwritten once st_read_done has released them
+  bool scramble_released = false;
 
   uint64_t cycle() const { return bench_.cycle(); }
   bool running() const { return bench_.running() && report_->ok(); }
@@ -243,6 +259,7 @@ class Harness {
            pf_active_.empty() && records_active_.empty();
   }
   bool idle() const { return dut_->idle; }
+  bool event_shown() const { return dut_->ev_valid; }
   unsigned reads_out() const { return reads_out_; }
   unsigned writes_out() const { return writes_out_; }
   unsigned max_reads() const { return max_reads_; }
@@ -254,6 +271,21 @@ class Harness {
   uint64_t blocks_ok() const { return blocks_ok_; }
   uint64_t fetch_beats() const { return fetch_beats_; }
   uint64_t records_done() const { return records_done_; }
+  uint64_t store_reads_done() const { return store_reads_done_; }
+  uint64_t error_pairs() const { return error_pairs_; }
+  uint64_t events_held() const { return events_held_; }
+  const std::vector<std::pair<uint64_t, Event>>& event_log() const { return event_log_; }
+  const std::vector<Issue>& ar_log() const { return ar_log_; }
+  const std::vector<Issue>& aw_log() const { return aw_log_; }
+  const std::vector<uint64_t>& ld_accepts() const { return ld_accepts_; }
+  const std::vector<uint64_t>& st_accepts() const { return st_accepts_; }
+  void log_bus(bool on) {
+    log_bus_ = on;
+    ar_log_.clear();
+    aw_log_.clear();
+    ld_accepts_.clear();
+    st_accepts_.clear();
+  }
   unsigned orphans_seen() const { return orphans_seen_; }
   const std::vector<Event>& events() const { return events_; }
   std::multiset<Event>& expected_events() { return expected_; }
@@ -275,6 +307,21 @@ class Harness {
     withhold_write_id_ = static_cast<int>(id);
     withhold_delay_ = delay;
     withheld_address_ = ~0ull;
+  }
+  // the next response on the identifier comes exactly delay cycles after its
+  // address handshake, which times it out only when expected
+  void respond_at(unsigned id, bool write, uint64_t delay, bool times_out) {
+    if (write) {
+      withhold_write(id, delay);
+    } else {
+      withhold_read(id, delay);
+    }
+    withhold_from_address_ = write;
+    withhold_times_out_ = times_out;
+  }
+  void respond_normally() {
+    withhold_from_address_ = false;
+    withhold_times_out_ = true;
   }
   bool withheld_timed_out() const {
     return withheld_address_ != ~0ull && timed_out_.count(withheld_address_) != 0;
@@ -326,6 +373,7 @@ class Harness {
     spad_reads_.clear();
     r_valid_ = false;
     b_valid_ = false;
+    ev_waiting_ = false;
     ar_presented_ = false;
     aw_presented_ = false;
     ar_cancelled_ = false;
@@ -387,6 +435,7 @@ class Harness {
     dut_->spw_req_ready = 0;
     dut_->spr_req_ready = 0;
     dut_->spr_rsp_valid = 0;
+    dut_->ev_ready = 1;
   }
 
   void forget_commands() {
@@ -403,6 +452,9 @@ class Harness {
     pf_queue_.clear();
     records_.clear();
     block_index_ = 0;
+    store_read_beats_.clear();
+    returned_beats_ = 0;
+    store_beats_released_ = 0;
   }
 
   void check_reset_quiet() {
@@ -471,11 +523,22 @@ class Harness {
       dut_->m_axi_rlast = burst.sent + 1 == burst.beats;
     }
 
+    bool r_event = false;
+    if (r_valid_) {
+      const ReadBurst& burst = reads_[r_id_].front();
+      bool earlier = false;
+      for (unsigned i = 0; i < burst.sent; ++i) earlier |= burst.resp[i] != kOkay;
+      r_event = !burst.orphan && !earlier && burst.resp[burst.sent] != kOkay;
+    }
     if (!b_valid_ && !random_.chance(slave.stall)) {
       std::vector<unsigned> ready;
-      for (auto& entry : bresp_)
-        if (!entry.second.empty() && entry.second.front().ready_at <= cycle())
-          ready.push_back(entry.first);
+      for (auto& entry : bresp_) {
+        if (entry.second.empty() || entry.second.front().ready_at > cycle()) continue;
+        const WriteResponse& response = entry.second.front();
+        bool wait_pair = slave.pair_errors && !r_event && response.resp != kOkay &&
+                         !response.orphan && cycle() < response.ready_at + 400;
+        if (!wait_pair) ready.push_back(entry.first);
+      }
       if (!ready.empty()) {
         b_id_ = ready[random_.below(ready.size())];
         b_valid_ = true;
@@ -486,6 +549,14 @@ class Harness {
       dut_->m_axi_bid = b_id_;
       dut_->m_axi_bresp = bresp_[b_id_].front().resp;
     }
+
+    // error manager
+    if (ev_hold_left_ > 0) {
+      --ev_hold_left_;
+    } else if (ev_hold_chance && random_.chance(ev_hold_chance)) {
+      ev_hold_left_ = 1 + random_.below(ev_hold_max);
+    }
+    dut_->ev_ready = !ev_block && ev_hold_left_ == 0;
 
     // scratchpad
     dut_->spw_req_ready = spad_up && random_.chance(spad_ready);
@@ -549,7 +620,7 @@ class Harness {
     }
   }
 
-  // a block with a failed read gets no pulse and no crc event
+  // a block with a failed read gets no pulse and no crc, tag or length event
   void mark_weight_errors(const ReadBurst& burst) {
     if (std::all_of(burst.resp.begin(), burst.resp.end(), [](int resp) { return resp == kOkay; }))
       return;
@@ -557,7 +628,13 @@ class Harness {
       uint64_t size = uint64_t(command.blocks) * (command.payload + 32);
       if (burst.address >= command.mem && burst.address < command.mem + size) {
         unsigned block = (burst.address - command.mem) / (command.payload + 32);
-        if (command.fault[block] == 0) command.fault[block] = 4;
+        uint64_t header = command.mem + uint64_t(block) * (command.payload + 32);
+        int fault = command.fault[block];
+        if (fault == 1 || fault == 2 || fault == 3) {
+          auto found = expected_.find({fault == 1 ? kEvCrc : kEvTag, header});
+          if (found != expected_.end()) expected_.erase(found);
+        }
+        if (fault != 4) command.fault[block] = 4;
       }
     }
   }
@@ -618,9 +695,11 @@ class Harness {
         burst.ready_at = now + withhold_delay_;
         withheld_read_ = burst.address;
         withheld_address_ = burst.address;
-        withheld_all_.insert(burst.address);
         withhold_read_id_ = -1;
-        expected_.insert({kEvTimeout, burst.address});
+        if (withhold_times_out_) {
+          withheld_all_.insert(burst.address);
+          expected_.insert({kEvTimeout, burst.address});
+        }
       } else if (!burst.orphan &&
                  std::any_of(burst.resp.begin(), burst.resp.end(),
                              [](int resp) { return resp != kOkay; })) {
@@ -631,8 +710,21 @@ class Harness {
       reads_[burst.id].push_back(burst);
       ++reads_out_;
       max_reads_ = std::max(max_reads_, reads_out_);
+      if (log_bus_) ar_log_.push_back({now, burst.id, burst.address, reads_out_});
       report_->check(reads_out_ <= kMaxOutstanding, "more than 32 reads outstanding");
     }
+
+    // error responses that raise events, on both channels in one cycle
+    bool r_event = false;
+    if (dut_->m_axi_rvalid && dut_->m_axi_rready) {
+      const ReadBurst& burst = reads_[r_id_].front();
+      bool earlier = false;
+      for (unsigned i = 0; i < burst.sent; ++i) earlier |= burst.resp[i] != kOkay;
+      r_event = !burst.orphan && !earlier && burst.resp[burst.sent] != kOkay;
+    }
+    if (r_event && dut_->m_axi_bvalid && dut_->m_axi_bready && b_id_ == kIdStore &&
+        !bresp_[b_id_].front().orphan && bresp_[b_id_].front().resp != kOkay)
+      ++error_pairs_;
 
     // read data
     if (dut_->m_axi_rvalid && dut_->m_axi_rready) {
@@ -683,6 +775,7 @@ class Harness {
       aw_order_.push_back(burst);
       ++writes_out_;
       max_writes_ = std::max(max_writes_, writes_out_);
+      if (log_bus_) aw_log_.push_back({now, burst.id, burst.address, writes_out_});
       report_->check(writes_out_ <= kMaxOutstanding, "more than 32 writes outstanding");
     }
 
@@ -719,10 +812,10 @@ class Harness {
           response.orphan = aw_pending_orphan_.front() || burst.orphan;
           aw_pending_orphan_.pop_front();
           if (withhold_write_id_ == static_cast<int>(burst.id)) {
-            response.ready_at = now + withhold_delay_;
+            response.ready_at = (withhold_from_address_ ? burst.issued_at : now) + withhold_delay_;
             withheld_address_ = burst.address;
             withhold_write_id_ = -1;
-            expected_.insert({kEvTimeout, burst.address});
+            if (withhold_times_out_) expected_.insert({kEvTimeout, burst.address});
           } else if (!response.orphan && response.resp != kOkay && burst.id == kIdStore) {
             expected_.insert(
                 {response.resp == kDecerr ? kEvWrDecerr : kEvWrSlverr, burst.address});
@@ -789,7 +882,10 @@ class Harness {
     if (dut_->spr_req_valid && dut_->spr_req_ready) {
       spad_reads_.push_back({now + kSpadLatency, dut_->spr_req_addr});
     }
-    if (!spad_reads_.empty() && spad_reads_.front().first == now) spad_reads_.pop_front();
+    if (!spad_reads_.empty() && spad_reads_.front().first == now) {
+      spad_reads_.pop_front();
+      ++returned_beats_;
+    }
   }
 
   uint8_t spad_byte(uint32_t address) const {
@@ -800,6 +896,7 @@ class Harness {
   void observe_commands() {
     // acceptance
     if (dut_->ld_valid && dut_->ld_ready) {
+      if (log_bus_) ld_accepts_.push_back(cycle());
       loads_active_.push_back(loads_.front());
       loads_.pop_front();
     }
@@ -815,6 +912,34 @@ class Harness {
         }
       stores_active_.push_back({command, image});
       stores_.pop_front();
+      if (log_bus_) st_accepts_.push_back(cycle());
+      uint64_t before = store_read_beats_.empty() ? store_beats_released_
+                                                  : store_read_beats_.back().first;
+      store_read_beats_.push_back({before + uint64_t(command.rows) * (command.row_bytes / kBeat),
+                                   command});
+    }
+
+    // the scratchpad range of the oldest store is released once its last beat is read
+    if (dut_->st_read_done) {
+      if (store_read_beats_.empty()) {
+        report_->fail("st_read_done with no store at cycle %" PRIu64, cycle());
+      } else {
+        auto released = store_read_beats_.front();
+        store_read_beats_.pop_front();
+        report_->check(returned_beats_ == released.first,
+                       "st_read_done at cycle %" PRIu64 " after %" PRIu64
+                       " scratchpad beats, expected %" PRIu64,
+                       cycle(), returned_beats_, released.first);
+        store_beats_released_ = released.first;
+        ++store_reads_done_;
+        if (scramble_released) {
+          const LoadCommand& command = released.second;
+          for (uint32_t row = 0; row < command.rows; ++row)
+            for (uint32_t byte = 0; byte < command.row_bytes; ++byte)
+              spad_[(command.spad + row * command.spad_stride + byte) & 0xfffff] =
+                  static_cast<uint8_t>(random_.next());
+        }
+      }
     }
     if (dut_->wt_valid && dut_->wt_ready) {
       weights_active_.push_back(weights_.front());
@@ -868,6 +993,8 @@ class Harness {
       if (stores_active_.empty()) {
         report_->fail("st_done with no store at cycle %" PRIu64, cycle());
       } else {
+        report_->check(store_read_beats_.size() < stores_active_.size(),
+                       "st_done at cycle %" PRIu64 " before the store's st_read_done", cycle());
         auto& entry = stores_active_.front();
         const LoadCommand& command = entry.first;
         if (check_data_) {
@@ -979,9 +1106,23 @@ class Harness {
   }
 
   void observe_events() {
+    // an event stays unchanged until it is taken, and the unit is not idle meanwhile
+    bool was_waiting = ev_waiting_;
+    if (ev_waiting_) {
+      report_->check(dut_->ev_valid && dut_->ev_code == ev_held_.code &&
+                         dut_->ev_addr == ev_held_.address,
+                     "event 0x%02x at 0x%010" PRIx64 " changed before it was taken at cycle %" PRIu64,
+                     ev_held_.code, ev_held_.address, cycle());
+    }
+    ev_waiting_ = dut_->ev_valid && !dut_->ev_ready;
     if (!dut_->ev_valid) return;
+    report_->check(!dut_->idle, "idle with an event held at cycle %" PRIu64, cycle());
+    ev_held_ = Event{dut_->ev_code, dut_->ev_addr};
+    if (!dut_->ev_ready) return;
     report_->check(dut_->ev_unit == kUnitDma, "event unit %u", dut_->ev_unit);
     Event event{dut_->ev_code, dut_->ev_addr};
+    if (was_waiting) ++events_held_;
+    event_log_.push_back({cycle(), event});
     events_.push_back(event);
     if (event.code == kEvWrSlverr || event.code == kEvWrDecerr) {
       auto found = unposted_.find(event.address);
@@ -1004,8 +1145,10 @@ class Harness {
         report_->fail("time-out at 0x%010" PRIx64 " of no outstanding transaction", event.address);
       } else {
         uint64_t age = cycle() - issued;
-        report_->check(age >= timeout && age <= timeout + 64,
+        // a held event may wait in the queue for the error manager
+        report_->check(age >= timeout && (ev_hold_chance || ev_block || age <= timeout + 64),
                        "time-out at 0x%010" PRIx64 " after %" PRIu64 " cycles", event.address, age);
+        timeout_ages_.push_back(age);
         if (!expected_.count(event)) expected_.insert(event);
       }
       // the transaction is an orphan from now on
@@ -1058,6 +1201,8 @@ class Harness {
   uint64_t r_beats_ = 0;
   uint64_t w_beats_ = 0;
   int withhold_read_id_ = -1;
+  bool withhold_from_address_ = false;
+  bool withhold_times_out_ = true;
   int withhold_write_id_ = -1;
   uint64_t withhold_delay_ = 0;
   uint64_t withheld_read_ = ~0ull;
@@ -1093,6 +1238,24 @@ class Harness {
   std::vector<Event> events_;
   std::multiset<Event> expected_;
   std::multimap<uint64_t, uint64_t> unposted_;
+  unsigned ev_hold_left_ = 0;
+  bool ev_waiting_ = false;
+  Event ev_held_{0, 0};
+  uint64_t events_held_ = 0;
+  std::vector<std::pair<uint64_t, Event>> event_log_;
+  uint64_t error_pairs_ = 0;
+  std::deque<std::pair<uint64_t, LoadCommand>> store_read_beats_;
+  uint64_t returned_beats_ = 0;
+  uint64_t store_beats_released_ = 0;
+  uint64_t store_reads_done_ = 0;
+  bool log_bus_ = false;
+  std::vector<Issue> ar_log_;
+  std::vector<Issue> aw_log_;
+  std::vector<uint64_t> ld_accepts_;
+  std::vector<uint64_t> st_accepts_;
+
+ public:
+  std::vector<uint64_t> timeout_ages_;
 
  public:
   bool check_data_ = true;
@@ -1148,7 +1311,8 @@ class Shapes {
 
 // weight blocks laid into memory, headers and zlib crc included
 WeightCommand make_weights(Harness& harness, uint64_t mem, uint32_t spad, unsigned blocks,
-                           uint32_t payload, uint16_t tag, unsigned fault_percent) {
+                           uint32_t payload, uint16_t tag, unsigned fault_percent,
+                           int only_fault = 0) {
   Random& random = harness.random();
   // the block index runs on from the command's first block and wraps at 16 bits
   uint16_t first_block = random.chance(20) ? static_cast<uint16_t>(0x10000 - random.below(4))
@@ -1162,7 +1326,7 @@ WeightCommand make_weights(Harness& harness, uint64_t mem, uint32_t spad, unsign
     crc = crc32(crc, bytes.data(), bytes.size());
     uint32_t length = payload;
     uint32_t tag_word = (uint32_t(tag) << 16) | static_cast<uint16_t>(first_block + block);
-    int fault = random.chance(fault_percent) ? 1 + random.below(3) : 0;
+    int fault = random.chance(fault_percent) ? (only_fault ? only_fault : 1 + random.below(3)) : 0;
     if (fault == 2) tag_word ^= 1u << random.below(32);
     if (fault == 3) length += 32 * (1 + random.below(4));
     uint32_t words[8] = {length, tag_word, crc, 0, 0, 0, 0, 0};
@@ -1514,6 +1678,11 @@ void test_timeout(Harness& harness) {
   harness.record(make_record(random));
   drain(harness, 20000);
   harness.report().check(harness.orphans_seen() >= 4, "%u time-outs", harness.orphans_seen());
+  const auto& ages = harness.timeout_ages_;
+  if (!ages.empty())
+    std::printf("time-out events %zu to %zu cycles after the address handshake, limit %u\n",
+                size_t(*std::min_element(ages.begin(), ages.end())),
+                size_t(*std::max_element(ages.begin(), ages.end())), harness.timeout);
   harness.finish_checks();
 }
 
@@ -1538,6 +1707,366 @@ void test_reset(Harness& harness) {
   harness.finish_checks();
 }
 
+
+// transfers of whole 8-beat bursts, each in memory of its own
+LoadCommand stream_command(Random& random, uint64_t mem, uint32_t spad) {
+  LoadCommand command;
+  command.row_bytes = 256 * (1 + random.below(8));
+  command.rows = 1 + random.below(4);
+  command.mem_stride = command.row_bytes + 256 * random.below(4);
+  command.spad_stride = command.row_bytes;
+  command.mem = mem;
+  command.spad = spad;
+  return command;
+}
+
+// the data channel's rate over the window, and as many transactions in flight
+// at the first burst of each command as at any other burst
+void check_stream(Harness& harness, const char* kind, const std::vector<Issue>& issues,
+                  const std::vector<LoadCommand>& commands, uint64_t window_start,
+                  uint64_t window_end, uint64_t beats, double want_rate, unsigned want_in_flight) {
+  Report& report = harness.report();
+  double cycles = double(window_end - window_start);
+  double rate = cycles > 0 ? double(beats) / cycles : 0.0;
+  std::set<uint64_t> firsts;
+  for (auto& command : commands) firsts.insert(command.mem);
+  unsigned boundaries = 0;
+  unsigned fewest = kMaxOutstanding;
+  unsigned fewest_inner = kMaxOutstanding;
+  double total = 0;
+  unsigned counted = 0;
+  for (auto& issue : issues) {
+    if (issue.cycle < window_start || issue.cycle > window_end) continue;
+    total += issue.in_flight;
+    ++counted;
+    if (firsts.count(issue.address)) {
+      ++boundaries;
+      fewest = std::min(fewest, issue.in_flight);
+    } else {
+      fewest_inner = std::min(fewest_inner, issue.in_flight);
+    }
+  }
+  std::printf("%s stream: %u command boundaries in %.0f cycles, %.3f beats per cycle, "
+              "%.2f in flight on average, fewest %u at a command's first burst and %u at "
+              "the others\n",
+              kind, boundaries, cycles, rate, counted ? total / counted : 0.0, fewest,
+              fewest_inner);
+  report.check(boundaries >= 10, "%s stream: only %u command boundaries in the window", kind,
+               boundaries);
+  report.check(rate >= want_rate, "%s stream: %.3f beats per cycle across command boundaries",
+               kind, rate);
+  report.check(fewest + 1 >= fewest_inner && fewest >= want_in_flight,
+               "%s stream: %u in flight at the first burst of a command, %u at the others", kind,
+               fewest, fewest_inner);
+}
+
+// back-to-back loads at 200 cycles keep 32 reads in flight across command boundaries
+void test_load_stream(Harness& harness) {
+  Random& random = harness.random();
+  harness.spad_ready = 100;
+  harness.slave = SlaveConfig{200, 200, 0, 0, 0, 0};
+  std::vector<LoadCommand> commands;
+  uint64_t mem = kLoadBase;
+  uint32_t spad_next = 0;
+  for (unsigned i = 0; i < 40; ++i) {
+    LoadCommand command = stream_command(random, mem, kLoadSpad + spad_next);
+    mem += uint64_t(command.rows) * command.mem_stride + 4096;
+    spad_next = (spad_next + command.rows * command.row_bytes) % 0x30000;
+    commands.push_back(command);
+  }
+  harness.log_bus(true);
+  for (auto& command : commands) harness.load(command);
+  harness.wait([&] { return harness.ld_accepts().size() >= 4; }, 20, "four loads taken");
+  const auto& accepts = harness.ld_accepts();
+  if (accepts.size() >= 4)
+    harness.report().check(accepts[3] - accepts[0] <= 4,
+                           "the first four loads were taken over %" PRIu64 " cycles",
+                           accepts[3] - accepts[0]);
+  std::vector<uint64_t> beats_at;
+  uint64_t start = harness.cycle();
+  while (harness.running() && harness.loads_done() < commands.size() &&
+         harness.cycle() < start + 100000) {
+    beats_at.push_back(harness.r_beats());
+    harness.step();
+  }
+  const auto& issues = harness.ar_log();
+  if (harness.report().check(!issues.empty() && !accepts.empty(), "no read was issued")) {
+    uint64_t window_start = accepts.front() + 300;
+    uint64_t window_end = issues.back().cycle;
+    if (harness.report().check(window_end > window_start + 1000 && window_end < start + beats_at.size(),
+                               "load stream window %" PRIu64 " to %" PRIu64, window_start,
+                               window_end))
+      check_stream(harness, "load", issues, commands, window_start, window_end,
+                   beats_at[window_end - start] - beats_at[window_start - start], 0.95,
+                   kMaxOutstanding - 1);
+  }
+  drain(harness, 20000);
+  harness.report().check(harness.loads_done() == commands.size(), "loads done %" PRIu64,
+                         harness.loads_done());
+  harness.finish_checks();
+}
+
+// back-to-back stores keep one beat per cycle at 200 cycles, which takes
+// about 27 writes in flight, and keep 32 in flight at 300 cycles, both
+// across command boundaries
+void test_store_stream(Harness& harness) {
+  Random& random = harness.random();
+  harness.spad_ready = 100;
+  const unsigned latencies[2] = {200, 300};
+  unsigned total = 0;
+  for (unsigned pass = 0; pass < 2 && harness.running(); ++pass) {
+    harness.slave = SlaveConfig{latencies[pass], latencies[pass], 0, 0, 0, 0};
+    std::vector<LoadCommand> commands;
+    uint64_t mem = store_base();
+    uint32_t spad_next = 0;
+    for (unsigned i = 0; i < 40; ++i) {
+      LoadCommand command = stream_command(random, mem, kStoreSpad + spad_next);
+      mem += uint64_t(command.rows) * command.mem_stride + 4096;
+      spad_next = (spad_next + command.rows * command.row_bytes) % 0x30000;
+      commands.push_back(command);
+    }
+    total += commands.size();
+    harness.log_bus(true);
+    for (auto& command : commands) harness.store(command);
+    harness.wait([&] { return harness.st_accepts().size() >= 4; }, 20, "four stores taken");
+    const auto& accepts = harness.st_accepts();
+    if (accepts.size() >= 4)
+      harness.report().check(accepts[3] - accepts[0] <= 4,
+                             "the first four stores were taken over %" PRIu64 " cycles",
+                             accepts[3] - accepts[0]);
+    std::vector<uint64_t> beats_at;
+    uint64_t start = harness.cycle();
+    while (harness.running() && harness.stores_done() < total && harness.cycle() < start + 100000) {
+      beats_at.push_back(harness.w_beats());
+      harness.step();
+    }
+    const auto& issues = harness.aw_log();
+    if (harness.report().check(!issues.empty() && !accepts.empty(), "no write was issued")) {
+      uint64_t window_start = accepts.front() + 300;
+      uint64_t window_end = issues.back().cycle;
+      std::printf("latency %u: ", latencies[pass]);
+      if (harness.report().check(
+              window_end > window_start + 1000 && window_end < start + beats_at.size(),
+              "store stream window %" PRIu64 " to %" PRIu64, window_start, window_end))
+        check_stream(harness, "store", issues, commands, window_start, window_end,
+                     beats_at[window_end - start] - beats_at[window_start - start],
+                     pass == 0 ? 0.95 : 0.0, pass == 0 ? 0 : kMaxOutstanding - 1);
+    }
+    drain(harness, 20000);
+  }
+  harness.report().check(harness.stores_done() == total, "stores done %" PRIu64,
+                         harness.stores_done());
+  harness.report().check(harness.store_reads_done() == total, "scratchpad releases %" PRIu64,
+                         harness.store_reads_done());
+  harness.finish_checks();
+}
+
+// a load that arrives while a long weight prefetch streams issues all its
+// bursts before the prefetch issues another
+void test_load_priority(Harness& harness) {
+  Random& random = harness.random();
+  harness.spad_ready = 100;
+  for (unsigned round = 0; round < 3 && harness.running(); ++round) {
+    harness.slave = SlaveConfig{200, 200, round == 2 ? 10u : 0u, 0, 0, 0};
+    harness.log_bus(true);
+    harness.weight(make_weights(harness, kWeightBase + 0x1000000ull * round, kWeightSpad, 12, 4096,
+                                static_cast<uint16_t>(0x3c00 + round), 0));
+    harness.run(500 + random.below(400));
+    LoadCommand command{kLoadBase + 0x100000ull * round, kLoadSpad, 1024, 4 + random.below(4),
+                        2048, 1024};
+    harness.load(command);
+    uint64_t loads = harness.loads_done();
+    harness.wait([&] { return harness.loads_done() > loads; }, 20000, "priority load done");
+    drain(harness, 40000);
+
+    const auto& issues = harness.ar_log();
+    const auto& accepts = harness.ld_accepts();
+    if (!harness.report().check(accepts.size() == 1, "%zu loads taken", accepts.size())) continue;
+    uint64_t taken = accepts.front();
+    std::vector<uint64_t> load_issues;
+    for (auto& issue : issues)
+      if (issue.id == kIdLoad) load_issues.push_back(issue.cycle);
+    unsigned bursts = command.rows * (command.row_bytes / 256);
+    if (!harness.report().check(load_issues.size() == bursts, "%zu load bursts, expected %u",
+                                load_issues.size(), bursts))
+      continue;
+    unsigned weights_before = 0;
+    unsigned weights_between = 0;
+    unsigned weights_after = 0;
+    for (auto& issue : issues) {
+      if (issue.id != kIdWeight) continue;
+      if (issue.cycle < taken) ++weights_before;
+      else if (issue.cycle > load_issues.front() && issue.cycle < load_issues.back()) ++weights_between;
+      else if (issue.cycle > load_issues.back()) ++weights_after;
+    }
+    std::printf("round %u: load taken at %" PRIu64 ", its %u bursts issued from %" PRIu64
+                " to %" PRIu64 ", weight bursts %u before, %u between, %u after\n",
+                round, taken, bursts, load_issues.front(), load_issues.back(), weights_before,
+                weights_between, weights_after);
+    harness.report().check(weights_before >= kMaxOutstanding,
+                           "only %u weight bursts before the load", weights_before);
+    harness.report().check(weights_after > 0, "the weight prefetch ended before the load");
+    harness.report().check(load_issues.front() <= taken + 40,
+                           "first load burst %" PRIu64 " cycles after the load was taken",
+                           load_issues.front() - taken);
+    harness.report().check(weights_between == 0, "%u weight bursts among the load's bursts",
+                           weights_between);
+  }
+  harness.finish_checks();
+}
+
+// st_read_done comes once per store in order, after its last scratchpad beat
+// and before st_done, and the scratchpad range is free from then on
+void test_store_release(Harness& harness) {
+  Random& random = harness.random();
+  harness.scramble_released = true;
+  const unsigned count = 40;
+  uint32_t spad_next = 0;
+  for (unsigned i = 0; i < count; ++i) {
+    LoadCommand command;
+    command.row_bytes = 32 * (1 + random.below(24));
+    command.rows = 1 + random.below(4);
+    command.spad_stride = command.row_bytes + 32 * random.below(3);
+    command.mem_stride = command.row_bytes + 32 * random.below(200);
+    command.spad = kStoreSpad + spad_next;
+    spad_next += command.rows * command.spad_stride;
+    uint64_t offset = align(random.next() % 0x400000);
+    if (random.chance(40)) offset = (offset | 0xfff) - 32 * random.below(4) - 31;
+    command.mem = store_base() + align(offset);
+    harness.store(command);
+  }
+  harness.report().check(spad_next <= 0x40000, "store ranges overlap");
+  drain(harness, 400000);
+  harness.report().check(harness.stores_done() == count, "stores done %" PRIu64,
+                         harness.stores_done());
+  harness.report().check(harness.store_reads_done() == count, "scratchpad releases %" PRIu64,
+                         harness.store_reads_done());
+  harness.finish_checks();
+}
+
+// events that meet are each reported once while ev_ready is held low for
+// random stretches, and a held event keeps the unit from idle
+void test_events(Harness& harness) {
+  harness.ev_hold_chance = 4;
+  harness.ev_hold_max = 80;
+  harness.slave.read_error = 6;
+  harness.slave.write_error = 25;
+  harness.slave.pair_errors = true;
+  harness.check_data_ = false;
+  mixed_traffic(harness, 30, 40, 12, 20, 6, 30);
+  drain(harness, 400000);
+  harness.finish_checks();
+
+  // runs of events taken in consecutive cycles
+  const auto& log = harness.event_log();
+  size_t longest = 0;
+  for (size_t i = 0; i < log.size();) {
+    size_t j = i + 1;
+    while (j < log.size() && log[j].first == log[j - 1].first + 1) ++j;
+    longest = std::max(longest, j - i);
+    i = j;
+  }
+  std::printf("%zu events, %" PRIu64 " held before they were taken, %" PRIu64
+              " cycles with error responses on both channels, longest run %zu\n",
+              log.size(), harness.events_held(), harness.error_pairs(), longest);
+  harness.report().check(harness.error_pairs() > 0, "no cycle with two error responses");
+  harness.report().check(harness.events_held() > 10, "only %" PRIu64 " events were held",
+                         harness.events_held());
+
+  // crc mismatches and write error responses held together with a load behind
+  // them, while ev_ready stays low
+  harness.slave = SlaveConfig{50, 100, 0, 0, 100, 0};
+  harness.ev_hold_chance = 0;
+  harness.ev_block = true;
+  uint64_t loads = harness.loads_done();
+  size_t logged = harness.event_log().size();
+  harness.weight(make_weights(harness, kWeightBase + 0x4000000, kWeightSpad, 3, 512, 0x7e57, 100, 1));
+  uint32_t store_next = 0;
+  Shapes shapes(harness.random());
+  for (unsigned i = 0; i < 2; ++i)
+    harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+  harness.wait([&] { return harness.event_shown(); }, 2000, "first held event");
+  harness.load(LoadCommand{kLoadBase + 0x800000, kLoadSpad, 256, 1, 256, 256});
+  unsigned busy = 0;
+  unsigned shown = 0;
+  for (unsigned i = 0; i < 3000 && harness.running(); ++i) {
+    busy += !harness.idle();
+    shown += harness.event_shown();
+    harness.step();
+  }
+  harness.report().check(shown == 3000, "event shown in %u of 3000 cycles with ev_ready low",
+                         shown);
+  harness.report().check(busy == 3000, "idle in %u of 3000 cycles with an event held",
+                         3000 - busy);
+  harness.report().check(harness.loads_done() == loads, "ld_done passed a held event");
+  harness.report().check(harness.event_log().size() == logged, "an event was taken with ev_ready low");
+  harness.ev_block = false;
+  drain(harness, 20000);
+  harness.report().check(harness.loads_done() == loads + 1, "ld_done after the events");
+
+  // the held events leave in one run, crc and response events among them
+  const auto& held = harness.event_log();
+  bool crc = false;
+  bool response = false;
+  size_t run = 0;
+  for (size_t k = logged; k < held.size(); ++k) {
+    if (k > logged && held[k].first != held[k - 1].first + 1) break;
+    ++run;
+    crc |= held[k].second.code == kEvCrc;
+    response |= held[k].second.code == kEvWrSlverr || held[k].second.code == kEvWrDecerr;
+  }
+  std::printf("%zu events after the release, the first %zu in consecutive cycles\n",
+              held.size() - logged, run);
+  harness.report().check(crc && response && run >= 4,
+                         "held events left in a run of %zu, crc %d, write response %d", run, crc,
+                         response);
+  harness.finish_checks();
+}
+
+
+// a response on the bus exactly at the time-out is taken, one cycle later it is
+// an orphan's, for reads and writes
+void test_timeout_edge(Harness& harness) {
+  Random& random = harness.random();
+  harness.timeout = 300;
+  harness.slave = SlaveConfig{20, 40, 0, 0, 0, 0};
+  harness.spad_ready = 100;
+  for (unsigned round = 0; round < 4 && harness.running(); ++round) {
+    bool write = round & 1;
+    bool late = round & 2;
+    uint64_t delay = harness.timeout + (late ? 1 : 0);
+    unsigned orphans = harness.orphans_seen();
+    harness.respond_at(write ? kIdStore : kIdLoad, write, delay, late);
+    LoadCommand command{(write ? store_base() : kLoadBase + 0x10000ull * round) + 32 * random.below(64),
+                        write ? kStoreSpad : kLoadSpad, 32, 1, 32, 32};
+    if (write) {
+      harness.store(command);
+    } else {
+      harness.load(command);
+    }
+    harness.run(delay + 200);
+    harness.report().check(harness.orphans_seen() == orphans + (late ? 1 : 0),
+                           "%s response %" PRIu64 " cycles after its address: %u time-outs",
+                           write ? "write" : "read", delay, harness.orphans_seen() - orphans);
+    if (late) {
+      harness.abort = true;
+      harness.gate_open = false;
+      harness.wait([&] { return harness.idle(); }, 5000, "idle after the time-out");
+      harness.engine_reset();
+      harness.abort = false;
+      harness.gate_open = true;
+      harness.wait([&] { return !harness.orphans_pending(); }, 5000, "late response");
+    } else {
+      drain(harness, 5000);
+    }
+    harness.respond_normally();
+  }
+  harness.report().check(harness.loads_done() == 1 && harness.stores_done() == 1,
+                         "%" PRIu64 " loads and %" PRIu64 " stores done in time",
+                         harness.loads_done(), harness.stores_done());
+  harness.finish_checks();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1548,25 +2077,28 @@ int main(int argc, char** argv) {
   Harness harness(context.get(), dut.get(), &report);
 
   std::string test = plusarg_str(context.get(), "scenario", report.name().c_str());
+  const std::map<std::string, void (*)(Harness&)> scenarios = {
+      {"load", test_load},
+      {"store", test_store},
+      {"weight", test_weight},
+      {"outstanding", test_outstanding},
+      {"errors", test_errors},
+      {"timeout", test_timeout},
+      {"poison", test_poison},
+      {"reset", test_reset},
+      {"load_stream", test_load_stream},
+      {"store_stream", test_store_stream},
+      {"load_priority", test_load_priority},
+      {"store_release", test_store_release},
+      {"events", test_events},
+      {"timeout_edge", test_timeout_edge},
+  };
   harness.power_on();
-  if (test.find("load") != std::string::npos) {
-    test_load(harness);
-  } else if (test.find("store") != std::string::npos) {
-    test_store(harness);
-  } else if (test.find("weight") != std::string::npos) {
-    test_weight(harness);
-  } else if (test.find("outstanding") != std::string::npos) {
-    test_outstanding(harness);
-  } else if (test.find("errors") != std::string::npos) {
-    test_errors(harness);
-  } else if (test.find("timeout") != std::string::npos) {
-    test_timeout(harness);
-  } else if (test.find("poison") != std::string::npos) {
-    test_poison(harness);
-  } else if (test.find("reset") != std::string::npos) {
-    test_reset(harness);
+  auto scenario = scenarios.find(test);
+  if (scenario == scenarios.end()) {
+    report.fail("unknown scenario %s", test.c_str());
   } else {
-    report.fail("unknown test %s", test.c_str());
+    scenario->second(harness);
   }
   dut->final();
   return report.finish();

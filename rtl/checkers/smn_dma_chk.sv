@@ -79,12 +79,18 @@ module smn_dma_chk (
     input wire                    idle,
     input wire                    ld_done,
     input wire                    st_done,
+    input wire                    st_read_done,
     input wire                    rd_ld_done,
     input wire                    wr_st_done,
     input wire [             4:0] slot_pending,
     input wire                    ev_valid,
-    input wire [             2:0] ld_held_reg,
-    input wire [             2:0] st_held_reg
+    input wire                    ev_ready,
+    input wire [ `SMN_CODE_W-1:0] ev_code,
+    input wire [ `SMN_AXI_AW-1:0] ev_addr,
+    input wire [             5:0] ld_open_reg,
+    input wire [             5:0] st_open_reg,
+    input wire [             5:0] ld_held_reg,
+    input wire [             5:0] st_held_reg
 );
 
   localparam MAX_OUT = `SMN_MAX_OUTSTANDING;
@@ -106,12 +112,14 @@ module smn_dma_chk (
   reg  [7:0] w_beat_reg;
   reg  [2:0] rd_orphans_reg;
   reg  [1:0] wr_orphans_reg;
+  reg  [6:0] st_read_ahead_reg;
 
   wire       ar_new = m_axi_arvalid && !ar_held_reg;
   wire       aw_new = m_axi_awvalid && !aw_held_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      st_read_ahead_reg <= 7'd0;
       ar_held_reg <= 1'b0;
       aw_held_reg <= 1'b0;
       reads_reg <= 7'd0;
@@ -122,6 +130,11 @@ module smn_dma_chk (
       rd_orphans_reg <= 3'd0;
       wr_orphans_reg <= 2'd0;
     end else begin
+      if (!engine_rst_n || abort) begin
+        st_read_ahead_reg <= 7'd0;
+      end else begin
+        st_read_ahead_reg <= st_read_ahead_reg + {6'd0, st_read_done} - {6'd0, wr_st_done};
+      end
       rd_orphans_reg <= rd_orphans;
       wr_orphans_reg <= wr_orphans;
       ar_held_reg <= m_axi_arvalid && !m_axi_arready;
@@ -282,9 +295,33 @@ module smn_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_done || st_done |-> slot_pending == 5'd0 && !ev_valid && !abort);
   a_ld_held_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_done |-> ld_held_reg != 3'd7);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_done |-> ld_held_reg != 6'h3f);
   a_st_held_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_st_done |-> st_held_reg != 3'd7);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_st_done |-> st_held_reg != 6'h3f);
+  a_ld_held_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_held_reg <= ld_open_reg);
+  a_st_held_open :
+  assert property (@(posedge clk) disable iff (!rst_n) st_held_reg <= st_open_reg);
+  a_ld_open_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_valid && ld_ready |-> ld_open_reg != 6'h3f);
+  a_st_open_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) st_valid && st_ready |-> st_open_reg != 6'h3f);
+
+  // a store's scratchpad is released before its write responses are in
+  a_st_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n || abort)
+      wr_st_done |-> st_read_ahead_reg != 7'd0);
+
+  // an event is held until it is taken, and idle waits for it
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_code
+  ) && $stable(
+      ev_addr
+  ));
+  a_idle_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !ev_valid && slot_pending == 5'd0);
 
 endmodule
 
@@ -361,10 +398,16 @@ bind smn_dma smn_dma_chk u_dma_chk (
     .idle            (idle),
     .ld_done         (ld_done),
     .st_done         (st_done),
+    .st_read_done    (st_read_done),
     .rd_ld_done      (rd_ld_done),
     .wr_st_done      (wr_st_done),
     .slot_pending    (slot_pending),
     .ev_valid        (ev_valid),
+    .ev_ready        (ev_ready),
+    .ev_code         (ev_code),
+    .ev_addr         (ev_addr),
+    .ld_open_reg     (ld_open_reg),
+    .st_open_reg     (st_open_reg),
     .ld_held_reg     (ld_held_reg),
     .st_held_reg     (st_held_reg)
 );

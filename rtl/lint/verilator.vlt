@@ -4,3 +4,4 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*_rsp_poison*"  //
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*smx_*"  // softmax and layer norm are not placed yet, so their scratchpad responses are unused
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*lnm_*"  // softmax and layer norm are not placed yet, so their scratchpad responses are unused
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_requant.v" -match "*rqr_rsp_data*"  // a residual row is NUM_PE bytes, so builds below 32 elements leave the top of the 32-byte read unused
+lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dma_st_read_done*"  // the command processor still frees a store's scratchpad range at st_done, so the earlier release is not used yet
