@@ -297,8 +297,12 @@ request).
 DMA commands
 ------------
 
-The DMA takes one command at a time on each of its command ports and
-completes commands of one port in order.
+Every command port takes a command on ``*_valid && *_ready`` and completes
+the commands of one port in order. ``ld`` and ``st`` each queue up to four
+commands, and ``ld_ready`` and ``st_ready`` are high while that queue has
+room, so a command never waits for the one before it to complete and the
+bursts of consecutive commands issue back to back. A port also holds its
+ready low while 63 of its commands have been taken and not yet completed.
 
 ``ld`` and ``st`` move a 2-D region: ``ld_rows`` rows of ``ld_row_bytes``
 bytes, with row ``r`` at ``ld_mem_addr + r * ld_mem_stride`` in memory and
@@ -308,6 +312,12 @@ been written into the scratchpad. ``st_done`` pulses when the last write
 response has returned. Both are held back while a DMA event is pending, so
 the fault of a transfer's own response reaches the error manager before its
 completion can let END retire the job.
+
+``st_read_done`` pulses once per STORE, in order, in the cycle in which the
+command's last beat returns from the scratchpad. The STORE reads nothing more
+from its scratchpad range after that pulse, so a later step may overwrite the
+range while the write responses are still outstanding. ``st_read_done``
+always comes before the command's ``st_done`` and is not held back by events.
 
 ``wt`` loads ``wt_blocks`` weight blocks that lie back to back in memory from
 ``wt_mem_addr``, each a 32-byte header and ``wt_payload_bytes`` of payload.
@@ -329,12 +339,33 @@ When a fetch times out, its missing beats are returned at once with
 gate, and ``rec_done`` pulses with its write response, with ``rec_err`` set
 for an error response.
 
+One read address is issued per cycle at most. The bursts of ``dq``, ``pf``
+and ``ld`` take turns in round robin, and a weight burst is issued only in a
+cycle in which none of these three has a burst waiting. A LOAD that arrives
+while a weight prefetch streams therefore takes each read slot that frees
+until its last burst is issued, ahead of every weight burst not yet issued,
+and the prefetch resumes after it. Weight bursts already issued still return
+their data in the meantime. On the write side the completion record goes
+ahead of store bursts.
+
+The DMA's events come from five sources, each holding one event: read error
+responses, read time-outs, the weight checks, write error responses and
+write time-outs. A queue of four events lies between the sources and
+``ev_valid``. A source whose event is still held stops the work that would
+find its next one. A second read error response holds the read data
+channel, a second write error response holds ``bready``, the weight check
+holds its next failing verdict and a time-out waits to orphan its
+transaction. Time-outs are therefore taken late only while more than four
+DMA events wait for the error manager.
+
 While ``abort`` is high the DMA takes no new command on ``ld``, ``st``, ``wt``
 and ``pf``, issues no new read address, drops the data of outstanding reads,
-drops write bursts whose address has not been issued, completes the data of
-write bursts whose address has been issued and collects their responses.
-``idle`` is high when no command is pending and no transaction is
-outstanding, orphaned transactions excepted.
+drops queued commands and write bursts whose address has not been issued,
+completes the data of write bursts whose address has been issued and
+collects their responses. No ``ld_done``, ``st_read_done`` or ``st_done``
+is given for a dropped command. ``idle`` is high when no command is pending,
+no event is held and no transaction is outstanding, orphaned transactions
+excepted.
 
 Job control
 -----------

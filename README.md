@@ -105,8 +105,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
-  the DMA takes one load command at a time, and the last bank of each GEMM
-  drains in about 150 cycles instead of the planned 85.
+  and the last bank of each GEMM drains in about 150 cycles instead of the
+  planned 85.
 - `top_gemm_random_seed2` fails. Its generator draws a GEMM whose weight
   sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
   which design and model both reject with `NO_FIT`, while the test expects the
