@@ -736,6 +736,7 @@ class Harness {
         if (burst.address == withheld_read_) {
           withheld_read_ = ~0ull;
         }
+        finished_[burst.address] = {burst.issued_at, now};
         reads_[r_id_].pop_front();
         --reads_out_;
       }
@@ -830,6 +831,7 @@ class Harness {
     if (dut_->m_axi_bvalid && dut_->m_axi_bready) {
       WriteResponse response = bresp_[b_id_].front();
       bresp_[b_id_].pop_front();
+      finished_[response.address] = {response.issued_at, now};
       --writes_out_;
       b_valid_ = false;
       if (response.id == kIdRecord && !response.orphan) expected_record_err_.push_back(response.resp);
@@ -1141,6 +1143,10 @@ class Harness {
       for (auto& entry : bresp_)
         for (auto& response : entry.second)
           if (response.address == event.address && !response.orphan) issued = response.issued_at;
+      // a response that came after the time-out may be on the bus before the event
+      auto finished = finished_.find(event.address);
+      if (issued == ~0ull && finished != finished_.end() && finished->second.second + 8 >= cycle())
+        issued = finished->second.first;
       if (issued == ~0ull) {
         report_->fail("time-out at 0x%010" PRIx64 " of no outstanding transaction", event.address);
       } else {
@@ -1215,6 +1221,7 @@ class Harness {
   std::set<uint64_t> timed_out_;
   uint64_t withheld_address_ = ~0ull;
   std::deque<int> expected_record_err_;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> finished_;
 
   std::deque<LoadCommand> loads_;
   std::deque<LoadCommand> loads_active_;
