@@ -144,6 +144,9 @@ void check_fault_windows(Env& env) {
 GemmCase shaped_gemm(Env& env, unsigned seq, unsigned k, unsigned n, bool gelu, bool residual) {
   GemmCase c = random_gemm(env.random(), seq, k, n, gelu, residual);
   c.blocks_per_stage = 1 + env.random().below(4);
+  // a sub-stage must fit one weight half of the build
+  unsigned fit = static_cast<unsigned>(64ull * env.build.spad_depth / weight_payload_bytes(env.build, k));
+  c.blocks_per_stage = std::max(1u, std::min(c.blocks_per_stage, fit));
   // +stage_blocks=N fixes the sub-stage size, to tell weight staging from the rest
   unsigned forced = static_cast<unsigned>(plusarg_u64(env.context(), "stage_blocks", 0));
   if (forced) c.blocks_per_stage = forced;
@@ -532,6 +535,27 @@ void test_nofit(Env& env) {
   wide.blocks_per_stage = 1;
   gemm_job(env, layout, 0xa002, {wide});
   gemm_job(env, layout, 0xa003, {shaped_gemm(env, 16, unit, unit, false, false)});
+
+  // two blocks per sub-stage where one block fits a weight half and two do not
+  uint64_t half = 64ull * env.build.spad_depth;
+  unsigned pair_k = unit;
+  while (2ull * weight_payload_bytes(env.build, pair_k) <= half) pair_k += unit;
+  GemmCase pair = shaped_gemm(env, 8, pair_k, 2 * env.build.num_pe < 32 ? 32 : 2 * env.build.num_pe, false, false);
+  pair.blocks_per_stage = 2;
+  Job pair_job = gemm_job(env, layout, 0xa004, {pair});
+  // more blocks per sub-stage than the GEMM has: its largest sub-stage holds all its blocks and fits
+  unsigned few_n = std::max(32u, env.build.num_pe);
+  unsigned few_blocks = few_n / env.build.num_pe;
+  unsigned few_k = unit;
+  while ((few_blocks + 1ull) * weight_payload_bytes(env.build, few_k) <= half) few_k += unit;
+  env.report().check(few_blocks * weight_payload_bytes(env.build, few_k) <= half, "%u blocks of K %u fit a weight half",
+                     few_blocks, few_k);
+  GemmCase single = shaped_gemm(env, 8, few_k, few_n, false, false);
+  single.blocks_per_stage = few_blocks + 1;
+  gemm_job(env, layout, 0xa005, {single});
+  std::printf("sub-stage cases: K %u, one block %u bytes, weight half %" PRIu64 " bytes\n", pair_k,
+              weight_payload_bytes(env.build, pair_k), half);
+
   env.ring_doorbell();
   env.wait_idle(1500000);
   env.run_model();
@@ -545,6 +569,12 @@ void test_nofit(Env& env) {
   env.report().check_eq(env.results.at(2).status, fits ? kStatusOk : kStatusRejected, "block against the weight half");
   if (!fits) env.report().check_eq(env.results.at(2).first.code, kEvNoFit, "block larger than a weight half");
   env.report().check_eq(env.results.at(3).status, kStatusOk, "job after the rejected ones");
+  env.report().check(pair.n / env.build.num_pe >= 2, "the sub-stage case has %u blocks", pair.n / env.build.num_pe);
+  env.report().check_eq(env.results.at(4).status, kStatusRejected, "two blocks per sub-stage past a weight half");
+  env.report().check_eq(env.results.at(4).first.code, kEvNoFit, "sub-stage larger than a weight half");
+  env.report().check_eq(env.results.at(4).first.address, pair_job.prog + kInstrBytes * index_of(pair_job, kOpGemm),
+                        "NO_FIT at the GEMM");
+  env.report().check_eq(env.results.at(5).status, kStatusOk, "sub-stage size above the blocks of the GEMM");
   finish_checks(env);
 }
 

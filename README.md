@@ -107,10 +107,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
   the DMA takes one load command at a time, and the last bank of each GEMM
   drains in about 150 cycles instead of the planned 85.
-- `top_gemm_random_seed2` fails. Its generator draws a GEMM whose weight
-  sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
-  which design and model both reject with `NO_FIT`, while the test expects the
-  job to pass. The generator must cap the blocks per sub-stage.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
