@@ -1,9 +1,11 @@
+#include <functional>
 #include <memory>
 
 #include "Vsmn_model_shell.h"
 #include "smn_arith.h"
 #include "smn_dump.h"
 #include "smn_jobs.h"
+#include "smn_layer.h"
 #include "smn_model.h"
 #include "smn_tb.h"
 
@@ -105,7 +107,8 @@ struct Ring {
   Allocator outputs{kOutputBase};
   unsigned count = 0;
 
-  uint64_t add_job(uint32_t tag, unsigned seq, const std::vector<Instr>& program) {
+  uint64_t add_job(uint32_t tag, unsigned seq, const std::vector<Instr>& program, unsigned hidden = 64,
+                   unsigned heads = 1, unsigned ffn = 32) {
     uint64_t prog = progs.take(program.size() * kInstrBytes, 64);
     uint64_t mask = progs.take(64, 64);
     write_program(memory, prog, program);
@@ -116,6 +119,9 @@ struct Ring {
     desc.prog_len = static_cast<unsigned>(program.size());
     desc.mask = mask;
     desc.seq = seq;
+    desc.hidden = hidden;
+    desc.heads = heads;
+    desc.ffn = ffn;
     uint64_t slot = kRingBase + 64ull * count++;
     write_descriptor(memory, slot, desc);
     return slot;
@@ -157,8 +163,15 @@ void check_jobs(Report& report) {
   uint64_t empty_mask = ring.memory.read32(empty_slot + 12) | (static_cast<uint64_t>(ring.memory.read32(empty_slot + 16) & 0xff) << 32);
   ring.memory.fill(empty_mask, 0, 64);
   ring.memory.write8(empty_mask + 1, 0x01);
-  Instr qk;
-  qk.word[0] = kOpQk;
+  QkFields qk_fields;
+  qk_fields.q_addr = 0x40000;
+  qk_fields.s_addr = 0x80000;
+  qk_fields.k_addr = 0x60000;
+  qk_fields.dh = 64;
+  qk_fields.qk_pitch = 64;
+  qk_fields.s_pitch = 32;
+  qk_fields.factor = 1;
+  Instr qk = instr_qk(qk_fields);
   uint64_t qk_slot = ring.add_job(0x302, 8, {qk, instr_end()});
   uint64_t qk_prog = ring.memory.read32(qk_slot + 4) | (static_cast<uint64_t>(ring.memory.read32(qk_slot + 8) & 0xff) << 32);
 
@@ -225,6 +238,393 @@ void check_jobs(Report& report) {
   report.check_eq(small_bad.first.address, deep_prog, "no-fit address is the LOAD");
 }
 
+// Decode rules of the row steps: every variant is run as the only step of
+// a job, L 24, hidden 128, 2 heads, in a build that has the steps and in
+// one that has not.
+void check_step_rules(Report& report) {
+  const unsigned seq = 24, hidden = 128, heads = 2, dh = 64;
+  QkFields qk;
+  qk.q_addr = 0x40000;
+  qk.k_addr = 0x40000 + dh;
+  qk.s_addr = 0x60000;
+  qk.dh = dh;
+  qk.qk_pitch = hidden;
+  qk.s_pitch = 32;
+  qk.factor = 3;
+  qk.shift = 4;
+  AvFields av;
+  av.p_addr = 0x60000;
+  av.v_addr = 0x40000 + 4;
+  av.o_addr = 0x80000 + 4;
+  av.dh = dh;
+  av.p_pitch = 32;
+  av.vo_pitch = hidden;
+  av.factor = 1;
+  LayernormFields ln;
+  ln.src = 0x40000;
+  ln.dst = 0x80000;
+  ln.gamma = 0x200;
+  ln.beta = 0x280;
+  ln.src_pitch = hidden;
+  ln.dst_pitch = hidden;
+  ln.shift = 33;
+
+  struct Case {
+    const char* what;
+    Instr instr;
+    uint8_t built;  // expected code where the step is built, 0 for none
+    uint8_t small;  // expected code in the 256-row build
+  };
+  std::vector<Case> cases;
+  auto add = [&](const char* what, Instr instr, uint8_t built, uint8_t small = 0xff) {
+    cases.push_back({what, instr, built, small == 0xff ? built : small});
+  };
+  auto qk_with = [&](std::function<void(QkFields&)> change) { QkFields f = qk; change(f); return instr_qk(f); };
+  auto av_with = [&](std::function<void(AvFields&)> change) { AvFields f = av; change(f); return instr_av(f); };
+  auto ln_with = [&](std::function<void(LayernormFields&)> change) {
+    LayernormFields f = ln;
+    change(f);
+    return instr_layernorm(f);
+  };
+  auto raw = [](Instr instr, unsigned word, uint32_t value) {
+    instr.word[word] = value;
+    return instr;
+  };
+  const uint8_t bad = kEvBadInstr;
+
+  add("QK", instr_qk(qk), 0);
+  add("QK, R 1", qk_with([](QkFields& f) { f.rows = 1; }), 0);
+  add("QK, R equal to L", qk_with([&](QkFields& f) { f.rows = seq; }), 0);
+  add("QK, R above L", qk_with([&](QkFields& f) { f.rows = seq + 1; }), bad);
+  add("QK, rows word bit 10", raw(instr_qk(qk), 11, 1u << 10), bad);
+  add("QK, flags", raw(instr_qk(qk), 0, kOpQk | 0x100), bad);
+  add("QK, word 1", raw(instr_qk(qk), 1, 32), bad);
+  add("QK, word 10", raw(instr_qk(qk), 10, 1), bad);
+  add("QK, word 15", raw(instr_qk(qk), 15, 1), bad);
+  add("QK, shift bit 6", raw(instr_qk(qk), 9, 0x44), bad);
+  add("QK, dh not H / heads", qk_with([](QkFields& f) { f.dh = 32; }), bad);
+  add("QK, dh word bit 16", raw(instr_qk(qk), 6, dh | 0x10000), bad);
+  add("QK, Q address odd", qk_with([](QkFields& f) { f.q_addr += 2; }), bad);
+  add("QK, K address at 4", qk_with([](QkFields& f) { f.k_addr += 4; }), 0);
+  add("QK, S address at 16", qk_with([](QkFields& f) { f.s_addr += 16; }), bad);
+  add("QK, pitch 144", qk_with([](QkFields& f) { f.qk_pitch = 144; }), bad);
+  add("QK, Q pitch below dh", qk_with([](QkFields& f) { f.qk_pitch = 32; }), bad);
+  add("QK, S pitch below L", qk_with([](QkFields& f) { f.s_pitch = 0; }), bad);
+  add("QK, S over Q", qk_with([](QkFields& f) { f.s_addr = 0x40000 + 23 * 128 + 32; }), bad);
+  add("QK, S over K", qk_with([](QkFields& f) { f.s_addr = 0x40000 + 23 * 128 + 64; f.q_addr = 0x80000; }), bad);
+  add("QK, S just past K", qk_with([](QkFields& f) { f.s_addr = 0x40000 + 23 * 128 + 128; f.q_addr = 0x80000; }), 0);
+  add("QK, S across the region end", qk_with([](QkFields& f) { f.s_addr = 0xffe00; }), bad);
+  add("QK, Q below the region", qk_with([](QkFields& f) { f.q_addr = 0x3ff00; }), bad);
+  add("QK, address bit 21", raw(instr_qk(qk), 5, qk.k_addr | 0x200000), bad);
+  add("QK, S past row 255", qk_with([](QkFields& f) { f.s_addr = 0x60000 + 255 * 64; }), 0, kEvNoFit);
+  add("QK, K past row 255, R 1", qk_with([](QkFields& f) { f.k_addr = 0x40000 + 64 * 240; f.rows = 1; }), 0, kEvNoFit);
+
+  add("AV", instr_av(av), 0);
+  add("AV, R 5", av_with([](AvFields& f) { f.rows = 5; }), 0);
+  add("AV, R above L", av_with([&](AvFields& f) { f.rows = seq + 1; }), bad);
+  add("AV, P address at 4", av_with([](AvFields& f) { f.p_addr += 4; }), bad);
+  add("AV, O address odd", av_with([](AvFields& f) { f.o_addr += 1; }), bad);
+  add("AV, P pitch below L", av_with([](AvFields& f) { f.p_pitch = 0; }), bad);
+  add("AV, V pitch below dh", av_with([](AvFields& f) { f.vo_pitch = 32; }), bad);
+  add("AV, dh not H / heads", av_with([](AvFields& f) { f.dh = 128; }), bad);
+  add("AV, O over V", av_with([](AvFields& f) { f.o_addr = f.v_addr + 64; }), bad);
+  add("AV, O over P", av_with([](AvFields& f) { f.o_addr = 0x60000 + 32 * 20; }), bad);
+  add("AV, word 2", raw(instr_av(av), 2, 1), bad);
+  add("AV, O past row 255", av_with([](AvFields& f) { f.o_addr = 0x80000 + 64 * 250; }), 0, kEvNoFit);
+
+  add("SOFTMAX in place", instr_softmax(0x60000, 0x60000, 32, 32), 0);
+  add("SOFTMAX out of place", instr_softmax(0x60000, 0x80000, 32, 64, 7), 0);
+  add("SOFTMAX, P just past S", instr_softmax(0x60000, 0x60000 + 23 * 32 + 32, 32, 32), 0);
+  add("SOFTMAX, P over S", instr_softmax(0x60000, 0x60000 + 23 * 32, 32, 32), bad);
+  add("SOFTMAX, same address, other pitch", instr_softmax(0x60000, 0x60000, 32, 64), bad);
+  add("SOFTMAX, pitch below L", instr_softmax(0x60000, 0x80000, 32, 0), bad);
+  add("SOFTMAX, address at 16", instr_softmax(0x60010, 0x80000, 32, 32), bad);
+  add("SOFTMAX, R above L", instr_softmax(0x60000, 0x80000, 32, 32, seq + 1), bad);
+  add("SOFTMAX, word 8", raw(instr_softmax(0x60000, 0x80000, 32, 32), 8, 1), bad);
+  add("SOFTMAX, word 5", raw(instr_softmax(0x60000, 0x80000, 32, 32), 5, 1), bad);
+  add("SOFTMAX, in the weight half", instr_softmax(0x20000, 0x80000, 32, 32), bad);
+  add("SOFTMAX, past row 255", instr_softmax(0x60000 + 64 * 250, 0x80000, 32, 32), 0, kEvNoFit);
+
+  add("LAYERNORM", instr_layernorm(ln), 0);
+  add("LAYERNORM in place", ln_with([](LayernormFields& f) { f.dst = f.src; }), 0);
+  add("LAYERNORM, R 3", ln_with([](LayernormFields& f) { f.rows = 3; }), 0);
+  add("LAYERNORM, R above L", ln_with([&](LayernormFields& f) { f.rows = seq + 1; }), bad);
+  add("LAYERNORM, same address, other pitch", ln_with([](LayernormFields& f) { f.dst = f.src; f.dst_pitch = 256; }), bad);
+  add("LAYERNORM, destination over source", ln_with([](LayernormFields& f) { f.dst = f.src + 128; }), bad);
+  add("LAYERNORM, pitch below H", ln_with([](LayernormFields& f) { f.src_pitch = 64; }), bad);
+  add("LAYERNORM, gamma at 16", ln_with([](LayernormFields& f) { f.gamma = 0x210; }), bad);
+  add("LAYERNORM, beta ends at 16384", ln_with([](LayernormFields& f) { f.beta = 16384 - 128; }), 0);
+  add("LAYERNORM, beta past 16384", ln_with([](LayernormFields& f) { f.beta = 16384 - 96; }), bad);
+  add("LAYERNORM, gamma word bit 14", raw(instr_layernorm(ln), 5, 0x4200), bad);
+  add("LAYERNORM, word 8", raw(instr_layernorm(ln), 8, 1), bad);
+  add("LAYERNORM, shift bit 6", raw(instr_layernorm(ln), 9, 0x61), bad);
+  add("LAYERNORM, destination past row 255", ln_with([](LayernormFields& f) { f.dst = 0x80000 + 64 * 247; }), 0, kEvNoFit);
+
+  GemmFields gemm;
+  gemm.weight_addr = kWeightBase;
+  gemm.x_addr = 0x40000;
+  gemm.y_addr = 0x60000;
+  gemm.k = 64;
+  gemm.n = 64;
+  gemm.x_pitch = 64;
+  gemm.y_pitch = 64;
+  gemm.factor = 1;
+  gemm.rows = seq + 1;
+  add("GEMM, R above L", instr_gemm(gemm), bad);
+  gemm.rows = 0;
+  add("GEMM, rows word bit 10", raw(instr_gemm(gemm), 11, 1u << 10), bad);
+  gemm.x_pitch = 128;
+  gemm.y_addr = 0x40000 + 64;
+  gemm.y_pitch = 128;
+  add("GEMM, Y between the rows of X", instr_gemm(gemm), bad);
+
+  Build full;
+  Build small{8, 8, 256};
+  for (int pass = 0; pass < 3; ++pass) {
+    Build build = pass == 2 ? small : full;
+    Ring ring;
+    std::vector<uint64_t> programs;
+    for (const Case& c : cases) {
+      uint64_t slot = ring.add_job(0x400, seq, {c.instr, instr_end()}, hidden, heads);
+      programs.push_back(ring.memory.read32(slot + 4) | (static_cast<uint64_t>(ring.memory.read32(slot + 8) & 0xff) << 32));
+    }
+    Model model(build);
+    if (pass > 0) model.build_all_steps();
+    model.memory = ring.memory;
+    model.set_ring(kRingBase, 128);
+    model.set_tail(ring.count);
+    for (size_t i = 0; i < cases.size(); ++i) {
+      const Case& c = cases[i];
+      bool row_step = (c.instr.word[0] & 0xff) != kOpGemm;
+      uint8_t want = pass == 2 ? c.small : c.built;
+      if (pass == 0 && row_step && want != kEvBadInstr) want = kEvNotBuilt;
+      JobResult result = model.run_job();
+      uint8_t got = result.status == kStatusOk ? 0 : result.first.code;
+      report.check(got == want, "%s, %s: got code 0x%02x, expected 0x%02x", c.what,
+                   pass == 0 ? "steps not built" : pass == 1 ? "steps built" : "256-row build", got, want);
+      if (want) report.check_eq(result.first.address, programs[i], "fault address of a rejected step");
+    }
+  }
+}
+
+// Row steps against direct sums: QK and AV of R < L rows, P unsigned
+// against V of -128, softmax of one valid token, a zero-variance row.
+void check_step_results(Report& report) {
+  Random random(report.seed() * 5 + 3);
+  const unsigned seq = 21, hidden = 192, heads = 3, dh = 64, rows = 13;
+  Ring ring;
+  std::vector<uint8_t> exp = exp_table();
+  std::vector<int8_t> q(seq * hidden), k(seq * hidden), gamma(hidden), beta(hidden), x(seq * hidden);
+  std::vector<uint8_t> p(seq * 32);
+  std::vector<int8_t> v(seq * hidden, -128);
+  for (auto& value : q) value = random_int8(random);
+  for (auto& value : k) value = random_int8(random);
+  for (auto& value : gamma) value = random_int8(random);
+  for (auto& value : beta) value = random_int8(random);
+  for (auto& value : x) value = random_int8(random);
+  for (auto& value : p) value = static_cast<uint8_t>(128 + random.below(128));
+  for (unsigned i = 0; i < hidden; ++i) x[2 * hidden + i] = -77;
+
+  uint64_t q_mem = ring.inputs.take(q.size()), k_mem = ring.inputs.take(k.size()), v_mem = ring.inputs.take(v.size());
+  uint64_t p_mem = ring.inputs.take(p.size()), x_mem = ring.inputs.take(x.size()), exp_mem = ring.inputs.take(256);
+  uint64_t norm_mem = ring.inputs.take(2 * hidden);
+  ring.memory.write(q_mem, q.data(), q.size());
+  ring.memory.write(k_mem, k.data(), k.size());
+  ring.memory.write(v_mem, v.data(), v.size());
+  ring.memory.write(p_mem, p.data(), p.size());
+  ring.memory.write(x_mem, x.data(), x.size());
+  ring.memory.write(exp_mem, exp.data(), 256);
+  ring.memory.write(norm_mem, gamma.data(), hidden);
+  ring.memory.write(norm_mem + hidden, beta.data(), hidden);
+  uint64_t s_out = ring.outputs.take(seq * 32), o_out = ring.outputs.take(seq * hidden);
+  uint64_t one_out = ring.outputs.take(seq * 32), y_out = ring.outputs.take(seq * hidden);
+
+  QkFields qk{0x40000 + dh, 0xa0000, 0x60000 + dh, dh, hidden, 32, 5, 10, rows};
+  AvFields av{0xc0000, 0xe0000 + 4 * 3, 0x80000 + dh, dh, 32, hidden, -1, 14, rows};
+  LayernormFields ln{0x40000 + 0x8000, 0x40000 + 0x8000, 0x200, 0x200 + hidden, hidden, hidden, 34, 0};
+  std::vector<Instr> program = {
+      instr_load(q_mem, 0x40000, hidden, seq, hidden, hidden),
+      instr_load(k_mem, 0x60000, hidden, seq, hidden, hidden),
+      instr_load(v_mem, 0x80000, hidden, seq, hidden, hidden),
+      instr_load(p_mem, 0xc0000, 32, seq, 32, 32),
+      instr_load(x_mem, 0x48000, hidden, seq, hidden, hidden),
+      instr_load_param(exp_mem, kParamExp, 256),
+      instr_load_param(norm_mem, 0x200, 2 * hidden),
+      instr_qk(qk),
+      instr_av(av),
+      instr_store(s_out, 0xa0000, 32, seq, 32, 32),
+      instr_store(o_out, 0xe0000, hidden, seq, hidden, hidden),
+      instr_load(s_out, 0xa0000, 32, seq, 32, 32),
+      instr_softmax(0xa0000, 0xa0000, 32, 32, 0),
+      instr_store(one_out, 0xa0000, 32, seq, 32, 32),
+      instr_layernorm(ln),
+      instr_store(y_out, 0x48000, hidden, seq, hidden, hidden),
+      instr_end(),
+  };
+  uint64_t slot = ring.add_job(0x500, seq, program, hidden, heads);
+  uint64_t mask = ring.memory.read32(slot + 12) | (static_cast<uint64_t>(ring.memory.read32(slot + 16) & 0xff) << 32);
+  ring.memory.fill(mask, 0, 64);
+  ring.memory.write8(mask + 2, 0x02);  // token 17 alone
+
+  Model model(Build{});
+  model.build_all_steps();
+  model.memory = ring.memory;
+  model.set_ring(kRingBase, 4);
+  model.set_tail(1);
+  JobResult result = model.run_job();
+  report.check_eq(result.status, kStatusOk, "row step job status");
+
+  // S rows below R, then untouched zeros
+  bool s_ok = true, s_tail = true, o_ok = true, o_negative = true, o_tail = true;
+  uint32_t saturated = 0;
+  RequantParams qk_params;
+  qk_params.factor = qk.factor;
+  qk_params.shift = qk.shift;
+  for (unsigned i = 0; i < seq; ++i) {
+    for (unsigned j = 0; j < seq; ++j) {
+      int8_t got = static_cast<int8_t>(model.memory.read8(s_out + i * 32 + j));
+      if (i >= rows) {
+        s_tail = s_tail && got == 0;
+        continue;
+      }
+      int64_t acc = 0;
+      for (unsigned d = 0; d < dh; ++d) acc += q[i * hidden + dh + d] * k[j * hidden + dh + d];
+      int64_t want = sat8(rhaz(static_cast<int128>(acc) * qk.factor, qk.shift));
+      if (static_cast<int128>(want) != rhaz(static_cast<int128>(acc) * qk.factor, qk.shift)) ++saturated;
+      s_ok = s_ok && got == want;
+    }
+  }
+  for (unsigned i = 0; i < seq; ++i) {
+    for (unsigned d = 0; d < hidden; ++d) {
+      int8_t got = static_cast<int8_t>(model.memory.read8(o_out + i * hidden + d));
+      bool inside = i < rows && d >= 12 && d < 12 + dh;
+      if (!inside) {
+        o_tail = o_tail && got == 0;
+        continue;
+      }
+      int64_t acc = 0;
+      for (unsigned j = 0; j < seq; ++j) acc += static_cast<int64_t>(p[j + i * 32]) * -128;
+      int128 scaled = rhaz(static_cast<int128>(acc) * av.factor, av.shift);
+      o_ok = o_ok && got == sat8(scaled);
+      if (sat8(scaled) != scaled) ++saturated;
+      o_negative = o_negative && acc < 0;
+    }
+  }
+  report.check(s_ok, "QK rows below R equal the direct sums");
+  report.check(s_tail, "QK leaves rows at and past R alone");
+  report.check(o_ok, "AV with P of 128 to 255 and V of -128 equals the direct sums");
+  report.check(o_negative, "AV sums of unsigned P and negative V are negative");
+  report.check(o_tail, "AV writes only R rows of dh bytes at the O address");
+  report.check_eq(result.saturations, saturated, "saturations of QK and AV");
+
+  bool one_ok = true;
+  for (unsigned i = 0; i < rows; ++i) {
+    for (unsigned j = 0; j < seq; ++j) {
+      uint8_t got = model.memory.read8(one_out + i * 32 + j);
+      one_ok = one_ok && got == (j == 17 ? 255 : 0);
+    }
+  }
+  report.check(one_ok, "softmax over one valid token gives 255 there and 0 elsewhere");
+
+  bool flat_ok = true;
+  for (unsigned kk = 0; kk < hidden; ++kk) {
+    flat_ok = flat_ok && static_cast<int8_t>(model.memory.read8(y_out + 2 * hidden + kk)) == beta[kk];
+  }
+  report.check(flat_ok, "layer norm of a zero-variance row gives beta");
+  bool rows_ok = true;
+  for (unsigned i = 0; i < seq; ++i) {
+    std::vector<int8_t> row(x.begin() + i * hidden, x.begin() + (i + 1) * hidden);
+    std::vector<int8_t> want = layernorm_row(row, gamma, beta, ln.shift);
+    for (unsigned kk = 0; kk < hidden; ++kk) {
+      rows_ok = rows_ok && static_cast<int8_t>(model.memory.read8(y_out + i * hidden + kk)) == want[kk];
+    }
+  }
+  report.check(rows_ok, "layer norm in place with R 0 covers all L rows");
+}
+
+// Layer programs of the program builder, run by the model, against the
+// layer computed directly: whole, in chunks with a spill, attention alone,
+// two layers across a BOUNDARY, in the full and the smallest build.
+void check_layer_programs(Report& report) {
+  struct Run {
+    Build build;
+    LayerShape shape;
+    LayerOptions options;
+    unsigned layers;
+  };
+  LayerOptions whole;
+  LayerOptions chunked;
+  chunked.chunk = 11;
+  chunked.spill = true;
+  chunked.in_place_softmax = false;
+  LayerOptions attention;
+  attention.attention_only = true;
+  attention.shared_scores = true;
+  LayerOptions in_place;
+  in_place.in_place_layernorm = true;
+  in_place.chunk = 16;
+  const std::vector<Run> runs = {
+      {Build{}, {37, 128, 2, 256}, whole, 1},
+      {Build{}, {37, 128, 4, 256}, chunked, 1},
+      {Build{}, {20, 576, 16, 64}, attention, 1},
+      {Build{}, {24, 64, 16, 96}, in_place, 2},
+      {Build{8, 8, 256}, {48, 128, 2, 512}, chunked, 1},
+      {Build{8, 8, 256}, {16, 192, 3, 256}, whole, 1},
+  };
+  Random random(report.seed() * 11 + 2);
+  for (size_t n = 0; n < runs.size(); ++n) {
+    const Run& run = runs[n];
+    Ring ring;
+    std::vector<LayerParams> params;
+    for (unsigned i = 0; i < run.layers; ++i) params.push_back(random_layer(random, run.build, run.shape));
+    std::vector<int8_t> x(static_cast<size_t>(run.shape.seq) * run.shape.hidden);
+    for (auto& value : x) value = random_int8(random);
+    uint64_t x_mem = ring.inputs.take(x.size());
+    ring.memory.write(x_mem, x.data(), x.size());
+
+    std::vector<Instr> program;
+    std::vector<uint64_t> outputs;
+    uint64_t input = x_mem;
+    bool fits = true;
+    for (unsigned i = 0; i < run.layers; ++i) {
+      if (i) program.push_back(instr_boundary());
+      LayerMemory memory = place_layer_params(run.build, ring.memory, ring.inputs, ring.weights, params[i]);
+      LayerOptions options = run.options;
+      options.spill_mem = ring.outputs.take(x.size());
+      outputs.push_back(ring.outputs.take(x.size()));
+      fits = append_layer(program, run.build, params[i], memory, input, outputs.back(), options) && fits;
+      input = outputs.back();
+    }
+    program.push_back(instr_end());
+    report.check(fits, "layer run %zu fits its build", n);
+
+    std::vector<bool> valid = random_valid(random, run.shape.seq);
+    uint64_t slot = ring.add_job(0x600 + n, run.shape.seq, program, run.shape.hidden, run.shape.heads);
+    uint64_t mask = ring.memory.read32(slot + 12) | (static_cast<uint64_t>(ring.memory.read32(slot + 16) & 0xff) << 32);
+    write_mask(ring.memory, mask, valid, random);
+
+    Model model(run.build);
+    model.build_all_steps();
+    model.memory = ring.memory;
+    model.set_ring(kRingBase, 4);
+    model.set_tail(1);
+    JobResult result = model.run_job();
+    report.check(result.status == kStatusOk, "layer run %zu: status %u, code 0x%02x at 0x%" PRIx64, n, result.status,
+                 result.first.code, result.first.address);
+
+    std::vector<int8_t> want = x;
+    for (unsigned i = 0; i < run.layers; ++i) {
+      want = reference_layer(params[i], want, valid, run.options.attention_only);
+      size_t differ = 0;
+      for (size_t e = 0; e < want.size(); ++e) {
+        if (static_cast<int8_t>(model.memory.read8(outputs[i] + e)) != want[e]) ++differ;
+      }
+      report.check(differ == 0, "layer run %zu, layer %u: %zu of %zu outputs differ from the direct computation", n, i,
+                   differ, want.size());
+    }
+  }
+}
+
 // random rows for dv/scripts/check_nonlinear.py
 void dump_nonlinear(Report& report) {
   Random random(report.seed() * 13 + 5);
@@ -288,6 +688,9 @@ int main(int argc, char** argv) {
   Report report(context.get(), "model_selftest");
   check_arith(report);
   check_jobs(report);
+  check_step_rules(report);
+  check_step_results(report);
+  check_layer_programs(report);
   dump_nonlinear(report);
   return report.finish();
 }

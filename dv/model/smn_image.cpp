@@ -68,6 +68,58 @@ Instr instr_gemm(const GemmFields& f) {
   instr.word[9] = (f.shift & 0x3f) | ((f.res_shift & 0x3f) << 8) |
                   (static_cast<uint32_t>(f.res_scale) << 16);
   instr.word[10] = f.blocks_per_stage & 0xff;
+  instr.word[11] = f.rows & 0x3ff;
+  return instr;
+}
+
+Instr instr_qk(const QkFields& f) {
+  Instr instr;
+  instr.word[0] = kOpQk;
+  instr.word[3] = f.q_addr & 0x1fffff;
+  instr.word[4] = f.s_addr & 0x1fffff;
+  instr.word[5] = f.k_addr & 0x1fffff;
+  instr.word[6] = f.dh & 0xffff;
+  instr.word[7] = (f.qk_pitch & 0xffff) | (f.s_pitch << 16);
+  instr.word[8] = static_cast<uint32_t>(f.factor);
+  instr.word[9] = f.shift & 0x3f;
+  instr.word[11] = f.rows & 0x3ff;
+  return instr;
+}
+
+Instr instr_av(const AvFields& f) {
+  Instr instr;
+  instr.word[0] = kOpAv;
+  instr.word[3] = f.p_addr & 0x1fffff;
+  instr.word[4] = f.o_addr & 0x1fffff;
+  instr.word[5] = f.v_addr & 0x1fffff;
+  instr.word[6] = f.dh & 0xffff;
+  instr.word[7] = (f.p_pitch & 0xffff) | (f.vo_pitch << 16);
+  instr.word[8] = static_cast<uint32_t>(f.factor);
+  instr.word[9] = f.shift & 0x3f;
+  instr.word[11] = f.rows & 0x3ff;
+  return instr;
+}
+
+Instr instr_softmax(uint32_t s_addr, uint32_t p_addr, unsigned s_pitch, unsigned p_pitch, unsigned rows) {
+  Instr instr;
+  instr.word[0] = kOpSoftmax;
+  instr.word[3] = s_addr & 0x1fffff;
+  instr.word[4] = p_addr & 0x1fffff;
+  instr.word[7] = (s_pitch & 0xffff) | (p_pitch << 16);
+  instr.word[11] = rows & 0x3ff;
+  return instr;
+}
+
+Instr instr_layernorm(const LayernormFields& f) {
+  Instr instr;
+  instr.word[0] = kOpLayernorm;
+  instr.word[3] = f.src & 0x1fffff;
+  instr.word[4] = f.dst & 0x1fffff;
+  instr.word[5] = f.gamma & 0x3fff;
+  instr.word[6] = f.beta & 0x3fff;
+  instr.word[7] = (f.src_pitch & 0xffff) | (f.dst_pitch << 16);
+  instr.word[9] = f.shift & 0x3f;
+  instr.word[11] = f.rows & 0x3ff;
   return instr;
 }
 
@@ -90,6 +142,7 @@ GemmFields decode_gemm(const Instr& instr) {
   f.res_shift = (w[9] >> 8) & 0x3f;
   f.res_scale = static_cast<uint8_t>(w[9] >> 16);
   f.blocks_per_stage = w[10] & 0xff;
+  f.rows = w[11] & 0x3ff;
   return f;
 }
 

@@ -115,10 +115,52 @@ struct GemmFields {
   unsigned res_shift = 0;
   uint8_t res_scale = 0;
   unsigned blocks_per_stage = 1;
+  unsigned rows = 0;  // 0 selects L
 };
 
 Instr instr_gemm(const GemmFields& fields);
 GemmFields decode_gemm(const Instr& instr);
+
+// QK: S = Q K^T of one head; AV: O = P V of one head
+struct QkFields {
+  uint32_t q_addr = 0;
+  uint32_t s_addr = 0;
+  uint32_t k_addr = 0;
+  unsigned dh = 0;
+  unsigned qk_pitch = 0;
+  unsigned s_pitch = 0;
+  int32_t factor = 0;
+  unsigned shift = 0;
+  unsigned rows = 0;
+};
+
+struct AvFields {
+  uint32_t p_addr = 0;
+  uint32_t o_addr = 0;
+  uint32_t v_addr = 0;
+  unsigned dh = 0;
+  unsigned p_pitch = 0;
+  unsigned vo_pitch = 0;
+  int32_t factor = 0;
+  unsigned shift = 0;
+  unsigned rows = 0;
+};
+
+struct LayernormFields {
+  uint32_t src = 0;
+  uint32_t dst = 0;
+  uint32_t gamma = 0;
+  uint32_t beta = 0;
+  unsigned src_pitch = 0;
+  unsigned dst_pitch = 0;
+  unsigned shift = 0;
+  unsigned rows = 0;
+};
+
+Instr instr_qk(const QkFields& fields);
+Instr instr_av(const AvFields& fields);
+Instr instr_softmax(uint32_t s_addr, uint32_t p_addr, unsigned s_pitch, unsigned p_pitch, unsigned rows = 0);
+Instr instr_layernorm(const LayernormFields& fields);
 
 struct Descriptor {
   uint32_t tag = 0;

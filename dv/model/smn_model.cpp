@@ -58,21 +58,27 @@ void Model::log_fault(const Fault& fault) { faults_.push_back(fault); }
 
 // region checks
 
-int Model::region_code(uint32_t address, unsigned rows, unsigned row_bytes, uint32_t pitch) const {
+SpadRange spad_range(uint32_t address, unsigned rows, unsigned row_bytes, uint32_t pitch) {
+  SpadRange range;
+  range.start = address;
+  range.end = address + static_cast<uint64_t>(rows ? rows - 1 : 0) * pitch + row_bytes;
+  return range;
+}
+
+int Model::region_code(const SpadRange& range) const {
   const uint64_t group_bytes = 1ull << 17;
   const uint64_t built_bytes = 64ull * build_.spad_depth;
-  int code = 0;
-  for (unsigned r = 0; r < rows; ++r) {
-    uint64_t start = address + static_cast<uint64_t>(r) * pitch;
-    uint64_t end = start + row_bytes;
-    if (start < kSpadActBase || end > kSpadActEnd) return kEvBadInstr;
-    for (uint64_t group = start / group_bytes; group * group_bytes < end; ++group) {
-      uint64_t base = group * group_bytes;
-      uint64_t last = std::min(end, base + group_bytes);
-      if (last > base + built_bytes) code = kEvNoFit;
-    }
+  if (range.start < kSpadActBase || range.end > kSpadActEnd) return kEvBadInstr;
+  for (uint64_t group = range.start / group_bytes; group * group_bytes < range.end; ++group) {
+    uint64_t base = group * group_bytes;
+    if (std::min(range.end, base + group_bytes) > base + built_bytes) return kEvNoFit;
   }
-  return code;
+  return 0;
+}
+
+unsigned Model::step_rows(const JobContext& job, const Instr& instr) const {
+  unsigned rows = instr.word[11] & 0x3ff;
+  return rows ? rows : job.desc.seq;
 }
 
 // descriptor and mask
@@ -118,6 +124,102 @@ bool Model::check_descriptor(JobContext& job, Fault& fault) {
 
 // instruction checks
 
+// Returns the code of a QK, AV, SOFTMAX or LAYERNORM step: BAD_INSTR for a
+// rule of the format, then NOT_BUILT, then NO_FIT.
+int Model::check_row_step(const JobContext& job, const Instr& instr) const {
+  const auto& w = instr.word;
+  uint8_t opcode = w[0] & 0xff;
+  uint8_t flags = (w[0] >> 8) & 0xff;
+  unsigned seq = job.desc.seq;
+  unsigned hidden = job.desc.hidden;
+  unsigned dh = hidden / job.desc.heads;
+  unsigned rows = step_rows(job, instr);
+  auto zero = [&](std::initializer_list<unsigned> words) {
+    for (unsigned i : words) {
+      if (w[i]) return false;
+    }
+    return true;
+  };
+
+  bool ok = (w[0] >> 16) == 0 && flags == 0 && zero({1, 2, 10, 12, 13, 14, 15}) && (w[11] >> 10) == 0 &&
+            (w[11] & 0x3ff) <= seq && (w[3] >> 21) == 0 && (w[4] >> 21) == 0;
+  std::vector<SpadRange> ranges;
+  bool overlapping = false;
+  bool built = false;
+
+  switch (opcode) {
+    case kOpQk:
+    case kOpAv: {
+      uint32_t first = w[3];
+      uint32_t out = w[4];
+      uint32_t keys = w[5];
+      unsigned first_pitch = w[7] & 0xffff;
+      unsigned second_pitch = w[7] >> 16;
+      ok = ok && (w[5] >> 21) == 0 && (w[6] >> 16) == 0 && (w[6] & 0xffff) == dh && (w[9] >> 6) == 0 &&
+           first_pitch % 32 == 0 && second_pitch % 32 == 0;
+      if (opcode == kOpQk) {
+        // Q and K share the first pitch, S has the second
+        ok = ok && first % 4 == 0 && keys % 4 == 0 && out % 32 == 0 && first_pitch >= dh && second_pitch >= seq;
+        SpadRange q = spad_range(first, rows, dh, first_pitch);
+        SpadRange k = spad_range(keys, seq, dh, first_pitch);
+        SpadRange s = spad_range(out, rows, seq, second_pitch);
+        ranges = {q, k, s};
+        overlapping = overlap(s, q) || overlap(s, k);
+        built = this->built.qk;
+      } else {
+        // P has the first pitch, V and O the second
+        ok = ok && first % 32 == 0 && keys % 4 == 0 && out % 4 == 0 && first_pitch >= seq && second_pitch >= dh;
+        SpadRange p = spad_range(first, rows, seq, first_pitch);
+        SpadRange v = spad_range(keys, seq, dh, second_pitch);
+        SpadRange o = spad_range(out, rows, dh, second_pitch);
+        ranges = {p, v, o};
+        overlapping = overlap(o, p) || overlap(o, v);
+        built = this->built.av;
+      }
+      break;
+    }
+    case kOpSoftmax: {
+      unsigned s_pitch = w[7] & 0xffff;
+      unsigned p_pitch = w[7] >> 16;
+      ok = ok && zero({5, 6, 8, 9}) && w[3] % 32 == 0 && w[4] % 32 == 0 && s_pitch % 32 == 0 && p_pitch % 32 == 0 &&
+           s_pitch >= seq && p_pitch >= seq;
+      SpadRange s = spad_range(w[3], rows, seq, s_pitch);
+      SpadRange p = spad_range(w[4], rows, seq, p_pitch);
+      ranges = {s, p};
+      overlapping = !(w[3] == w[4] && s_pitch == p_pitch) && overlap(s, p);
+      built = this->built.softmax;
+      break;
+    }
+    case kOpLayernorm: {
+      unsigned src_pitch = w[7] & 0xffff;
+      unsigned dst_pitch = w[7] >> 16;
+      uint32_t gamma = w[5] & 0x3fff;
+      uint32_t beta = w[6] & 0x3fff;
+      ok = ok && zero({8}) && (w[5] >> 14) == 0 && (w[6] >> 14) == 0 && (w[9] >> 6) == 0 && w[3] % 32 == 0 &&
+           w[4] % 32 == 0 && gamma % 32 == 0 && beta % 32 == 0 && src_pitch % 32 == 0 && dst_pitch % 32 == 0 &&
+           src_pitch >= hidden && dst_pitch >= hidden && gamma + hidden <= kParamBytes && beta + hidden <= kParamBytes;
+      SpadRange src = spad_range(w[3], rows, hidden, src_pitch);
+      SpadRange dst = spad_range(w[4], rows, hidden, dst_pitch);
+      ranges = {src, dst};
+      overlapping = !(w[3] == w[4] && src_pitch == dst_pitch) && overlap(src, dst);
+      built = this->built.layernorm;
+      break;
+    }
+    default:
+      return kEvBadInstr;
+  }
+
+  int fit = 0;
+  for (const SpadRange& range : ranges) {
+    int code = region_code(range);
+    if (code == kEvBadInstr) ok = false;
+    if (code == kEvNoFit) fit = kEvNoFit;
+  }
+  if (!ok || overlapping) return kEvBadInstr;
+  if (!built) return kEvNotBuilt;
+  return fit;
+}
+
 bool Model::check_instr(const JobContext& job, const Instr& instr, uint64_t address,
                         Fault& fault) const {
   const auto& w = instr.word;
@@ -149,7 +251,7 @@ bool Model::check_instr(const JobContext& job, const Instr& instr, uint64_t addr
       if (!ok) {
         code = kEvBadInstr;
       } else if (!code) {
-        code = region_code(spad, rows, row_bytes, spad_stride);
+        code = region_code(spad_range(spad, rows, row_bytes, spad_stride));
       }
       break;
     }
@@ -165,43 +267,31 @@ bool Model::check_instr(const JobContext& job, const Instr& instr, uint64_t addr
     }
     case kOpGemm: {
       GemmFields f = decode_gemm(instr);
+      unsigned rows = step_rows(job, instr);
       bool ok = (flags & ~3u) == 0 && !(f.gelu && f.residual) && aligned(w[1], 32) &&
                 (w[2] & 0xff00) == 0 && (w[3] >> 21) == 0 && (w[4] >> 21) == 0 &&
                 (w[5] >> 21) == 0 && size_step(f.k, 32, 4096, 32) && size_step(f.n, 32, 4096, 32) &&
                 aligned(f.x_addr, 32) && aligned(f.y_addr, 32) && aligned(f.x_pitch, 32) &&
                 aligned(f.y_pitch, 32) && f.x_pitch >= f.k && f.y_pitch >= f.n &&
                 (!f.residual || aligned(f.res_addr, 32)) && (w[9] & 0xff00c0c0) == 0 &&
-                f.blocks_per_stage >= 1 && (w[10] >> 8) == 0 && !reserved_from(11);
-      if (!ok) {
+                f.blocks_per_stage >= 1 && (w[10] >> 8) == 0 && (w[11] >> 10) == 0 &&
+                (w[11] & 0x3ff) <= seq && !reserved_from(12);
+      if (!ok || code) {
         code = kEvBadInstr;
         break;
       }
 
-      int x_code = region_code(f.x_addr, seq, f.k, f.x_pitch);
-      int y_code = region_code(f.y_addr, seq, f.n, f.y_pitch);
-      int r_code = f.residual ? region_code(f.res_addr, seq, f.n, f.y_pitch) : 0;
-      if (x_code == kEvBadInstr || y_code == kEvBadInstr || r_code == kEvBadInstr) {
+      SpadRange x = spad_range(f.x_addr, rows, f.k, f.x_pitch);
+      SpadRange y = spad_range(f.y_addr, rows, f.n, f.y_pitch);
+      SpadRange r = spad_range(f.res_addr, rows, f.n, f.y_pitch);
+      int x_code = region_code(x);
+      int y_code = region_code(y);
+      int r_code = f.residual ? region_code(r) : 0;
+      if (x_code == kEvBadInstr || y_code == kEvBadInstr || r_code == kEvBadInstr || overlap(y, x) ||
+          (f.residual && overlap(y, r))) {
         code = kEvBadInstr;
         break;
       }
-
-      // overlap of Y with X or the residual, byte by byte
-      std::vector<bool> used(kSpadActEnd, false);
-      for (unsigned i = 0; i < seq; ++i) {
-        for (unsigned k = 0; k < f.k; ++k) used[f.x_addr + i * f.x_pitch + k] = true;
-        if (f.residual) {
-          for (unsigned n = 0; n < f.n; ++n) used[f.res_addr + i * f.y_pitch + n] = true;
-        }
-      }
-      for (unsigned i = 0; i < seq && !code; ++i) {
-        for (unsigned n = 0; n < f.n; ++n) {
-          if (used[f.y_addr + i * f.y_pitch + n]) {
-            code = kEvBadInstr;
-            break;
-          }
-        }
-      }
-      if (code) break;
 
       unsigned blocks = f.n / build_.num_pe;
       uint64_t stage = static_cast<uint64_t>(std::min(f.blocks_per_stage, std::max(blocks, 1u))) *
@@ -216,11 +306,7 @@ bool Model::check_instr(const JobContext& job, const Instr& instr, uint64_t addr
     case kOpAv:
     case kOpSoftmax:
     case kOpLayernorm:
-      if (!attention_built) {
-        code = kEvNotBuilt;
-      } else if (flags != 0) {
-        code = kEvBadInstr;
-      }
+      if (!code) code = check_row_step(job, instr);
       break;
     case kOpBoundary:
     case kOpEnd:
@@ -287,11 +373,11 @@ bool Model::execute(JobContext& job, unsigned index, const Instr& instr, uint64_
 
 bool Model::run_gemm(JobContext& job, unsigned index, const Instr& instr, Fault& fault) {
   GemmFields f = decode_gemm(instr);
-  unsigned seq = job.desc.seq;
+  unsigned seq = step_rows(job, instr);
   unsigned blocks = f.n / build_.num_pe;
   unsigned payload = weight_payload_bytes(build_, f.k);
   unsigned tile_bytes = build_.num_pe * build_.pe_mults / 2;
-  job.gemm_seen = true;
+  job.requant_seen = true;
 
   // weights, in block order, each checked before use
   std::vector<int8_t> w(static_cast<size_t>(f.k) * f.n);
@@ -380,9 +466,9 @@ bool Model::run_gemm(JobContext& job, unsigned index, const Instr& instr, Fault&
   return true;
 }
 
-// attention steps, run only when the build has them
+// attention and row steps
 
-void Model::run_qk(const JobContext& job, const Instr& instr) {
+void Model::run_qk(JobContext& job, const Instr& instr) {
   const auto& w = instr.word;
   uint32_t q_addr = w[3] & 0x1fffff;
   uint32_t s_addr = w[4] & 0x1fffff;
@@ -394,8 +480,10 @@ void Model::run_qk(const JobContext& job, const Instr& instr) {
   params.factor = static_cast<int32_t>(w[8]);
   params.shift = w[9] & 0x3f;
   unsigned seq = job.desc.seq;
-  std::vector<int8_t> out(static_cast<size_t>(seq) * seq);
-  for (unsigned i = 0; i < seq; ++i) {
+  unsigned rows = step_rows(job, instr);
+  job.requant_seen = true;
+  std::vector<int8_t> out(static_cast<size_t>(rows) * seq);
+  for (unsigned i = 0; i < rows; ++i) {
     for (unsigned j = 0; j < seq; ++j) {
       int32_t acc = 0;
       for (unsigned d = 0; d < dh; ++d) {
@@ -403,15 +491,17 @@ void Model::run_qk(const JobContext& job, const Instr& instr) {
         int8_t k = static_cast<int8_t>(spad_[k_addr + j * qk_pitch + d]);
         acc += split_product(q, k);
       }
-      out[static_cast<size_t>(i) * seq + j] = requantize(acc, 0, 0, params, nullptr).value;
+      RequantResult result = requantize(acc, 0, 0, params, nullptr);
+      out[static_cast<size_t>(i) * seq + j] = result.value;
+      if (result.saturated) ++job.saturations;
     }
   }
-  for (unsigned i = 0; i < seq; ++i) {
+  for (unsigned i = 0; i < rows; ++i) {
     std::copy_n(&out[static_cast<size_t>(i) * seq], seq, reinterpret_cast<int8_t*>(&spad_[s_addr + i * s_pitch]));
   }
 }
 
-void Model::run_av(const JobContext& job, const Instr& instr) {
+void Model::run_av(JobContext& job, const Instr& instr) {
   const auto& w = instr.word;
   uint32_t p_addr = w[3] & 0x1fffff;
   uint32_t o_addr = w[4] & 0x1fffff;
@@ -423,8 +513,10 @@ void Model::run_av(const JobContext& job, const Instr& instr) {
   params.factor = static_cast<int32_t>(w[8]);
   params.shift = w[9] & 0x3f;
   unsigned seq = job.desc.seq;
-  std::vector<int8_t> out(static_cast<size_t>(seq) * dh);
-  for (unsigned i = 0; i < seq; ++i) {
+  unsigned rows = step_rows(job, instr);
+  job.requant_seen = true;
+  std::vector<int8_t> out(static_cast<size_t>(rows) * dh);
+  for (unsigned i = 0; i < rows; ++i) {
     for (unsigned d = 0; d < dh; ++d) {
       int32_t acc = 0;
       for (unsigned j = 0; j < seq; ++j) {
@@ -432,10 +524,12 @@ void Model::run_av(const JobContext& job, const Instr& instr) {
         int8_t v = static_cast<int8_t>(spad_[v_addr + j * vo_pitch + d]);
         acc += split_product(p, v);
       }
-      out[static_cast<size_t>(i) * dh + d] = requantize(acc, 0, 0, params, nullptr).value;
+      RequantResult result = requantize(acc, 0, 0, params, nullptr);
+      out[static_cast<size_t>(i) * dh + d] = result.value;
+      if (result.saturated) ++job.saturations;
     }
   }
-  for (unsigned i = 0; i < seq; ++i) {
+  for (unsigned i = 0; i < rows; ++i) {
     std::copy_n(&out[static_cast<size_t>(i) * dh], dh, reinterpret_cast<int8_t*>(&spad_[o_addr + i * vo_pitch]));
   }
 }
@@ -447,7 +541,8 @@ void Model::run_softmax(const JobContext& job, const Instr& instr) {
   unsigned s_pitch = w[7] & 0xffff;
   unsigned p_pitch = w[7] >> 16;
   unsigned seq = job.desc.seq;
-  for (unsigned i = 0; i < seq; ++i) {
+  unsigned rows = step_rows(job, instr);
+  for (unsigned i = 0; i < rows; ++i) {
     std::vector<int8_t> row(seq);
     for (unsigned j = 0; j < seq; ++j) row[j] = static_cast<int8_t>(spad_[s_addr + i * s_pitch + j]);
     std::vector<uint8_t> p = softmax_row(row, job.valid, &param_[kParamExp]);
@@ -465,13 +560,14 @@ void Model::run_layernorm(const JobContext& job, const Instr& instr) {
   unsigned dst_pitch = w[7] >> 16;
   unsigned shift = w[9] & 0x3f;
   unsigned hidden = job.desc.hidden;
+  unsigned rows = step_rows(job, instr);
   std::vector<int8_t> gamma(hidden);
   std::vector<int8_t> beta(hidden);
   for (unsigned k = 0; k < hidden; ++k) {
-    gamma[k] = static_cast<int8_t>(param_[(gamma_offset + k) % kParamBytes]);
-    beta[k] = static_cast<int8_t>(param_[(beta_offset + k) % kParamBytes]);
+    gamma[k] = static_cast<int8_t>(param_[gamma_offset + k]);
+    beta[k] = static_cast<int8_t>(param_[beta_offset + k]);
   }
-  for (unsigned i = 0; i < job.desc.seq; ++i) {
+  for (unsigned i = 0; i < rows; ++i) {
     std::vector<int8_t> row(hidden);
     for (unsigned k = 0; k < hidden; ++k) row[k] = static_cast<int8_t>(spad_[src + i * src_pitch + k]);
     std::vector<int8_t> y = layernorm_row(row, gamma, beta, shift);
@@ -508,8 +604,9 @@ Model::Outcome Model::run_attempt(JobContext& job, unsigned attempt, const JobSc
     }
     Instr instr = read_instr(memory, address);
     if (injected(static_cast<int>(index), outcome.fault)) {
-      // a GEMM stopped by a fault may have written and counted part of its output
-      if ((instr.word[0] & 0xff) == kOpGemm) job.gemm_seen = true;
+      // a requantizing step stopped by a fault may have written and counted part of its output
+      uint8_t opcode = instr.word[0] & 0xff;
+      if (opcode == kOpGemm || opcode == kOpQk || opcode == kOpAv) job.requant_seen = true;
       return outcome;
     }
 
@@ -551,7 +648,7 @@ JobResult Model::run_job(const JobScript& script) {
     }
 
     // a faulted attempt may have counted part of its saturations
-    if (job.gemm_seen) sat_total_exact_ = false;
+    if (job.requant_seen) sat_total_exact_ = false;
     job.array_rows = 0;
 
     Fault fault = outcome.fault;
@@ -577,7 +674,7 @@ JobResult Model::run_job(const JobScript& script) {
       status = kStatusEngineFault;
       halted_ = true;
     }
-    result.saturations_exact = !job.gemm_seen;
+    result.saturations_exact = !job.requant_seen;
     break;
   }
 

@@ -49,6 +49,15 @@ struct JobResult {
   uint64_t array_rows = 0;
 };
 
+// a tensor's scratchpad bytes, from its address to the end of its last row
+struct SpadRange {
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+SpadRange spad_range(uint32_t address, unsigned rows, unsigned row_bytes, uint32_t pitch);
+inline bool overlap(const SpadRange& a, const SpadRange& b) { return a.start < b.end && b.start < a.end; }
+
 struct GemmTrace {
   unsigned job = 0;
   unsigned instr = 0;
@@ -98,7 +107,15 @@ class Model {
   // bytes whose final value the model cannot know, such as the STORE targets of a failed job
   Memory dont_care;
 
-  bool attention_built = false;
+  // steps of units this build has; the release rejects the four with NOT_BUILT
+  struct StepsBuilt {
+    bool qk = false;
+    bool av = false;
+    bool softmax = false;
+    bool layernorm = false;
+  };
+  StepsBuilt built;
+  void build_all_steps() { built = {true, true, true, true}; }
   bool keep_traces = false;
   std::vector<GemmTrace> traces;
 
@@ -117,7 +134,7 @@ class Model {
     unsigned checkpoint = 0;
     uint32_t saturations = 0;
     uint64_t array_rows = 0;
-    bool gemm_seen = false;
+    bool requant_seen = false;
     std::vector<std::pair<uint64_t, uint64_t>> store_ranges;
   };
 
@@ -126,13 +143,15 @@ class Model {
   bool check_instr(const JobContext& job, const Instr& instr, uint64_t address, Fault& fault) const;
   bool execute(JobContext& job, unsigned index, const Instr& instr, uint64_t address, Fault& fault);
   bool run_gemm(JobContext& job, unsigned index, const Instr& instr, Fault& fault);
-  void run_qk(const JobContext& job, const Instr& instr);
-  void run_av(const JobContext& job, const Instr& instr);
+  void run_qk(JobContext& job, const Instr& instr);
+  void run_av(JobContext& job, const Instr& instr);
   void run_softmax(const JobContext& job, const Instr& instr);
   void run_layernorm(const JobContext& job, const Instr& instr);
+  int check_row_step(const JobContext& job, const Instr& instr) const;
 
-  // scratchpad ranges: rows of row_bytes bytes from address with pitch
-  int region_code(uint32_t address, unsigned rows, unsigned row_bytes, uint32_t pitch) const;
+  // BAD_INSTR outside the activation region, NO_FIT past the rows of this build
+  int region_code(const SpadRange& range) const;
+  unsigned step_rows(const JobContext& job, const Instr& instr) const;
 
   void clear_scratchpad();
   void log_fault(const Fault& fault);

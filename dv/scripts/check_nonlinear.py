@@ -53,11 +53,16 @@ def layernorm_reference(x, gamma, beta, shift):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("rows")
+    parser.add_argument("--only", choices=["softmax", "layernorm"], help="the one kind of row the file must hold")
     args = parser.parse_args()
     scale, records = parse(args.rows)
 
-    totals = {"softmax": [0, 0, 0.0], "layernorm": [0, 0, 0.0]}
+    kinds = [args.only] if args.only else ["softmax", "layernorm"]
+    totals = {kind: [0, 0, 0.0] for kind in kinds}
     for kind, _, body in records:
+        if kind not in totals:
+            print(f"{kind}: rows of this kind are not expected here")
+            return 1
         if kind == "softmax":
             error = np.abs(body["p"] - softmax_reference(body["s"], body["valid"], scale))
             limit = SOFTMAX_LSB
