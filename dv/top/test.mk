@@ -19,7 +19,7 @@ model_selftest_shell_CPP := dv/top/axi_mem_test.cpp
 model_selftest_shell_FLAGS := $(DV_CFLAGS)
 
 # top level, default build
-TOP_CPP := dv/top/smn_top_tb.cpp $(MODEL_CPP)
+TOP_CPP := dv/top/smn_top_tb.cpp dv/top/attn_cases.cpp dv/top/layer_cases.cpp $(MODEL_CPP)
 TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
 	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust
@@ -62,3 +62,30 @@ D256_CASES := nofit gemm_boundary malformed
 TESTS += $(addprefix top_d256_,$(D256_CASES))
 $(foreach case,$(D256_CASES),$(eval top_d256_$(case)_MODEL := top_d256))
 top_d256_gemm_boundary_POST := $(GEMM_CHECK)
+
+# attention, layer norm and whole layers, named by build: top_ is the
+# default build, top_d256_ the smallest and the others their file lists
+ATTN_CASES := attn_random attn_heads36 attn_heads4 attn_odd_length softmax_edges softmax_accuracy av_unsigned \
+	attn_cycles attn_nofit layernorm_random layernorm_accuracy layer_target layer_random layer_boundary rows_chunked
+D256_ATTN_CASES := attn_random attn_nofit attn_heads36 attn_heads4 layernorm_random layer_random rows_chunked
+NONLINEAR_CHECK := python3 $(CURDIR)/dv/scripts/check_nonlinear.py
+
+TESTS += $(addprefix top_,$(ATTN_CASES)) $(addprefix top_d256_,$(D256_ATTN_CASES))
+$(foreach case,$(ATTN_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case)))
+$(foreach case,$(D256_ATTN_CASES),$(eval top_d256_$(case)_MODEL := top_d256)$(eval top_d256_$(case)_ARGS := +case=$(case)))
+top_softmax_accuracy_POST := $(NONLINEAR_CHECK) --only softmax softmax_rows.txt
+top_layernorm_accuracy_POST := $(NONLINEAR_CHECK) --only layernorm layernorm_rows.txt
+
+# the other shipped builds, one model each
+define top_build
+top_$(1)_TOP := smn_npu_top
+top_$(1)_RTL := -f rtl/build_$(1).f -f rtl/smn_models.f -f rtl/smn_checkers.f
+top_$(1)_CPP := $$(TOP_CPP)
+top_$(1)_FLAGS := $$(DV_CFLAGS) -CFLAGS -DSMN_NUM_PE=$(2) -CFLAGS -DSMN_PE_MULTS=$(3) -CFLAGS -DSMN_SPAD_DEPTH=$(4)
+TESTS += top_$(1)_layer_random
+top_$(1)_layer_random_MODEL := top_$(1)
+top_$(1)_layer_random_ARGS := +case=layer_random
+endef
+$(eval $(call top_build,pe16_m16_d1024,16,16,1024))
+$(eval $(call top_build,pe8_m32_d512,8,32,512))
+$(eval $(call top_build,pe32_m8_d2048,32,8,2048))

@@ -1,0 +1,446 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "smn_cases.h"
+#include "smn_dump.h"
+
+using namespace smn;
+
+namespace {
+
+// run-time budget of one attention job in array rows
+constexpr uint64_t kAttentionBudget = 150000;
+
+uint64_t attention_rows(const Build& build, const LayerShape& shape) {
+  unsigned dh = shape.head_size();
+  unsigned half = build.pe_mults / 2;
+  uint64_t gemms = 4 * gemm_rows(build, shape.seq, shape.hidden, shape.hidden);
+  uint64_t qk = static_cast<uint64_t>(shape.seq) * ((dh + half - 1) / half) * ((shape.seq + build.num_pe - 1) / build.num_pe);
+  uint64_t av = static_cast<uint64_t>(shape.seq) * ((shape.seq + half - 1) / half) * ((dh + build.num_pe - 1) / build.num_pe);
+  return gemms + shape.heads * (qk + av);
+}
+
+bool attention_fits(const Build& build, const LayerShape& shape, const LayerOptions& options) {
+  Random scratch(1);
+  LayerParams params = random_layer(scratch, build, shape);
+  LayerMemory memory;
+  std::vector<Instr> program;
+  return append_layer(program, build, params, memory, 0, 0, options);
+}
+
+// a projection, QK, SOFTMAX and AV for every head and the output projection
+LayerJob attention_job(Env& env, Images& images, uint32_t tag, const LayerShape& shape, LayerOptions options) {
+  options.attention_only = true;
+  LayerParams params = random_layer(env.random(), env.build, shape);
+  std::vector<bool> valid = random_valid(env.random(), shape.seq);
+  std::printf("job 0x%x: L %u, hidden %u, %u heads of %u, %zu valid tokens%s%s\n", tag, shape.seq, shape.hidden,
+              shape.heads, shape.head_size(), static_cast<size_t>(std::count(valid.begin(), valid.end(), true)),
+              options.in_place_softmax ? ", softmax in place" : "", options.shared_scores ? ", one score buffer" : "");
+  return layer_job(env, images, tag, {params}, options, valid);
+}
+
+void run_and_check(Env& env, const std::vector<LayerJob>& jobs, uint64_t limit) {
+  env.ring_doorbell();
+  env.wait_idle(limit);
+  env.run_model();
+  for (const auto& result : env.results) {
+    env.report().check(result.status == kStatusOk, "job 0x%x retired with status %u, first fault 0x%02x at 0x%" PRIx64,
+                       result.tag, result.status, result.first.code, result.first.address);
+  }
+  finish(env);
+  for (const auto& job : jobs) check_layer_outputs(env, job);
+}
+
+// Shapes over L 8 to 512, hidden 64 to 1,024 and 1 to 16 heads, shrunk
+// until the tensors fit the build and the run stays short.
+void attn_random(Env& env) {
+  start(env);
+  Images images;
+  std::vector<LayerShape> shapes;
+  bool full = env.build.spad_depth >= 2048;
+  if (full) {
+    shapes.push_back({512, 64, 1, 32});
+    shapes.push_back({8, 1024, 16, 32});
+  }
+  for (int i = 0; i < 3; ++i) {
+    LayerShape shape;
+    shape.seq = 8 + env.random().below(505);
+    shape.hidden = 64 * (1 + env.random().below(16));
+    std::vector<unsigned> counts = head_counts(shape.hidden);
+    shape.heads = counts[env.random().below(static_cast<uint32_t>(counts.size()))];
+    shape.ffn = 32;
+    shapes.push_back(shape);
+  }
+
+  std::vector<LayerJob> jobs;
+  uint32_t tag = 0x20000;
+  for (LayerShape shape : shapes) {
+    LayerOptions options;
+    options.in_place_softmax = env.random().chance(50);
+    options.shared_scores = env.random().chance(30);
+    auto too_big = [&]() {
+      return !attention_fits(env.build, shape, options) || attention_rows(env.build, shape) > kAttentionBudget;
+    };
+    while (too_big()) {
+      if (shape.seq > 8 && (shape.seq > 64 || shape.hidden <= 64 || env.random().chance(50))) {
+        shape.seq = std::max(8u, shape.seq * 3 / 4);
+      } else if (shape.hidden > 64) {
+        shape.hidden -= 64;
+        while (shape.hidden % shape.heads) --shape.heads;
+      } else if (!options.shared_scores) {
+        options.shared_scores = true;
+      } else {
+        break;
+      }
+    }
+    jobs.push_back(attention_job(env, images, tag++, shape, options));
+    env.report().check(jobs.back().fits, "job 0x%x does not fit the build", jobs.back().job.tag);
+  }
+  run_and_check(env, jobs, 4000000);
+}
+
+// head size 36, odd heads starting in the middle of a scratchpad word
+void attn_heads36(Env& env) {
+  start(env);
+  Images images;
+  unsigned seq = env.build.spad_depth >= 2048 ? 40 + env.random().below(60) : 24;
+  LayerOptions options;
+  options.shared_scores = env.build.spad_depth < 2048;
+  std::vector<LayerJob> jobs = {attention_job(env, images, 0x21000, {seq, 576, 16, 32}, options)};
+  env.report().check(jobs.back().fits, "the job does not fit the build");
+  run_and_check(env, jobs, 4000000);
+}
+
+// head size 4: hidden 64 in 16 heads
+void attn_heads4(Env& env) {
+  start(env);
+  Images images;
+  unsigned seq = env.build.spad_depth >= 2048 ? 33 + env.random().below(96) : 48;
+  LayerOptions options;
+  options.in_place_softmax = false;
+  std::vector<LayerJob> jobs = {attention_job(env, images, 0x22000, {seq, 64, 16, 32}, options)};
+  env.report().check(jobs.back().fits, "the job does not fit the build");
+  run_and_check(env, jobs, 4000000);
+}
+
+// L not a multiple of 8, with keys that end mid-word
+void attn_odd_length(Env& env) {
+  start(env);
+  Images images;
+  std::vector<LayerJob> jobs;
+  uint32_t tag = 0x23000;
+  for (unsigned seq : {13u, 37u, 9u}) {
+    LayerOptions options;
+    options.in_place_softmax = seq != 37;
+    jobs.push_back(attention_job(env, images, tag++, {seq, 128, 2, 32}, options));
+  }
+  run_and_check(env, jobs, 2000000);
+}
+
+// rows of scores written by LOAD, turned into probabilities and stored
+struct SoftmaxJob {
+  QueuedJob job;
+  unsigned seq = 0;
+  unsigned rows = 0;
+  std::vector<int8_t> scores;
+  uint64_t p_mem = 0;
+  unsigned pitch = 0;
+};
+
+SoftmaxJob softmax_job(Env& env, Images& images, uint32_t tag, unsigned seq, const std::vector<int8_t>& scores,
+                       const std::vector<bool>& valid, bool in_place) {
+  SoftmaxJob out;
+  out.seq = seq;
+  out.rows = static_cast<unsigned>(scores.size() / seq);
+  out.scores = scores;
+  out.pitch = row_pitch(seq);
+  uint64_t s_mem = images.inputs.take(static_cast<uint64_t>(out.rows) * out.pitch);
+  for (unsigned i = 0; i < out.rows; ++i) env.poke(s_mem + i * out.pitch, &scores[static_cast<size_t>(i) * seq], seq);
+  out.p_mem = images.outputs.take(static_cast<uint64_t>(out.rows) * out.pitch);
+  uint64_t tables = images.inputs.take(256);
+  std::vector<uint8_t> exp = exp_table();
+  env.poke(tables, exp.data(), exp.size());
+
+  SpadPlanner planner(env.build);
+  uint32_t s = planner.take(SpadPlanner::tensor_bytes(out.rows, out.pitch, out.pitch));
+  uint32_t p = in_place ? s : planner.take(SpadPlanner::tensor_bytes(out.rows, out.pitch, out.pitch), {s});
+  env.report().check(planner.ok(), "softmax job 0x%x does not fit the build", tag);
+  std::vector<Instr> program = {
+      instr_load_param(tables, kParamExp, 256),
+      instr_load(s_mem, s, out.pitch, out.rows, out.pitch, out.pitch),
+      instr_softmax(s, p, out.pitch, out.pitch, out.rows == seq ? 0 : out.rows),
+      instr_store(out.p_mem, p, out.pitch, out.rows, out.pitch, out.pitch),
+      instr_end(),
+  };
+  out.job = queue_program(env, images, tag, {seq, 64, 1, 32}, program, valid);
+  return out;
+}
+
+void dump_softmax(Env& env, FILE* file, const SoftmaxJob& job) {
+  std::vector<int> mask(job.job.valid.begin(), job.job.valid.end());
+  for (unsigned i = 0; i < job.rows; ++i) {
+    std::vector<int8_t> scores(job.scores.begin() + static_cast<size_t>(i) * job.seq,
+                               job.scores.begin() + static_cast<size_t>(i + 1) * job.seq);
+    std::vector<int> probs(job.seq);
+    for (unsigned j = 0; j < job.seq; ++j) probs[j] = env.mem.memory.read8(job.p_mem + static_cast<uint64_t>(i) * job.pitch + j);
+    std::fprintf(file, "softmax %u\n", job.seq);
+    dump_array(file, "s", scores);
+    dump_array(file, "valid", mask);
+    dump_array(file, "p", probs);
+  }
+}
+
+// Rows masked down to one token, rows whose valid keys all have one score
+// (at -128, 0 and 127 among others), and the same with R below L.
+void softmax_edges(Env& env) {
+  start(env);
+  Images images;
+  std::vector<SoftmaxJob> jobs;
+  uint32_t tag = 0x24000;
+  for (unsigned seq : {64u, 29u, 512u}) {
+    std::vector<bool> one(seq, false);
+    unsigned token = env.random().below(seq);
+    one[token] = true;
+    std::vector<int8_t> scores = random_bytes(env.random(), static_cast<size_t>(seq) * 6);
+    jobs.push_back(softmax_job(env, images, tag++, seq, scores, one, true));
+    std::printf("job 0x%x: L %u, token %u alone\n", jobs.back().job.tag, seq, token);
+
+    std::vector<bool> valid = random_valid(env.random(), seq);
+    std::vector<int8_t> flat(static_cast<size_t>(seq) * 6);
+    const int levels[6] = {-128, 127, 0, -1, static_cast<int>(env.random().below(256)) - 128, 77};
+    for (unsigned i = 0; i < 6; ++i) {
+      for (unsigned j = 0; j < seq; ++j) {
+        flat[static_cast<size_t>(i) * seq + j] = valid[j] ? static_cast<int8_t>(levels[i]) : random_int8(env.random());
+      }
+    }
+    jobs.push_back(softmax_job(env, images, tag++, seq, flat, valid, seq != 29));
+  }
+  env.ring_doorbell();
+  env.wait_idle(1000000);
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "softmax job status");
+  finish(env);
+
+  // the arithmetic gives these exactly
+  std::vector<uint8_t> exp = exp_table();
+  for (size_t n = 0; n < jobs.size(); ++n) {
+    const SoftmaxJob& job = jobs[n];
+    unsigned count = static_cast<unsigned>(std::count(job.job.valid.begin(), job.job.valid.end(), true));
+    uint64_t each = std::min<uint64_t>(255, (exp[0] * ((1ull << 24) / (exp[0] * count)) + (1ull << 15)) >> 16);
+    bool exact = true;
+    for (unsigned i = 0; i < job.rows; ++i) {
+      for (unsigned j = 0; j < job.seq; ++j) {
+        uint8_t got = env.mem.memory.read8(job.p_mem + static_cast<uint64_t>(i) * job.pitch + j);
+        exact = exact && got == (job.job.valid[j] ? each : 0);
+      }
+    }
+    env.report().check(exact, "job 0x%x: %u valid keys of one score must each get %" PRIu64 " and the rest 0",
+                       job.job.tag, count, each);
+  }
+}
+
+// The design's probabilities against a float64 softmax of the same scores
+// and mask, by dv/scripts/check_nonlinear.py.
+void softmax_accuracy(Env& env) {
+  start(env);
+  Images images;
+  std::vector<SoftmaxJob> jobs;
+  uint32_t tag = 0x25000;
+  for (unsigned seq : {512u, 200u, 64u, 37u, 8u}) {
+    unsigned rows = std::min(seq, 96u);
+    std::vector<int8_t> scores(static_cast<size_t>(rows) * seq);
+    for (unsigned i = 0; i < rows; ++i) {
+      unsigned spread = 1 + env.random().below(128);
+      int centre = static_cast<int>(env.random().below(256)) - 128;
+      for (unsigned j = 0; j < seq; ++j) {
+        int value = centre + static_cast<int>(env.random().below(2 * spread + 1)) - static_cast<int>(spread);
+        scores[static_cast<size_t>(i) * seq + j] = static_cast<int8_t>(std::max(-128, std::min(127, value)));
+      }
+    }
+    jobs.push_back(softmax_job(env, images, tag++, seq, scores, random_valid(env.random(), seq), env.random().chance(50)));
+  }
+  env.ring_doorbell();
+  env.wait_idle(2000000);
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "softmax job status");
+  finish(env);
+  FILE* file = std::fopen("softmax_rows.txt", "w");
+  if (!env.report().check(file != nullptr, "cannot write softmax_rows.txt")) return;
+  std::fprintf(file, "exp_scale 0.0625\n");
+  for (const auto& job : jobs) dump_softmax(env, file, job);
+  env.report().check(std::fclose(file) == 0, "softmax_rows.txt written");
+}
+
+// unsigned probabilities of 128 to 255 against values of -128 and others
+void av_unsigned(Env& env) {
+  start(env);
+  Images images;
+  const unsigned seq = 48, hidden = 128, heads = 2, dh = 64, pitch = 64;
+  std::vector<uint8_t> probs(static_cast<size_t>(seq) * pitch);
+  for (auto& value : probs) value = static_cast<uint8_t>(128 + env.random().below(128));
+  std::vector<int8_t> values(static_cast<size_t>(seq) * hidden, -128);
+  for (unsigned j = 0; j < seq; ++j) {
+    for (unsigned d = dh; d < hidden; ++d) values[j * hidden + d] = env.random().chance(50) ? -128 : random_int8(env.random());
+  }
+  uint64_t p_mem = images.inputs.take(probs.size());
+  uint64_t v_mem = images.inputs.take(values.size());
+  uint64_t o_mem = images.outputs.take(static_cast<uint64_t>(seq) * hidden);
+  env.poke(p_mem, probs.data(), probs.size());
+  env.poke(v_mem, values.data(), values.size());
+
+  // both heads with a factor that keeps the sums inside int8
+  const int32_t factor = -1;
+  const unsigned shift = 15;
+  std::vector<Instr> program = {instr_load(p_mem, 0x40000, pitch, seq, pitch, pitch),
+                                instr_load(v_mem, 0x60000, hidden, seq, hidden, hidden)};
+  for (unsigned head = 0; head < heads; ++head) {
+    program.push_back(instr_av({0x40000, 0x80000 + head * dh, 0x60000 + head * dh, dh, pitch, hidden, factor, shift, 0}));
+  }
+  program.push_back(instr_store(o_mem, 0x80000, hidden, seq, hidden, hidden));
+  program.push_back(instr_end());
+  queue_program(env, images, 0x26000, {seq, hidden, heads, 32}, program, std::vector<bool>(seq, true));
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model();
+  env.report().check_eq(env.results.at(0).status, kStatusOk, "AV job status");
+  finish(env);
+
+  // an unsigned operand read as signed would turn these sums positive
+  unsigned wrong = 0;
+  for (unsigned i = 0; i < seq; ++i) {
+    int64_t acc = 0;
+    for (unsigned j = 0; j < seq; ++j) acc += static_cast<int64_t>(probs[i * pitch + j]) * -128;
+    int64_t want = sat8(rhaz(static_cast<int128>(acc) * factor, shift));
+    for (unsigned d = 0; d < dh; ++d) {
+      if (static_cast<int8_t>(env.mem.memory.read8(o_mem + i * hidden + d)) != want) ++wrong;
+    }
+  }
+  env.report().check(wrong == 0, "%u outputs of P times V of -128 differ from the direct sums", wrong);
+}
+
+// QK, SOFTMAX and AV of the target layer's four heads, after a job that
+// loads Q, K and V and before one that stores the results
+void attn_cycles(Env& env) {
+  start(env);
+  slow_memory(env);
+  Images images;
+  const LayerShape shape{64, 256, 4, 1024};
+  const unsigned seq = shape.seq, h = shape.hidden, dh = shape.head_size(), s_pitch = 64;
+  std::vector<int8_t> qkv = random_bytes(env.random(), 3ull * seq * h);
+  uint64_t qkv_mem = images.inputs.take(qkv.size());
+  env.poke(qkv_mem, qkv.data(), qkv.size());
+  uint64_t tables = images.inputs.take(256);
+  std::vector<uint8_t> exp = exp_table();
+  env.poke(tables, exp.data(), exp.size());
+  std::vector<bool> valid = random_valid(env.random(), seq);
+
+  // Q, K, V, the scores and the attention output in groups of their own
+  const uint32_t q = 0x40000, k = 0x60000, v = 0x80000, s = 0xa0000, o = 0xc0000;
+  std::vector<Instr> load = {instr_load_param(tables, kParamExp, 256), instr_load(qkv_mem, q, h, seq, h, h),
+                             instr_load(qkv_mem + seq * h, k, h, seq, h, h),
+                             instr_load(qkv_mem + 2ull * seq * h, v, h, seq, h, h), instr_end()};
+  std::vector<Instr> attention;
+  Random scales(env.report().seed());
+  LayerParams params = random_layer(scales, env.build, shape);
+  for (unsigned head = 0; head < shape.heads; ++head) {
+    uint32_t scores = s + head * seq * s_pitch;
+    attention.push_back(instr_qk({q + head * dh, scores, k + head * dh, dh, h, s_pitch, params.qk_factor, params.qk_shift, 0}));
+    attention.push_back(instr_softmax(scores, scores, s_pitch, s_pitch));
+    attention.push_back(instr_av({scores, o + head * dh, v + head * dh, dh, s_pitch, h, params.av_factor, params.av_shift, 0}));
+  }
+  attention.push_back(instr_end());
+  uint64_t o_mem = images.outputs.take(static_cast<uint64_t>(seq) * h);
+  uint64_t p_mem = images.outputs.take(static_cast<uint64_t>(shape.heads) * seq * s_pitch);
+  std::vector<Instr> store = {instr_store(o_mem, o, h, seq, h, h),
+                              instr_store(p_mem, s, s_pitch, shape.heads * seq, s_pitch, s_pitch), instr_end()};
+
+  QueuedJob empty = queue_program(env, images, 0x27000, shape, {instr_end()}, valid);
+  queue_program(env, images, 0x27001, shape, load, valid);
+  QueuedJob timed = queue_program(env, images, 0x27002, shape, attention, valid);
+  queue_program(env, images, 0x27003, shape, store, valid);
+  env.ring_doorbell();
+  env.wait_idle(1000000);
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  finish(env);
+
+  uint32_t empty_cycles = env.mem.memory.read32(env.slot_address(empty.slot) + 0x2c);
+  uint32_t timed_cycles = env.mem.memory.read32(env.slot_address(timed.slot) + 0x2c);
+  env.report().check(timed_cycles > empty_cycles, "record cycles of the attention job %u, of an empty job %u", timed_cycles,
+                     empty_cycles);
+  std::printf("attention of L %u, hidden %u, %u heads: %u cycles in the record, %u for an empty job, "
+              "so %u for QK, SOFTMAX and AV (plan: about 4,400)\n",
+              seq, h, shape.heads, timed_cycles, empty_cycles, timed_cycles - empty_cycles);
+}
+
+// Attention steps whose ranges reach rows a smaller build lacks. Each is
+// legal in every build, so the full-depth build runs them.
+void attn_nofit(Env& env) {
+  start(env);
+  Images images;
+  const unsigned seq = 16, h = 128, heads = 2, dh = 64;
+  bool small = env.build.spad_depth < 2048;
+  uint32_t last_rows = 64 * env.build.spad_depth;
+  uint64_t tables = images.inputs.take(512);
+  std::vector<uint8_t> bytes = gelu_table();
+  std::vector<uint8_t> exp = exp_table();
+  bytes.insert(bytes.end(), exp.begin(), exp.end());
+  env.poke(tables, bytes.data(), bytes.size());
+  std::vector<int8_t> data = random_bytes(env.random(), 4ull * seq * h);
+  uint64_t data_mem = images.inputs.take(data.size());
+  env.poke(data_mem, data.data(), data.size());
+
+  // near the last built row of groups 2 and 3
+  uint32_t deep = 0x40000 + last_rows - 4 * 64;
+  uint32_t deeper = 0x60000 + last_rows - 4 * 64;
+  std::vector<Instr> steps = {
+      instr_qk({0x80000, deep, 0xa0000, dh, h, 32, 3, 12, 0}),
+      instr_qk({0x80000, 0xc0000, deeper + dh, dh, h, 32, 3, 12, 1}),
+      instr_av({deep, 0xc0000, 0xa0000 + 4, dh, 32, h, 1, 8, 0}),
+      instr_av({0xc0000, deeper + 4, 0xa0000, dh, 32, h, 1, 8, 3}),
+      instr_softmax(0x80000, deep, 32, 32),
+      instr_softmax(deeper, deeper, 64, 64, 5),
+      instr_layernorm({0x80000, deep, 0x200, 0x280, h, h, 33, 3}),
+      instr_layernorm({deeper, deeper, 0x200, 0x280, h, h, 33, 0}),
+  };
+  std::vector<QueuedJob> jobs;
+  uint32_t tag = 0x28000;
+  for (const Instr& step : steps) {
+    std::vector<Instr> program = {instr_load_param(tables, kParamGelu, 512),
+                                  instr_load(data_mem, 0x80000, h, seq, h, h),
+                                  instr_load(data_mem + seq * h, 0xa0000, h, seq, h, h),
+                                  step,
+                                  instr_end()};
+    jobs.push_back(queue_program(env, images, tag++, {seq, h, heads, 32}, program, random_valid(env.random(), seq)));
+  }
+  env.ring_doorbell();
+  env.wait_idle(1000000);
+  env.run_model();
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    const JobResult& result = env.results.at(i);
+    if (small) {
+      env.report().check(result.status == kStatusRejected && result.first.code == kEvNoFit &&
+                             result.first.address == jobs[i].prog + 3 * kInstrBytes,
+                         "step %zu past the built rows: status %u, code 0x%02x at 0x%" PRIx64, i, result.status,
+                         result.first.code, result.first.address);
+    } else {
+      env.report().check_eq(result.status, kStatusOk, "step near the last row of a group");
+    }
+  }
+  finish(env);
+}
+
+CaseEntry attn_random_entry("attn_random", attn_random);
+CaseEntry attn_heads36_entry("attn_heads36", attn_heads36);
+CaseEntry attn_heads4_entry("attn_heads4", attn_heads4);
+CaseEntry attn_odd_length_entry("attn_odd_length", attn_odd_length);
+CaseEntry softmax_edges_entry("softmax_edges", softmax_edges);
+CaseEntry softmax_accuracy_entry("softmax_accuracy", softmax_accuracy);
+CaseEntry av_unsigned_entry("av_unsigned", av_unsigned);
+CaseEntry attn_cycles_entry("attn_cycles", attn_cycles);
+CaseEntry attn_nofit_entry("attn_nofit", attn_nofit);
+
+}  // namespace

@@ -99,6 +99,20 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Softmax and layer norm units are not built. QK, AV, SOFTMAX and LAYERNORM
   instructions are rejected with `NOT_BUILT`, although the array computes
   both 8x8 modes and the model holds all four steps.
+- The attention and layer-norm tests fail with `NOT_BUILT` until those
+  steps are built: `top_attn_random`, `top_attn_heads36`,
+  `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
+  `top_softmax_accuracy`, `top_av_unsigned`, `top_attn_cycles`,
+  `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
+  `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
+  `top_rows_chunked` on the default build, `top_d256_attn_random`,
+  `top_d256_attn_nofit`, `top_d256_attn_heads36`, `top_d256_attn_heads4`,
+  `top_d256_layernorm_random`, `top_d256_layer_random` and
+  `top_d256_rows_chunked` on the smallest build, and
+  `top_pe16_m16_d1024_layer_random`, `top_pe8_m32_d512_layer_random` and
+  `top_pe32_m8_d2048_layer_random` on the other builds.
+  `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
+  `NOT_BUILT`.
 - The target layer cannot be run, because attention and layer norm are not
   built. Its six GEMMs with their loads and stores take 61,217 cycles, which
   leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
