@@ -53,6 +53,89 @@ unfinished step writes or reads. The array is fastest when a GEMM's input,
 weights and output lie in different scratchpad groups, since each group
 serves 64 bytes per cycle.
 
+Attention
+---------
+
+Q, K and V come from three projections into tensors of ``L`` rows of ``H``
+bytes, and a head is a column offset into them: head ``h`` of Q starts at
+``Q + h * dh`` with the row pitch of the whole tensor. QK takes Q and K with
+one pitch, and AV takes V and O with one pitch, so Q and K are laid out
+alike, and so are V and the attention output O. Each head needs its own
+score rows of ``L`` bytes (pitch at least ``L``, a multiple of 32), which
+SOFTMAX can turn into probabilities in place. For ``L`` of 64, hidden 256
+and 4 heads::
+
+    LOAD_PARAM  gelu_table, exp_table -> param 0x000, 512 bytes
+    LOAD        x  -> 0x40000, L rows of 256 bytes
+    GEMM        X 0x40000, W wq, Y 0x60000, K 256, N 256
+    GEMM        X 0x40000, W wk, Y 0x80000, K 256, N 256
+    GEMM        X 0x40000, W wv, Y 0xA0000, K 256, N 256
+    QK          Q 0x60000 + 64 h, K 0x80000 + 64 h, S 0xC0000 + 4096 h,
+                pitches 256 and 64, dh 64                  (h = 0 to 3)
+    SOFTMAX     S 0xC0000 + 4096 h -> P in place
+    AV          P 0xC0000 + 4096 h, V 0xA0000 + 64 h, O 0xE0000 + 64 h
+    GEMM        X 0xE0000, W wo, Y 0x64000, RESIDUAL 0x40000
+    ...
+
+The heads' AV steps write columns of the same O rows, so they run one after
+the other. A score buffer shared by all heads saves space at the cost of the
+same ordering between heads.
+
+Splitting a layer into chunks of rows
+-------------------------------------
+
+GEMM, QK, AV, SOFTMAX and LAYERNORM compute ``R`` rows, given in the rows
+field (word 11, 0 meaning ``L``). When the tensors of all ``L`` tokens do
+not fit the activation region, the program runs the layer in chunks of
+``R`` rows. Each step of a chunk is given the address of the chunk's first
+row, that is the tensor's address plus the first row times the pitch, and
+the chunk's row count. The last chunk may have fewer rows.
+
+Every step of the layer works row by row except QK and AV, which read the
+keys K and values V of all ``L`` tokens. A chunked program therefore
+computes K and V first, chunk by chunk into full tensors, and then takes
+each chunk of queries through attention, the output projection and the
+layer norms.
+
+Tensors that are needed later but whose space is needed now are spilled:
+a STORE writes them to memory and a LOAD brings them back. A common split
+keeps K and V while the attention half of every chunk runs, stores each
+chunk's first layer-norm output, and then runs the feed-forward half of
+every chunk in the space that K and V held::
+
+    LOAD_PARAM  tables -> param 0x000, 512 bytes
+    LOAD_PARAM  gamma1, beta1, gamma2, beta2 -> param 0x200, 4 H bytes
+    for each chunk c of R rows:
+        LOAD    x + c R H -> X, R rows
+        GEMM    X, W wk, Y K + c R H, rows R
+        GEMM    X, W wv, Y V + c R H, rows R
+    for each chunk c:
+        LOAD    x + c R H -> X, R rows
+        GEMM    X, W wq, Y Q, rows R
+        QK, SOFTMAX and AV of every head, rows R (K and V have L rows)
+        GEMM    X O, W wo, Y A, RESIDUAL X, rows R
+        LAYERNORM A -> N, rows R
+        STORE   N -> spill + c R H, R rows
+    for each chunk c:
+        LOAD    spill + c R H -> N, R rows
+        GEMM    X N, W w1, Y F, GELU, rows R
+        GEMM    X F, W w2, Y Z, RESIDUAL N, rows R
+        LAYERNORM Z -> Y, rows R
+        STORE   Y -> y + c R H, R rows
+    END
+
+Reusing scratchpad space and spill memory needs no waits in the program,
+because a step is held while an older step still reads or writes the same
+bytes, and a LOAD of memory that an earlier STORE writes sees the stored
+data. The spill area must not be the layer's input, so that a retry from
+the last BOUNDARY reads the same input again.
+
+In a build with ``SPAD_DEPTH`` below 2,048, every tensor's range, from its
+address to the end of its last row, must lie within the built rows of one
+group (``64 * SPAD_DEPTH`` bytes from the group's base), or the step is
+rejected with ``NO_FIT``. Chunks of fewer rows are the usual way to fit a
+layer into such a build.
+
 Preparing weights
 -----------------
 
