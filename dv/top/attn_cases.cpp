@@ -121,6 +121,7 @@ void attn_heads4(Env& env) {
   unsigned seq = env.build.spad_depth >= 2048 ? 33 + env.random().below(96) : 48;
   LayerOptions options;
   options.in_place_softmax = false;
+  options.shared_scores = env.build.spad_depth < 2048;
   std::vector<LayerJob> jobs = {attention_job(env, images, 0x22000, {seq, 64, 16, 32}, options)};
   env.report().check(jobs.back().fits, "the job does not fit the build");
   run_and_check(env, jobs, 4000000);
