@@ -150,6 +150,13 @@ inline void check_layer_outputs(Env& env, const LayerJob& layer) {
   for (size_t i = 0; i < layer.params.size(); ++i) {
     std::vector<int8_t> want = reference_layer(layer.params[i], input, layer.job.valid, layer.attention_only);
     std::vector<int8_t> got = read_rows(env, layer.outputs[i], shape.seq, shape.hidden, shape.hidden);
+    size_t model_differ = 0;
+    for (size_t e = 0; e < want.size(); ++e) {
+      uint64_t address = layer.outputs[i] + e;
+      if (static_cast<int8_t>(env.model.memory.read8(address)) != want[e]) ++model_differ;
+    }
+    env.report().check(model_differ == 0, "job 0x%x layer %zu: the model's output differs from the direct computation in %zu places",
+                       layer.job.tag, i, model_differ);
     size_t differ = 0;
     for (size_t e = 0; e < want.size(); ++e) {
       if (got[e] != want[e] && differ++ < 4) {
