@@ -259,6 +259,29 @@ module smn_npu_top #(
   wire [                   5:0] rc_res_shift;
   wire                          rq_pass_done;
 
+  // row steps
+  wire                          sx_valid;
+  wire                          sx_ready;
+  wire [               SAW-1:0] sx_src_addr;
+  wire [               SAW-1:0] sx_dst_addr;
+  wire [                  15:0] sx_src_pitch;
+  wire [                  15:0] sx_dst_pitch;
+  wire [        `SMN_SEQ_W-1:0] sx_rows;
+  wire [        `SMN_SEQ_W-1:0] sx_keys;
+  wire                          sx_done;
+  wire                          ln_valid;
+  wire                          ln_ready;
+  wire [               SAW-1:0] ln_src_addr;
+  wire [               SAW-1:0] ln_dst_addr;
+  wire [                  15:0] ln_src_pitch;
+  wire [                  15:0] ln_dst_pitch;
+  wire [        `SMN_SEQ_W-1:0] ln_rows;
+  wire [     `SMN_HIDDEN_W-1:0] ln_hidden;
+  wire [                  13:0] ln_gamma;
+  wire [                  13:0] ln_beta;
+  wire [                   5:0] ln_shift;
+  wire                          ln_done;
+
   // array to accumulator
   wire                          ac_valid;
   wire                          ac_bank;
@@ -309,6 +332,7 @@ module smn_npu_top #(
   wire [               SAW-1:0] rqw_req_addr;
   wire [            WIDE_W-1:0] rqw_req_wdata;
   wire [          WIDE_W/8-1:0] rqw_req_wstrb;
+  wire                          rqw_wack;
 
   wire                          smx_req_valid;
   wire                          smx_req_ready;
@@ -319,21 +343,24 @@ module smn_npu_top #(
   wire                          smx_rsp_valid;
   wire [                DW-1:0] smx_rsp_data;
   wire                          smx_rsp_poison;
+  wire                          smx_wack;
 
   wire                          lnm_req_valid;
   wire                          lnm_req_ready;
   wire                          lnm_req_write;
   wire [               SAW-1:0] lnm_req_addr;
-  wire [                DW-1:0] lnm_req_wdata;
-  wire [              DW/8-1:0] lnm_req_wstrb;
+  wire [            WIDE_W-1:0] lnm_req_wdata;
+  wire [          WIDE_W/8-1:0] lnm_req_wstrb;
   wire                          lnm_rsp_valid;
-  wire [                DW-1:0] lnm_rsp_data;
+  wire [            WIDE_W-1:0] lnm_rsp_data;
   wire                          lnm_rsp_poison;
+  wire                          lnm_wack;
 
   wire                          dmaw_req_valid;
   wire                          dmaw_req_ready;
   wire [               SAW-1:0] dmaw_req_addr;
   wire [                DW-1:0] dmaw_req_wdata;
+  wire                          dmaw_wack;
 
   wire                          dmar_req_valid;
   wire                          dmar_req_ready;
@@ -342,7 +369,26 @@ module smn_npu_top #(
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
 
-  // softmax and layer norm ports idle until those units are placed
+  wire                          erw_req_valid;
+  wire                          erw_req_ready;
+  wire [               SAW-1:0] erw_req_addr;
+  wire                          spad_idle;
+
+  // the error manager does not rewrite words yet
+  assign erw_req_valid                                  = 1'b0;
+  assign erw_req_addr                                   = {SAW{1'b0}};
+
+  // softmax and layer norm ports idle until those units are placed, and the
+  // command processor rejects their steps
+  assign sx_ready = 1'b0;
+  assign sx_done  = 1'b0;
+  assign ln_ready = 1'b0;
+  assign ln_done  = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_row_steps = ^{sx_valid, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_rows,
+                            sx_keys, ln_valid, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch,
+                            ln_rows, ln_hidden, ln_gamma, ln_beta, ln_shift};
+  /* verilator lint_on UNUSEDSIGNAL */
   assign smx_req_valid                                  = 1'b0;
   assign smx_req_write                                  = 1'b0;
   assign smx_req_addr                                   = {SAW{1'b0}};
@@ -351,8 +397,8 @@ module smn_npu_top #(
   assign lnm_req_valid                                  = 1'b0;
   assign lnm_req_write                                  = 1'b0;
   assign lnm_req_addr                                   = {SAW{1'b0}};
-  assign lnm_req_wdata                                  = {DW{1'b0}};
-  assign lnm_req_wstrb                                  = {(DW / 8) {1'b0}};
+  assign lnm_req_wdata                                  = {WIDE_W{1'b0}};
+  assign lnm_req_wstrb                                  = {(WIDE_W / 8) {1'b0}};
   assign ev_valid[EV_SOFTMAX]                           = 1'b0;
   assign ev_code[EV_SOFTMAX*`SMN_CODE_W+:`SMN_CODE_W]   = `SMN_EV_NONE;
   assign ev_unit[EV_SOFTMAX*`SMN_UNIT_W+:`SMN_UNIT_W]   = `SMN_UNIT_SOFTMAX;
@@ -623,7 +669,29 @@ module smn_npu_top #(
       .rc_res_scale    (rc_res_scale),
       .rc_res_shift    (rc_res_shift),
       .rq_pass_done    (rq_pass_done),
+      .sx_valid        (sx_valid),
+      .sx_ready        (sx_ready),
+      .sx_src_addr     (sx_src_addr),
+      .sx_dst_addr     (sx_dst_addr),
+      .sx_src_pitch    (sx_src_pitch),
+      .sx_dst_pitch    (sx_dst_pitch),
+      .sx_rows         (sx_rows),
+      .sx_keys         (sx_keys),
+      .sx_done         (sx_done),
+      .ln_valid        (ln_valid),
+      .ln_ready        (ln_ready),
+      .ln_src_addr     (ln_src_addr),
+      .ln_dst_addr     (ln_dst_addr),
+      .ln_src_pitch    (ln_src_pitch),
+      .ln_dst_pitch    (ln_dst_pitch),
+      .ln_rows         (ln_rows),
+      .ln_hidden       (ln_hidden),
+      .ln_gamma        (ln_gamma),
+      .ln_beta         (ln_beta),
+      .ln_shift        (ln_shift),
+      .ln_done         (ln_done),
       .ev_valid        (ev_valid[EV_CMDPROC]),
+      .ev_ready        (1'b1),
       .ev_code         (ev_code[EV_CMDPROC*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit         (ev_unit[EV_CMDPROC*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr         (ev_addr[EV_CMDPROC*AW+:AW])
@@ -766,6 +834,7 @@ module smn_npu_top #(
       .rqw_req_addr   (rqw_req_addr),
       .rqw_req_wdata  (rqw_req_wdata),
       .rqw_req_wstrb  (rqw_req_wstrb),
+      .rqw_wack       (rqw_wack),
       .smx_req_valid  (smx_req_valid),
       .smx_req_ready  (smx_req_ready),
       .smx_req_write  (smx_req_write),
@@ -775,6 +844,7 @@ module smn_npu_top #(
       .smx_rsp_valid  (smx_rsp_valid),
       .smx_rsp_data   (smx_rsp_data),
       .smx_rsp_poison (smx_rsp_poison),
+      .smx_wack       (smx_wack),
       .lnm_req_valid  (lnm_req_valid),
       .lnm_req_ready  (lnm_req_ready),
       .lnm_req_write  (lnm_req_write),
@@ -784,22 +854,29 @@ module smn_npu_top #(
       .lnm_rsp_valid  (lnm_rsp_valid),
       .lnm_rsp_data   (lnm_rsp_data),
       .lnm_rsp_poison (lnm_rsp_poison),
+      .lnm_wack       (lnm_wack),
       .dmaw_req_valid (dmaw_req_valid),
       .dmaw_req_ready (dmaw_req_ready),
       .dmaw_req_addr  (dmaw_req_addr),
       .dmaw_req_wdata (dmaw_req_wdata),
+      .dmaw_wack      (dmaw_wack),
       .dmar_req_valid (dmar_req_valid),
       .dmar_req_ready (dmar_req_ready),
       .dmar_req_addr  (dmar_req_addr),
       .dmar_rsp_valid (dmar_rsp_valid),
       .dmar_rsp_data  (dmar_rsp_data),
       .dmar_rsp_poison(dmar_rsp_poison),
+      .erw_req_valid  (erw_req_valid),
+      .erw_req_ready  (erw_req_ready),
+      .erw_req_addr   (erw_req_addr),
       .ecc_corr_inc   (ecc_corr_inc),
       .ecc_corr_addr  (ecc_corr_addr),
       .ev_valid       (ev_valid[EV_SPAD]),
+      .ev_ready       (1'b1),
       .ev_code        (ev_code[EV_SPAD*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit        (ev_unit[EV_SPAD*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr        (ev_addr[EV_SPAD*AW+:AW])
+      .ev_addr        (ev_addr[EV_SPAD*AW+:AW]),
+      .idle           (spad_idle)
   );
 
   smn_array #(

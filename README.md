@@ -99,11 +99,11 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Softmax and layer norm units are not built. QK, AV, SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`, although the array computes
-  both 8x8 modes and the model holds all four steps.
-- The attention and layer-norm tests fail with `NOT_BUILT` until those
-  steps are built: `top_attn_random`, `top_attn_heads36`,
+- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
+  instructions are rejected with `NOT_BUILT`. QK and AV run, and no
+  top-level test checks them against the model yet.
+- The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
+  and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
   `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
   `top_softmax_accuracy`, `top_av_unsigned`, `top_attn_cycles`,
   `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
