@@ -156,24 +156,16 @@ void check_jobs(Report& report) {
   ring.memory.write8(second_block + 40, ring.memory.read8(second_block + 40) ^ 0x10);
   ring.add_job(0x200, 8, bad_crc);
 
-  // malformed descriptor, empty mask, attention step
+  // malformed descriptor, empty mask, softmax step
   uint64_t bad_slot = ring.add_job(0x300, 8, {instr_end()});
   ring.memory.write32(bad_slot + 0x1c, 1);
   uint64_t empty_slot = ring.add_job(0x301, 8, {instr_end()});
   uint64_t empty_mask = ring.memory.read32(empty_slot + 12) | (static_cast<uint64_t>(ring.memory.read32(empty_slot + 16) & 0xff) << 32);
   ring.memory.fill(empty_mask, 0, 64);
   ring.memory.write8(empty_mask + 1, 0x01);
-  QkFields qk_fields;
-  qk_fields.q_addr = 0x40000;
-  qk_fields.s_addr = 0x80000;
-  qk_fields.k_addr = 0x60000;
-  qk_fields.dh = 64;
-  qk_fields.qk_pitch = 64;
-  qk_fields.s_pitch = 32;
-  qk_fields.factor = 1;
-  Instr qk = instr_qk(qk_fields);
-  uint64_t qk_slot = ring.add_job(0x302, 8, {qk, instr_end()});
-  uint64_t qk_prog = ring.memory.read32(qk_slot + 4) | (static_cast<uint64_t>(ring.memory.read32(qk_slot + 8) & 0xff) << 32);
+  Instr softmax = instr_softmax(0x40000, 0x40000, 32, 32);
+  uint64_t softmax_slot = ring.add_job(0x302, 8, {softmax, instr_end()});
+  uint64_t softmax_prog = ring.memory.read32(softmax_slot + 4) | (static_cast<uint64_t>(ring.memory.read32(softmax_slot + 8) & 0xff) << 32);
 
   Model model(build);
   model.memory = ring.memory;
@@ -206,8 +198,8 @@ void check_jobs(Report& report) {
   report.check_eq(results[3].first.code, kEvBadDesc, "reserved descriptor word code");
   report.check_eq(results[3].first.address, bad_slot, "bad descriptor address");
   report.check_eq(results[4].first.code, kEvMaskEmpty, "mask with its only token past L");
-  report.check_eq(results[5].first.code, kEvNotBuilt, "attention step not built");
-  report.check_eq(results[5].first.address, qk_prog, "attention step address");
+  report.check_eq(results[5].first.code, kEvNotBuilt, "softmax step not built");
+  report.check_eq(results[5].first.address, softmax_prog, "softmax step address");
   report.check_eq(model.fault_count(), 3 + 3, "faults logged");
   report.check_eq(model.jobs_done(), 6, "jobs done");
   report.check_eq(model.ring_head(), 6, "ring head");
@@ -239,8 +231,8 @@ void check_jobs(Report& report) {
 }
 
 // Decode rules of the row steps: every variant is run as the only step of
-// a job, L 24, hidden 128, 2 heads, in a build that has the steps and in
-// one that has not.
+// a job, L 24, hidden 128, 2 heads, in a build that has every step, in one
+// without SOFTMAX and LAYERNORM as released, and in the smallest build.
 void check_step_rules(Report& report) {
   const unsigned seq = 24, hidden = 128, heads = 2, dh = 64;
   QkFields qk;
@@ -395,13 +387,14 @@ void check_step_rules(Report& report) {
     model.set_tail(ring.count);
     for (size_t i = 0; i < cases.size(); ++i) {
       const Case& c = cases[i];
-      bool row_step = (c.instr.word[0] & 0xff) != kOpGemm;
+      uint8_t opcode = c.instr.word[0] & 0xff;
+      bool unit_step = opcode == kOpSoftmax || opcode == kOpLayernorm;
       uint8_t want = pass == 2 ? c.small : c.built;
-      if (pass == 0 && row_step && want != kEvBadInstr) want = kEvNotBuilt;
+      if (pass == 0 && unit_step && want != kEvBadInstr) want = kEvNotBuilt;
       JobResult result = model.run_job();
       uint8_t got = result.status == kStatusOk ? 0 : result.first.code;
       report.check(got == want, "%s, %s: got code 0x%02x, expected 0x%02x", c.what,
-                   pass == 0 ? "steps not built" : pass == 1 ? "steps built" : "256-row build", got, want);
+                   pass == 0 ? "as released" : pass == 1 ? "every step built" : "256-row build", got, want);
       if (want) report.check_eq(result.first.address, programs[i], "fault address of a rejected step");
     }
   }

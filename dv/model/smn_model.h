@@ -107,10 +107,10 @@ class Model {
   // bytes whose final value the model cannot know, such as the STORE targets of a failed job
   Memory dont_care;
 
-  // steps of units this build has; the release rejects the four with NOT_BUILT
+  // steps of units this build has; the release rejects SOFTMAX and LAYERNORM with NOT_BUILT
   struct StepsBuilt {
-    bool qk = false;
-    bool av = false;
+    bool qk = true;
+    bool av = true;
     bool softmax = false;
     bool layernorm = false;
   };

@@ -407,6 +407,9 @@ void attn_nofit(Env& env) {
       instr_layernorm({0x80000, deep, 0x200, 0x280, h, h, 33, 3}),
       instr_layernorm({deeper, deeper, 0x200, 0x280, h, h, 33, 0}),
   };
+  // +step=N keeps step N (from 1) alone, to tell which one a failure belongs to
+  uint64_t only = plusarg_u64(env.context(), "step", 0);
+  if (only) steps = {steps.at(only - 1)};
   std::vector<QueuedJob> jobs;
   uint32_t tag = 0x28000;
   for (const Instr& step : steps) {
@@ -434,6 +437,76 @@ void attn_nofit(Env& env) {
   finish(env);
 }
 
+// QK and AV of every head on loaded operands, R drawn per step, with the
+// probabilities loaded rather than computed
+void qk_av_random(Env& env) {
+  start(env);
+  Images images;
+  bool full = env.build.spad_depth >= 2048;
+  uint32_t tag = 0x29000;
+  for (unsigned n = 0; n < 3; ++n) {
+    LayerShape shape;
+    shape.seq = 8 + env.random().below(full ? 250 : 56);
+    shape.hidden = 64 * (1 + env.random().below(full ? 12 : 4));
+    std::vector<unsigned> counts = head_counts(shape.hidden);
+    shape.heads = counts[env.random().below(static_cast<uint32_t>(counts.size()))];
+    shape.ffn = 32;
+    unsigned seq = shape.seq, h = shape.hidden, dh = shape.head_size(), s_pitch = row_pitch(seq);
+    if (!full) {
+      while (static_cast<uint64_t>(seq) * std::max(h, s_pitch) > 64ull * env.build.spad_depth) seq = std::max(8u, seq / 2);
+      shape.seq = seq;
+      s_pitch = row_pitch(seq);
+    }
+    std::vector<int8_t> qkv = random_bytes(env.random(), 3ull * seq * h);
+    std::vector<int8_t> probs = random_bytes(env.random(), static_cast<size_t>(seq) * s_pitch);
+    uint64_t qkv_mem = images.inputs.take(qkv.size());
+    uint64_t p_mem = images.inputs.take(probs.size());
+    env.poke(qkv_mem, qkv.data(), qkv.size());
+    env.poke(p_mem, probs.data(), probs.size());
+
+    SpadPlanner planner(env.build);
+    uint32_t q = planner.take(SpadPlanner::tensor_bytes(seq, h, h));
+    uint32_t k = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {q});
+    uint32_t v = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {q, k});
+    uint32_t p = planner.take(SpadPlanner::tensor_bytes(seq, s_pitch, s_pitch), {v});
+    uint32_t s = planner.take(SpadPlanner::tensor_bytes(seq, s_pitch, s_pitch), {q, k});
+    uint32_t o = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {p, v});
+    env.report().check(planner.ok(), "job %u does not fit the build", n);
+
+    Random scales(env.report().seed() + n);
+    LayerParams params = random_layer(scales, env.build, shape);
+    uint64_t s_mem = images.outputs.take(static_cast<uint64_t>(shape.heads) * seq * s_pitch);
+    uint64_t o_mem = images.outputs.take(static_cast<uint64_t>(seq) * h);
+    std::vector<Instr> program = {instr_load(qkv_mem, q, h, seq, h, h), instr_load(qkv_mem + seq * h, k, h, seq, h, h),
+                                  instr_load(qkv_mem + 2ull * seq * h, v, h, seq, h, h),
+                                  instr_load(p_mem, p, s_pitch, seq, s_pitch, s_pitch)};
+    for (unsigned head = 0; head < shape.heads; ++head) {
+      unsigned rows = env.random().chance(50) ? 0 : 1 + env.random().below(seq);
+      unsigned first = rows ? env.random().below(seq - rows + 1) : 0;
+      int32_t factor = env.random().chance(20) ? -params.qk_factor : params.qk_factor;
+      program.push_back(instr_qk({q + first * h + head * dh, s + first * s_pitch, k + head * dh, dh, h, s_pitch, factor,
+                                  params.qk_shift, rows}));
+      program.push_back(instr_store(s_mem + static_cast<uint64_t>(head) * seq * s_pitch, s, s_pitch, seq, s_pitch, s_pitch));
+      rows = env.random().chance(50) ? 0 : 1 + env.random().below(seq);
+      first = rows ? env.random().below(seq - rows + 1) : 0;
+      program.push_back(instr_av({p + first * s_pitch, o + first * h + head * dh, v + head * dh, dh, s_pitch, h,
+                                  params.av_factor, params.av_shift, rows}));
+    }
+    program.push_back(instr_store(o_mem, o, h, seq, h, h));
+    program.push_back(instr_end());
+    std::printf("job 0x%x: L %u, hidden %u, %u heads of %u\n", tag, seq, h, shape.heads, dh);
+    queue_program(env, images, tag++, shape, program, random_valid(env.random(), seq));
+  }
+  env.ring_doorbell();
+  env.wait_idle(4000000);
+  env.run_model();
+  for (const auto& result : env.results) {
+    env.report().check(result.status == kStatusOk, "job 0x%x retired with status %u, first fault 0x%02x at 0x%" PRIx64,
+                       result.tag, result.status, result.first.code, result.first.address);
+  }
+  finish(env);
+}
+
 CaseEntry attn_random_entry("attn_random", attn_random);
 CaseEntry attn_heads36_entry("attn_heads36", attn_heads36);
 CaseEntry attn_heads4_entry("attn_heads4", attn_heads4);
@@ -443,5 +516,6 @@ CaseEntry softmax_accuracy_entry("softmax_accuracy", softmax_accuracy);
 CaseEntry av_unsigned_entry("av_unsigned", av_unsigned);
 CaseEntry attn_cycles_entry("attn_cycles", attn_cycles);
 CaseEntry attn_nofit_entry("attn_nofit", attn_nofit);
+CaseEntry qk_av_random_entry("qk_av_random", qk_av_random);
 
 }  // namespace

@@ -683,7 +683,7 @@ void test_malformed(Env& env) {
     reserved.word[9] |= 0x40;
     bad_instrs.push_back(reserved);
   }
-  // attention steps, well formed
+  // attention and row steps, well formed
   Instr qk;
   qk.word[0] = kOpQk;
   qk.word[3] = 0x40000;
@@ -707,10 +707,26 @@ void test_malformed(Env& env) {
   layernorm.word[6] = 0x300;
   layernorm.word[7] = 64 | (64u << 16);
   layernorm.word[9] = 33;
-  bad_instrs.push_back(qk);
-  bad_instrs.push_back(av);
+  // QK and AV break one rule each; SOFTMAX and LAYERNORM are well formed
+  // and not built, and break a rule where BAD_INSTR comes first
+  auto with = [](Instr instr, unsigned word, uint32_t value) {
+    instr.word[word] = value;
+    return instr;
+  };
+  bad_instrs.push_back(with(qk, 6, 32));
+  bad_instrs.push_back(with(qk, 11, 17));
+  bad_instrs.push_back(with(qk, 4, 0x40000 + 15 * 64 + 32));
+  bad_instrs.push_back(with(qk, 3, 0x40002));
+  bad_instrs.push_back(with(av, 7, 8 | (64u << 16)));
+  bad_instrs.push_back(with(av, 4, 0x60000 + 64));
+  bad_instrs.push_back(with(av, 10, 1));
   bad_instrs.push_back(softmax);
   bad_instrs.push_back(layernorm);
+  bad_instrs.push_back(with(softmax, 4, 0x40020));
+  bad_instrs.push_back(with(layernorm, 6, 0x3fe0));
+  GemmFields rows_past = gemm;
+  rows_past.rows = 17;
+  bad_instrs.push_back(instr_gemm(rows_past));
 
   for (const Instr& instr : bad_instrs) {
     // a good step ahead of the bad one

@@ -100,12 +100,20 @@ been run yet.
 Each line is a failing test, a missed target or a feature not yet built.
 
 - Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`. QK and AV run, and no
-  top-level test checks them against the model yet.
+  instructions are rejected with `NOT_BUILT`. QK and AV run and match the
+  model in `top_qk_av_random`, `top_d256_qk_av_random` and
+  `top_av_unsigned`.
+- A QK whose keys, or an AV whose probabilities, run across a group
+  boundary of the default build stops the simulation on a checker, although
+  the step is legal there: `top_attn_nofit` with `+step=2` (K from 0x7FF40,
+  pitch 128, 16 rows) fails `a_row_exists` of the scratchpad checker on port
+  1, and with `+step=3` (P from 0x5FF00, pitch 32, 16 rows) fails
+  `tc_word_aligned` of the array checker. A QK whose scores, or an AV whose
+  output, cross the boundary (`+step=1` and `+step=4`) matches the model.
 - The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
   and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
   `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
-  `top_softmax_accuracy`, `top_av_unsigned`, `top_attn_cycles`,
+  `top_softmax_accuracy`, `top_attn_cycles`,
   `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
   `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
   `top_rows_chunked` on the default build, `top_d256_attn_random`,
