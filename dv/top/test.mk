@@ -85,7 +85,9 @@ top_$(1)_FLAGS := $$(DV_CFLAGS) -CFLAGS -DSMN_NUM_PE=$(2) -CFLAGS -DSMN_PE_MULTS
 TESTS += top_$(1)_layer_random
 top_$(1)_layer_random_MODEL := top_$(1)
 top_$(1)_layer_random_ARGS := +case=layer_random
+top_$(1)_layer_random_SEED := $(5)
 endef
-$(eval $(call top_build,pe16_m16_d1024,16,16,1024))
-$(eval $(call top_build,pe8_m32_d512,8,32,512))
-$(eval $(call top_build,pe32_m8_d2048,32,8,2048))
+# each build draws its own layers
+$(eval $(call top_build,pe16_m16_d1024,16,16,1024,3))
+$(eval $(call top_build,pe8_m32_d512,8,32,512,5))
+$(eval $(call top_build,pe32_m8_d2048,32,8,2048,7))
