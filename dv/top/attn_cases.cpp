@@ -12,7 +12,7 @@ using namespace smn;
 namespace {
 
 // run-time budget of one attention job in array rows
-constexpr uint64_t kAttentionBudget = 150000;
+constexpr uint64_t kAttentionBudget = 600000;
 
 uint64_t attention_rows(const Build& build, const LayerShape& shape) {
   unsigned dh = shape.head_size();
@@ -65,7 +65,7 @@ void attn_random(Env& env) {
     shapes.push_back({512, 64, 1, 32});
     shapes.push_back({8, 1024, 16, 32});
   }
-  for (int i = 0; i < 3; ++i) {
+  for (int i = 0; i < 5; ++i) {
     LayerShape shape;
     shape.seq = 8 + env.random().below(505);
     shape.hidden = 64 * (1 + env.random().below(16));
@@ -99,7 +99,7 @@ void attn_random(Env& env) {
     jobs.push_back(attention_job(env, images, tag++, shape, options));
     env.report().check(jobs.back().fits, "job 0x%x does not fit the build", jobs.back().job.tag);
   }
-  run_and_check(env, jobs, 4000000);
+  run_and_check(env, jobs, 10000000);
 }
 
 // head size 36, odd heads starting in the middle of a scratchpad word

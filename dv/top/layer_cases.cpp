@@ -103,9 +103,9 @@ void layer_target(Env& env) {
 void layer_random(Env& env) {
   start(env);
   Images images;
-  const uint64_t budget = 200000;
+  const uint64_t budget = 600000;
   std::vector<LayerJob> jobs;
-  unsigned count = env.build.spad_depth >= 2048 ? 1 : 2;
+  const unsigned count = 2;
   for (unsigned n = 0; n < count; ++n) {
     LayerShape shape;
     shape.seq = 8 + env.random().below(505);
@@ -153,7 +153,7 @@ void layer_random(Env& env) {
     jobs.push_back(layer_job(env, images, 0x31000 + n, {params}, options, valid));
     env.report().check(jobs.back().fits, "job %u does not fit the build", n);
   }
-  run_layers(env, jobs, 8000000);
+  run_layers(env, jobs, 10000000);
 }
 
 // two layers in one job, the second after a BOUNDARY

@@ -73,6 +73,8 @@ NONLINEAR_CHECK := python3 $(CURDIR)/dv/scripts/check_nonlinear.py
 TESTS += $(addprefix top_,$(ATTN_CASES)) $(addprefix top_d256_,$(D256_ATTN_CASES))
 $(foreach case,$(ATTN_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case)))
 $(foreach case,$(D256_ATTN_CASES),$(eval top_d256_$(case)_MODEL := top_d256)$(eval top_d256_$(case)_ARGS := +case=$(case)))
+# long random runs
+$(foreach test,top_attn_random top_d256_attn_random top_layer_random top_d256_layer_random,$(eval $(test)_ARGS += +max_cycles=12000000))
 top_softmax_accuracy_POST := $(NONLINEAR_CHECK) --only softmax softmax_rows.txt
 top_layernorm_accuracy_POST := $(NONLINEAR_CHECK) --only layernorm layernorm_rows.txt
 
@@ -84,7 +86,7 @@ top_$(1)_CPP := $$(TOP_CPP)
 top_$(1)_FLAGS := $$(DV_CFLAGS) -CFLAGS -DSMN_NUM_PE=$(2) -CFLAGS -DSMN_PE_MULTS=$(3) -CFLAGS -DSMN_SPAD_DEPTH=$(4)
 TESTS += top_$(1)_layer_random
 top_$(1)_layer_random_MODEL := top_$(1)
-top_$(1)_layer_random_ARGS := +case=layer_random
+top_$(1)_layer_random_ARGS := +case=layer_random +max_cycles=12000000
 top_$(1)_layer_random_SEED := $(5)
 endef
 # each build draws its own layers
