@@ -437,6 +437,82 @@ void attn_nofit(Env& env) {
   finish(env);
 }
 
+// Every operand of QK, AV, SOFTMAX and LAYERNORM in turn runs from the last
+// rows of one group into the next, which the default build allows.
+void attn_group_cross(Env& env) {
+  start(env);
+  Images images;
+  const unsigned seq = 24, h = 128, heads = 2, dh = 64, s_pitch = 32;
+  uint64_t tables = images.inputs.take(512);
+  std::vector<uint8_t> bytes = gelu_table();
+  std::vector<uint8_t> exp = exp_table();
+  bytes.insert(bytes.end(), exp.begin(), exp.end());
+  env.poke(tables, bytes.data(), bytes.size());
+  std::vector<int8_t> norms = random_bytes(env.random(), 2 * h);
+  uint64_t norm_mem = images.inputs.take(norms.size());
+  env.poke(norm_mem, norms.data(), norms.size());
+
+  // a tensor of L rows of pitch bytes that starts eight rows before the end of a group
+  auto across = [&](unsigned group, unsigned pitch) { return (group << 17) - 8 * pitch; };
+  uint32_t q = 0x40000, k = 0x60000, v = 0x80000, s = 0xa0000, o = 0xc0000;
+  Random scales(env.report().seed());
+  LayerParams params = random_layer(scales, env.build, {seq, h, heads, 32});
+  std::vector<std::vector<Instr>> cases = {
+      {instr_qk({across(3, h), s, k + dh, dh, h, s_pitch, params.qk_factor, params.qk_shift, 0})},
+      {instr_qk({q + dh, 0xe0000, across(5, h), dh, h, s_pitch, params.qk_factor, params.qk_shift, 0})},
+      {instr_qk({q, across(7, s_pitch), k, dh, h, s_pitch, params.qk_factor, params.qk_shift, 0})},
+      {instr_qk({q, 0xe0000, (5 << 17) - h - dh, dh, h, s_pitch, params.qk_factor, params.qk_shift, 1})},
+      {instr_av({across(3, s_pitch), o, v + dh, dh, s_pitch, h, params.av_factor, params.av_shift, 0})},
+      {instr_av({s, o + dh, across(4, h), dh, s_pitch, h, params.av_factor, params.av_shift, 0})},
+      {instr_av({s, across(7, h) + dh, v, dh, s_pitch, h, params.av_factor, params.av_shift, 0})},
+      {instr_softmax(across(3, s_pitch), across(3, s_pitch), s_pitch, s_pitch)},
+      {instr_softmax(s, across(7, s_pitch), s_pitch, s_pitch)},
+      {instr_layernorm({across(4, h), across(4, h), 0x200, 0x200 + h, h, h, 33, 0})},
+      {instr_layernorm({q, across(7, h), 0x200, 0x200 + h, h, h, 33, 0})},
+  };
+  uint64_t only = plusarg_u64(env.context(), "step", 0);
+  if (only) cases = {cases.at(only - 1)};
+
+  // operands are loaded where each step reads them, then the step's output region is stored
+  std::vector<QueuedJob> jobs;
+  uint32_t tag = 0x2a000;
+  for (const auto& steps : cases) {
+    const Instr& step = steps.front();
+    std::vector<Instr> program = {instr_load_param(tables, kParamGelu, 512), instr_load_param(norm_mem, 0x200, 2 * h)};
+    uint8_t opcode = step.word[0] & 0xff;
+    std::vector<std::pair<uint32_t, unsigned>> inputs;  // address, row pitch
+    uint32_t out = step.word[4] & 0x1fffff;
+    unsigned out_pitch = opcode == kOpQk ? s_pitch : opcode == kOpAv ? h : step.word[7] >> 16;
+    unsigned out_bytes = opcode == kOpQk || opcode == kOpSoftmax ? s_pitch : h;
+    if (opcode == kOpQk || opcode == kOpAv) {
+      inputs = {{step.word[3] & ~31u, opcode == kOpQk ? h : s_pitch}, {step.word[5] & ~31u, h}};
+    } else {
+      inputs = {{step.word[3] & ~31u, step.word[7] & 0xffff}};
+    }
+    if (opcode == kOpAv) out &= ~31u;
+    for (const auto& input : inputs) {
+      std::vector<int8_t> data = random_bytes(env.random(), static_cast<size_t>(seq) * input.second);
+      uint64_t mem = images.inputs.take(data.size());
+      env.poke(mem, data.data(), data.size());
+      program.push_back(instr_load(mem, input.first, input.second, seq, input.second, input.second));
+    }
+    program.push_back(step);
+    uint64_t out_mem = images.outputs.take(static_cast<uint64_t>(seq) * out_pitch);
+    program.push_back(instr_store(out_mem, out & ~31u, out_bytes, seq, out_pitch, out_pitch));
+    program.push_back(instr_end());
+    jobs.push_back(queue_program(env, images, tag++, {seq, h, heads, 32}, program, random_valid(env.random(), seq)));
+  }
+  env.ring_doorbell();
+  env.wait_idle(1000000);
+  env.run_model();
+  for (size_t i = 0; i < env.results.size(); ++i) {
+    const JobResult& result = env.results[i];
+    env.report().check(result.status == kStatusOk, "step %zu across a group boundary: status %u, code 0x%02x at 0x%" PRIx64,
+                       only ? only : i + 1, result.status, result.first.code, result.first.address);
+  }
+  finish(env);
+}
+
 // QK and AV of every head on loaded operands, R drawn per step, with the
 // probabilities loaded rather than computed
 void qk_av_random(Env& env) {
@@ -517,5 +593,6 @@ CaseEntry av_unsigned_entry("av_unsigned", av_unsigned);
 CaseEntry attn_cycles_entry("attn_cycles", attn_cycles);
 CaseEntry attn_nofit_entry("attn_nofit", attn_nofit);
 CaseEntry qk_av_random_entry("qk_av_random", qk_av_random);
+CaseEntry attn_group_cross_entry("attn_group_cross", attn_group_cross);
 
 }  // namespace

@@ -103,13 +103,15 @@ Each line is a failing test, a missed target or a feature not yet built.
   instructions are rejected with `NOT_BUILT`. QK and AV run and match the
   model in `top_qk_av_random`, `top_d256_qk_av_random` and
   `top_av_unsigned`.
-- A QK whose keys, or an AV whose probabilities, run across a group
-  boundary of the default build stops the simulation on a checker, although
-  the step is legal there: `top_attn_nofit` with `+step=2` (K from 0x7FF40,
-  pitch 128, 16 rows) fails `a_row_exists` of the scratchpad checker on port
-  1, and with `+step=3` (P from 0x5FF00, pitch 32, 16 rows) fails
-  `tc_word_aligned` of the array checker. A QK whose scores, or an AV whose
-  output, cross the boundary (`+step=1` and `+step=4`) matches the model.
+- Some QK and AV steps that run across a group boundary of the default
+  build, which is legal there, stop the simulation on a checker.
+  `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
+  1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
+  with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
+  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` and `+step=3`
+  meets the same two cases, the second as `tc_word_aligned` of the array
+  checker. K from 0x9FC00 (`+step=2`), Q, S, V and O across the boundary
+  match the model.
 - The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
   and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
   `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
