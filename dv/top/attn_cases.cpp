@@ -513,6 +513,39 @@ void attn_group_cross(Env& env) {
   finish(env);
 }
 
+// A LOAD or STORE whose rows sit in two groups: its range runs through
+// the rows between them, which a smaller build does not have.
+void copy_range(Env& env) {
+  start(env);
+  Images images;
+  bool small = env.build.spad_depth < 2048;
+  std::vector<int8_t> data = random_bytes(env.random(), 64);
+  uint64_t source = images.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  uint64_t target = images.outputs.take(data.size());
+  std::vector<std::vector<Instr>> programs = {
+      {instr_load(source, 0x40000, 32, 2, 32, 0x20000), instr_end()},
+      {instr_load(source, 0x40000, 32, 2, 32, 64), instr_store(target, 0x40000, 32, 2, 32, 0x20000), instr_end()},
+      {instr_load(source, 0x40000, 32, 2, 32, 64 * 128), instr_store(target, 0x40000, 32, 2, 32, 64 * 128), instr_end()},
+  };
+  std::vector<QueuedJob> jobs;
+  for (size_t i = 0; i < programs.size(); ++i) {
+    jobs.push_back(queue_program(env, images, 0x2b000 + static_cast<uint32_t>(i), {8, 64, 1, 32}, programs[i],
+                                 std::vector<bool>(8, true)));
+  }
+  env.ring_doorbell();
+  env.wait_idle(200000);
+  env.run_model();
+  env.report().check_eq(env.results.at(0).status, small ? kStatusRejected : kStatusOk, "LOAD into two groups");
+  env.report().check_eq(env.results.at(1).status, small ? kStatusRejected : kStatusOk, "STORE from two groups");
+  if (small) {
+    env.report().check_eq(env.results.at(0).first.code, kEvNoFit, "LOAD into two groups");
+    env.report().check_eq(env.results.at(1).first.address, jobs[1].prog + kInstrBytes, "NO_FIT at the STORE");
+  }
+  env.report().check_eq(env.results.at(2).status, kStatusOk, "rows within the built rows of one group");
+  finish(env);
+}
+
 // QK and AV of every head on loaded operands, R drawn per step, with the
 // probabilities loaded rather than computed
 void qk_av_random(Env& env) {
@@ -594,5 +627,6 @@ CaseEntry attn_cycles_entry("attn_cycles", attn_cycles);
 CaseEntry attn_nofit_entry("attn_nofit", attn_nofit);
 CaseEntry qk_av_random_entry("qk_av_random", qk_av_random);
 CaseEntry attn_group_cross_entry("attn_group_cross", attn_group_cross);
+CaseEntry copy_range_entry("copy_range", copy_range);
 
 }  // namespace
