@@ -8,35 +8,27 @@ module smn_recip (
     output wire [24:0] out_recip
 );
 
-  // floor(2^24 / sum) by restoring long division, two quotient bits per stage
+  // floor(2^24 / sum) by restoring long division in radix 4, one quotient
+  // digit per stage
+  // the three trial subtractions of a digit run side by side, so a stage
+  // holds one subtraction and a choice; three times the divisor is formed at
+  // the input and travels down the pipeline
   localparam SUM_W = 17;
   localparam QUO_W = 25;
   localparam STAGES = (QUO_W + 1) / 2;
+  localparam DIGITS = STAGES - 1;
+  localparam TRIPLE_W = SUM_W + 2;
+  localparam TRIAL_W = SUM_W + 3;
 
-  function [SUM_W:0] divide_step;
-    input [SUM_W-1:0] remainder;
-    input dividend_bit;
-    input [SUM_W-1:0] divisor;
-    reg [SUM_W:0] shifted;
-    reg [SUM_W:0] trial;
-    begin
-      shifted = {remainder, dividend_bit};
-      trial   = shifted - {1'b0, divisor};
-      if (!trial[SUM_W]) begin
-        divide_step = {1'b1, trial[SUM_W-1:0]};
-      end else begin
-        divide_step = {1'b0, shifted[SUM_W-1:0]};
-      end
-    end
-  endfunction
-
-  wire [            STAGES:0] valid_at;
+  wire [STAGES:0] valid_at;
   wire [(STAGES+1)*SUM_W-1:0] divisor_at;
-  wire [    STAGES*SUM_W-1:0] remainder_at;
+  wire [DIGITS*TRIPLE_W-1:0] triple_at;
+  wire [STAGES*SUM_W-1:0] remainder_at;
   wire [(STAGES+1)*QUO_W-1:0] quotient_at;
 
   assign valid_at[0]             = in_valid;
   assign divisor_at[SUM_W-1:0]   = in_sum;
+  assign triple_at[TRIPLE_W-1:0] = {2'b00, in_sum} + {1'b0, in_sum, 1'b0};
   assign remainder_at[SUM_W-1:0] = {SUM_W{1'b0}};
   assign quotient_at[QUO_W-1:0]  = {QUO_W{1'b0}};
 
@@ -44,17 +36,12 @@ module smn_recip (
 
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      localparam HIGH_BIT = QUO_W - 1 - 2 * stage;
-
       wire [SUM_W-1:0] divisor = divisor_at[stage*SUM_W+:SUM_W];
       wire [SUM_W-1:0] remainder = remainder_at[stage*SUM_W+:SUM_W];
       // the bits shifted out at the top are still zero
       /* verilator lint_off UNUSEDSIGNAL */
       wire [QUO_W-1:0] quotient = quotient_at[stage*QUO_W+:QUO_W];
       /* verilator lint_on UNUSEDSIGNAL */
-
-      // the dividend 2^24 has its only set bit in the first step
-      wire [SUM_W:0] high_step = divide_step(remainder, HIGH_BIT == QUO_W - 1, divisor);
 
       reg valid_reg;
       reg [SUM_W-1:0] divisor_reg;
@@ -68,26 +55,53 @@ module smn_recip (
         end
       end
 
-      if (HIGH_BIT > 0) begin : g_pair
-        wire [  SUM_W:0] low_step = divide_step(high_step[SUM_W-1:0], 1'b0, divisor);
-        reg  [SUM_W-1:0] remainder_reg;
+      if (stage < DIGITS) begin : g_digit
+        wire [TRIPLE_W-1:0] triple = triple_at[stage*TRIPLE_W+:TRIPLE_W];
+
+        // the dividend 2^24 has its only set bit in the first digit
+        wire [TRIAL_W-1:0] shifted = (stage == 0) ? {{(TRIAL_W - 2) {1'b0}}, 2'b10} :
+                                                    {1'b0, remainder, 2'b00};
+        wire [TRIAL_W-1:0] once = shifted - {3'b000, divisor};
+        wire [TRIAL_W-1:0] twice = shifted - {2'b00, divisor, 1'b0};
+        wire [TRIAL_W-1:0] thrice = shifted - {1'b0, triple};
+        wire fits_once = !once[TRIAL_W-1];
+        wire fits_twice = !twice[TRIAL_W-1];
+        wire fits_thrice = !thrice[TRIAL_W-1];
+
+        // a remainder below the divisor needs only its low bits
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [TRIAL_W-1:0] left = fits_thrice ? thrice : fits_twice ? twice :
+                                  fits_once ? once : shifted;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        reg [SUM_W-1:0] remainder_reg;
 
         always @(posedge clk) begin
-          divisor_reg   <= divisor;
-          remainder_reg <= low_step[SUM_W-1:0];
-          quotient_reg  <= {quotient[QUO_W-3:0], high_step[SUM_W], low_step[SUM_W]};
+          divisor_reg <= divisor;
+          remainder_reg <= left[SUM_W-1:0];
+          quotient_reg <= {
+            quotient[QUO_W-3:0], fits_twice, fits_thrice || (fits_once && !fits_twice)
+          };
         end
 
         assign remainder_at[(stage+1)*SUM_W+:SUM_W] = remainder_reg;
-      end else begin : g_single
-        // the last remainder is not needed
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [SUM_W-1:0] remainder_left = high_step[SUM_W-1:0];
-        /* verilator lint_on UNUSEDSIGNAL */
+
+        if (stage < DIGITS - 1) begin : g_triple
+          reg [TRIPLE_W-1:0] triple_reg;
+
+          always @(posedge clk) begin
+            triple_reg <= triple;
+          end
+
+          assign triple_at[(stage+1)*TRIPLE_W+:TRIPLE_W] = triple_reg;
+        end
+      end else begin : g_last
+        wire [SUM_W+1:0] shifted = {1'b0, remainder, 1'b0};
+        wire [SUM_W+1:0] once = shifted - {2'b00, divisor};
 
         always @(posedge clk) begin
           divisor_reg  <= divisor;
-          quotient_reg <= {quotient[QUO_W-2:0], high_step[SUM_W]};
+          quotient_reg <= {quotient[QUO_W-2:0], !once[SUM_W+1]};
         end
       end
 
