@@ -106,18 +106,23 @@ module smn_accum #(
     in_data_reg  <= ac_data;
   end
 
-  wire              fill_rd_en = in_valid_reg && !in_first_reg;
+  wire                fill_rd_en = in_valid_reg && !in_first_reg;
 
   // hold stage, partial sums of the bank come back from its RAM
   // the RAM word is registered before the add because the macro output has
   // little time left in the cycle
-  reg               hold_valid_reg;
-  reg               hold_read_reg;
-  reg               hold_bank_reg;
-  reg  [ ROW_W-1:0] hold_row_reg;
-  reg               hold_first_reg;
-  reg               hold_end_reg;
-  reg  [PSUM_W-1:0] hold_data_reg;
+  reg                 hold_valid_reg;
+  reg                 hold_read_reg;
+  reg                 hold_bank_reg;
+  reg  [   ROW_W-1:0] hold_row_reg;
+  reg                 hold_end_reg;
+  reg  [  PSUM_W-1:0] hold_data_reg;
+
+  // the old sums are taken from the bank that was read, and as zero for a
+  // first row; every column has its own copy of the selects, so the add
+  // stage needs no choice and no select drives the whole row
+  (* keep *)
+  reg  [2*NUM_PE-1:0] hold_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,22 +135,27 @@ module smn_accum #(
   end
 
   always @(posedge clk) begin
-    hold_bank_reg  <= in_bank_reg;
-    hold_row_reg   <= in_row_reg;
-    hold_first_reg <= in_first_reg;
-    hold_end_reg   <= in_end_reg;
-    hold_data_reg  <= in_data_reg;
+    hold_bank_reg <= in_bank_reg;
+    hold_row_reg  <= in_row_reg;
+    hold_end_reg  <= in_end_reg;
+    hold_data_reg <= in_data_reg;
+    hold_take_reg <= {{NUM_PE{fill_rd_en && in_bank_reg}}, {NUM_PE{fill_rd_en && !in_bank_reg}}};
   end
 
-  wire [RAM_W-1:0] ram_rd_data[0:1];
-  wire [RAM_W-1:0] fill_old = ram_rd_data[hold_bank_reg];
+  wire [ RAM_W-1:0] ram_rd_data[0:1];
   wire [PSUM_W-1:0] fill_data;
   wire [NUM_PE-1:0] fill_bad;
 
   generate
     for (col = 0; col < NUM_PE; col = col + 1) begin : g_check
-      assign fill_data[col*ACC_W+:ACC_W] = fill_old[col*CELL_W+:ACC_W];
-      assign fill_bad[col] = hold_read_reg && (^fill_old[col*CELL_W+:CELL_W]);
+      wire [CELL_W-1:0] cell0 = ram_rd_data[0][col*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] cell1 = ram_rd_data[1][col*CELL_W+:CELL_W];
+      wire              take0 = hold_take_reg[col];
+      wire              take1 = hold_take_reg[NUM_PE+col];
+      wire [CELL_W-1:0] old_cell = (cell0 & {CELL_W{take0}}) | (cell1 & {CELL_W{take1}});
+
+      assign fill_data[col*ACC_W+:ACC_W] = old_cell[ACC_W-1:0];
+      assign fill_bad[col] = hold_read_reg && (^old_cell);
     end
   endgenerate
 
@@ -153,7 +163,6 @@ module smn_accum #(
   reg              add_valid_reg;
   reg              add_bank_reg;
   reg [ ROW_W-1:0] add_row_reg;
-  reg              add_first_reg;
   reg              add_end_reg;
   reg [PSUM_W-1:0] add_data_reg;
   reg [PSUM_W-1:0] add_old_reg;
@@ -170,12 +179,11 @@ module smn_accum #(
   end
 
   always @(posedge clk) begin
-    add_bank_reg  <= hold_bank_reg;
-    add_row_reg   <= hold_row_reg;
-    add_first_reg <= hold_first_reg;
-    add_end_reg   <= hold_end_reg;
-    add_data_reg  <= hold_data_reg;
-    add_old_reg   <= fill_data;
+    add_bank_reg <= hold_bank_reg;
+    add_row_reg  <= hold_row_reg;
+    add_end_reg  <= hold_end_reg;
+    add_data_reg <= hold_data_reg;
+    add_old_reg  <= fill_data;
   end
 
   wire [RAM_W-1:0] fill_sum;
@@ -184,7 +192,7 @@ module smn_accum #(
     for (col = 0; col < NUM_PE; col = col + 1) begin : g_add
       wire [ACC_W-1:0] old_value = add_old_reg[col*ACC_W+:ACC_W];
       wire [ACC_W-1:0] new_value = add_data_reg[col*ACC_W+:ACC_W];
-      wire [ACC_W-1:0] sum = add_first_reg ? new_value : old_value + new_value;
+      wire [ACC_W-1:0] sum = old_value + new_value;
 
       assign fill_sum[col*CELL_W+:CELL_W] = {^sum, sum};
     end
