@@ -65,7 +65,8 @@ module smn_requant #(
   localparam TABLE_WORDS = `SMN_TABLE_BYTES / 8;
   localparam TABLE_CNT_W = 6;
   localparam RD_LAT = `SMN_SPAD_RD_LAT;
-  localparam LANE_STAGES = 8;
+  localparam LANE_STAGES = 9;
+  localparam SAT_STAGE = LANE_STAGES - 1;
 
   // residual buffer, four rows cover the read latency at one row per two cycles
   localparam RES_DEPTH = 4;
@@ -420,6 +421,11 @@ module smn_requant #(
   reg  [      HALF_W-1:0] lane_bias_reg;
   reg  [HALF_BYTES_W-1:0] lane_res_reg;
 
+  // every lane selects its context fields with a bank copy of its own, to
+  // keep the select's loads low
+  (* keep *)
+  reg  [       LANES-1:0] lane_bank_reg;
+
   reg  [   LANE_STAGES:0] stage_valid_reg;
   reg  [   LANE_STAGES:0] stage_bank_reg;
   reg  [   LANE_STAGES:0] stage_upper_reg;
@@ -448,6 +454,7 @@ module smn_requant #(
       lane_acc_reg       <= upper_acc_reg;
       lane_bias_reg      <= upper_bias_reg;
       lane_res_reg       <= upper_res_reg;
+      lane_bank_reg      <= {LANES{upper_bank_reg}};
       stage_bank_reg[0]  <= upper_bank_reg;
       stage_upper_reg[0] <= 1'b1;
       stage_last_reg[0]  <= upper_last_reg;
@@ -456,6 +463,7 @@ module smn_requant #(
       lane_acc_reg       <= ps_rd_data[HALF_W-1:0];
       lane_bias_reg      <= ps_rd_bias[HALF_W-1:0];
       lane_res_reg       <= res_row[HALF_BYTES_W-1:0];
+      lane_bank_reg      <= {LANES{fetch_bank_reg[2]}};
       stage_bank_reg[0]  <= fetch_bank_reg[2];
       stage_upper_reg[0] <= 1'b0;
       stage_last_reg[0]  <= fetch_last_reg[2];
@@ -477,13 +485,6 @@ module smn_requant #(
   wire [HALF_BYTES_W-1:0] lane_result;
   wire [       LANES-1:0] lane_sat;
 
-  wire                    bank1 = stage_bank_reg[1];
-  wire                    bank2 = stage_bank_reg[2];
-  wire                    bank4 = stage_bank_reg[4];
-  wire                    bank5 = stage_bank_reg[5];
-  wire                    bank6 = stage_bank_reg[6];
-  wire                    bank7 = stage_bank_reg[7];
-
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       smn_requant_lane u_lane (
@@ -491,13 +492,12 @@ module smn_requant #(
           .acc        (lane_acc_reg[lane*ACC_W+:ACC_W]),
           .bias       (lane_bias_reg[lane*ACC_W+:ACC_W]),
           .residual   (lane_res_reg[lane*8+:8]),
-          .factor     (ctx_factor_reg[bank1]),
-          .res_scale  (ctx_res_scale_reg[bank1]),
-          .res_shift  (ctx_res_shift_reg[bank2]),
-          .round_shift(ctx_shift_reg[bank4]),
-          .shift      (ctx_shift_reg[bank5]),
-          .res_enable (ctx_residual_reg[bank6]),
-          .gelu_enable(ctx_gelu_reg[bank7]),
+          .factor     (ctx_factor_reg[lane_bank_reg[lane]]),
+          .res_scale  (ctx_res_scale_reg[lane_bank_reg[lane]]),
+          .res_shift  (ctx_res_shift_reg[lane_bank_reg[lane]]),
+          .shift      (ctx_shift_reg[lane_bank_reg[lane]]),
+          .res_enable (ctx_residual_reg[lane_bank_reg[lane]]),
+          .gelu_enable(ctx_gelu_reg[lane_bank_reg[lane]]),
           .gelu_table (table_reg),
           .result     (lane_result[lane*8+:8]),
           .saturated  (lane_sat[lane])
@@ -508,12 +508,12 @@ module smn_requant #(
   // saturation count over the written columns
   reg  [SAT_INC_W-1:0] sat_inc_reg;
   reg  [SAT_INC_W-1:0] sat_sum;
-  wire [          5:0] cols7 = ctx_cols_reg[bank7];
+  wire [          5:0] sat_cols = ctx_cols_reg[stage_bank_reg[SAT_STAGE]];
 
   always @(*) begin
     sat_sum = {SAT_INC_W{1'b0}};
     for (column = 0; column < LANES; column = column + 1) begin
-      if (lane_sat[column] && ((stage_upper_reg[7] ? LANES : 0) + column < cols7)) begin
+      if (lane_sat[column] && ((stage_upper_reg[SAT_STAGE] ? LANES : 0) + column < sat_cols)) begin
         sat_sum = sat_sum + 1'b1;
       end
     end
@@ -523,7 +523,7 @@ module smn_requant #(
     if (!rst_n || abort) begin
       sat_inc_reg <= {SAT_INC_W{1'b0}};
     end else begin
-      sat_inc_reg <= stage_valid_reg[7] ? sat_sum : {SAT_INC_W{1'b0}};
+      sat_inc_reg <= stage_valid_reg[SAT_STAGE] ? sat_sum : {SAT_INC_W{1'b0}};
     end
   end
 
