@@ -8,6 +8,9 @@ BUILD ?= build
 SIM ?= verilator
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+# COVERAGE=1 instruments the test builds for line and branch coverage,
+# which costs about four times the compile time of the top level
+COVERAGE ?= 0
 
 TOP := smn_npu_top
 SWEEPS := default pe8_m8_d256 pe16_m16_d1024 pe8_m32_d512 pe32_m8_d2048
@@ -18,7 +21,7 @@ MODEL_LIST := rtl/smn_models.f
 CHECKER_LIST := rtl/smn_checkers.f
 # units that are built and tested but not placed in the top level yet, read
 # by lint so that their bound checkers find their modules
-UNPLACED_LISTS := rtl/smn_softmax.f
+UNPLACED_LISTS := rtl/smn_softmax.f rtl/smn_layernorm.f
 WAIVERS := rtl/lint/verilator.vlt
 MODEL_FILES = $(filter %.v %.sv,$(shell sed 's://.*::' $(MODEL_LIST)))
 
@@ -32,7 +35,7 @@ SIM_COVERAGE_verilator := --coverage-line --coverage-user
 include tools/tools.mk
 
 VERILATE = $(SIM_VERILATE_$(SIM))
-SIM_COVERAGE = $(SIM_COVERAGE_$(SIM))
+SIM_COVERAGE = $(if $(filter 1,$(COVERAGE)),$(SIM_COVERAGE_$(SIM)))
 
 .PHONY: all lint test elab mutants clean FORCE
 all: lint test elab

@@ -52,6 +52,14 @@
 `define SMN_PARAM_FREE      14'h0200
 `define SMN_TABLE_BYTES     256
 
+// layer norm
+`define SMN_LN_SUM_W        18
+`define SMN_LN_VAR_W        34
+`define SMN_LN_ROOT_W       32
+`define SMN_LN_SHIFT_W      6
+`define SMN_LN_PITCH_W      16
+`define SMN_LN_CHUNK_W      5
+
 // job sizes
 `define SMN_SEQ_W           10
 `define SMN_SEQ_MIN         8
@@ -92,6 +100,7 @@
 // instructions are two beats of 32 bytes
 `define SMN_INSTR_BYTES     64
 `define SMN_INSTR_W         512
+`define SMN_INSTR_ROWS_WORD 11
 `define SMN_OPCODE_W        8
 `define SMN_OP_LOAD         8'h01
 `define SMN_OP_STORE        8'h02
