@@ -119,8 +119,9 @@ module smn_accum #(
   reg  [  PSUM_W-1:0] hold_data_reg;
 
   // the old sums are taken from the bank that was read, and as zero for a
-  // first row; every column has its own copy of the selects, so the add
-  // stage needs no choice and no select drives the whole row
+  // first row
+  // every column has its own copy of the selects, which synthesis must keep
+  // apart, so the add stage needs no choice and no select drives the row
   (* keep *)
   reg  [2*NUM_PE-1:0] hold_take_reg;
 

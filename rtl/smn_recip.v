@@ -11,8 +11,9 @@ module smn_recip (
   // floor(2^24 / sum) by restoring long division in radix 4, one quotient
   // digit per stage
   // the three trial subtractions of a digit run side by side, so a stage
-  // holds one subtraction and a choice; three times the divisor is formed at
-  // the input and travels down the pipeline
+  // holds one subtraction and a choice
+  // three times the divisor is formed at the input and travels down the
+  // pipeline
   localparam SUM_W = 17;
   localparam QUO_W = 25;
   localparam STAGES = (QUO_W + 1) / 2;

@@ -421,8 +421,8 @@ module smn_requant #(
   reg  [      HALF_W-1:0] lane_bias_reg;
   reg  [HALF_BYTES_W-1:0] lane_res_reg;
 
-  // every lane selects its context fields with a bank copy of its own, to
-  // keep the select's loads low
+  // every lane selects its context fields with a bank copy of its own,
+  // which synthesis must keep apart, to keep the select's loads low
   (* keep *)
   reg  [       LANES-1:0] lane_bank_reg;
 

@@ -42,8 +42,8 @@ module smn_requant_lane (
   // to keep the residual adder narrow
   wire [5:0] res_shift_used = (res_shift > RES_SHIFT_MAX) ? RES_SHIFT_MAX[5:0] : res_shift;
 
-  // the products read copies of their operands, so a sum bit drives two of
-  // them and a factor bit one
+  // the products read copies of their operands, which synthesis must keep
+  // apart, so a sum bit drives two products and a factor bit one
   (* keep *)
   reg [15:0] s1_sum_lo_reg[0:1];
   (* keep *)
@@ -77,7 +77,7 @@ module smn_requant_lane (
   end
 
   // stage 2, products of the sum halves and the factor bytes
-  // the low half and the three low bytes are unsigned, the rest signed;
+  // the low half and the three low bytes are unsigned, the rest signed
   // factor copy 0 serves the low half and copy 1 the high half
   wire signed [16:0] lh_sum = {1'b0, s1_sum_lo_reg[1]};
   wire signed [15:0] hl_sum = s1_sum_hi_reg[0];
