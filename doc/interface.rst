@@ -765,7 +765,10 @@ last of those.
 For class 2 and higher the write gate closes in the cycle after the fault
 reaches the error manager: no write address of the faulted attempt is issued
 from then on, while write bursts whose address was already issued complete
-with their data. The error manager then aborts the engine. The command
+with their data. On ``m_axi_aw`` the last such address is presented at the
+latest in the cycle in which the gate closes, and an address already
+presented keeps ``awvalid`` until ``awready``. The error manager then aborts
+the engine. The command
 processor stops dispatching, the command queue ends a descriptor or mask
 fetch once its beats in flight have arrived, every unit discards its work,
 and the DMA accepts and drops outstanding read data and collects the write
