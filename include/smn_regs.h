@@ -37,6 +37,9 @@
 #define SMN_REG_FAULT_ADDR_LO  0x08cu
 #define SMN_REG_FAULT_ADDR_HI  0x090u
 #define SMN_REG_FAULT_JOB      0x094u
+#define SMN_REG_FAULT_ACK      0x098u
+#define SMN_REG_FAULT_LOST     0x09cu
+#define SMN_REG_FAULT_DROPPED  0x0a0u
 
 /* reset values */
 #define SMN_RETRY_LIMIT_RESET 2u
@@ -87,6 +90,12 @@
 #define SMN_FAULT_INFO_ATTEMPT(v) (((v) >> 16) & 0xffu)
 #define SMN_FAULT_INFO_VALID      (1u << 31)
 #define SMN_FAULT_ADDR_HI_MASK    0xffu
+
+/* the log is full when FAULT_COUNT - FAULT_ACK reaches the depth */
+#define SMN_FAULT_LOG_FULL(count, ack) ((uint32_t)((count) - (ack)) >= SMN_FAULT_LOG_DEPTH)
+
+/* error rewrite, distinct words per attempt */
+#define SMN_ERW_DEPTH 8u
 
 /* ring slot, byte offsets */
 #define SMN_RING_SLOT_BYTES 64u

@@ -203,10 +203,17 @@
 `define SMN_REG_FAULT_ADDR_LO   12'h08c
 `define SMN_REG_FAULT_ADDR_HI   12'h090
 `define SMN_REG_FAULT_JOB       12'h094
+`define SMN_REG_FAULT_ACK       12'h098
+`define SMN_REG_FAULT_LOST      12'h09c
+`define SMN_REG_FAULT_DROPPED   12'h0a0
 
 `define SMN_ID_VALUE            32'h534d_4e01
 `define SMN_FAULT_LOG_DEPTH     16
 `define SMN_FAULT_LOG_AW        4
+
+// error rewrite list and dropped-event count
+`define SMN_ERW_DEPTH           8
+`define SMN_EV_DROP_W           4
 
 // ctrl bits
 `define SMN_CTRL_ENABLE         0

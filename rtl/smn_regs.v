@@ -52,20 +52,20 @@ module smn_regs (
     input wire [  `SMN_UNIT_W-1:0] retire_done_fault_unit,
     input wire [  `SMN_CODE_W-1:0] retire_done_fault_code,
 
-    input wire [             7:0] sat_inc,
-    input wire [             3:0] ecc_corr_inc,
-    input wire [`SMN_SPAD_AW-1:0] ecc_corr_addr,
-    input wire                    array_busy,
-    input wire                    gemm_active,
-
-    input wire                    flog_valid,
-    input wire [ `SMN_UNIT_W-1:0] flog_unit,
-    input wire [`SMN_CLASS_W-1:0] flog_class,
-    input wire [ `SMN_CODE_W-1:0] flog_code,
-    input wire [ `SMN_AXI_AW-1:0] flog_addr,
-    input wire [  `SMN_TAG_W-1:0] flog_job,
-    input wire [             7:0] flog_attempt,
-    input wire                    flog_secondary,
+    input wire [               7:0] sat_inc,
+    input wire [               3:0] ecc_corr_inc,
+    input wire [  `SMN_SPAD_AW-1:0] ecc_corr_addr,
+    input wire                      array_busy,
+    input wire                      gemm_active,
+    input wire [`SMN_EV_DROP_W-1:0] fault_dropped_inc,
+    input wire                      flog_valid,
+    input wire [   `SMN_UNIT_W-1:0] flog_unit,
+    input wire [  `SMN_CLASS_W-1:0] flog_class,
+    input wire [   `SMN_CODE_W-1:0] flog_code,
+    input wire [   `SMN_AXI_AW-1:0] flog_addr,
+    input wire [    `SMN_TAG_W-1:0] flog_job,
+    input wire [               7:0] flog_attempt,
+    input wire                      flog_secondary,
 
     output wire irq_done,
     output wire irq_fault
@@ -405,16 +405,40 @@ module smn_regs (
     end
   end
 
-  // fault log
-  assign log_slot = fault_count_reg[LOG_AW-1:0];
+  // fault log, full once LOG_DEPTH faults are unacknowledged
+  reg  [31:0] fault_ack_reg;
+  reg  [31:0] fault_lost_reg;
+  reg  [31:0] fault_dropped_reg;
+  wire [31:0] log_unacked;
+  wire        log_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fault_count_reg <= 32'd0;
-      log_valid_reg   <= {LOG_DEPTH{1'b0}};
-    end else if (flog_valid) begin
-      fault_count_reg         <= fault_count_reg + 32'd1;
-      log_valid_reg[log_slot] <= 1'b1;
+      fault_ack_reg <= 32'd0;
+    end else if (write_fire && write_word == `SMN_REG_FAULT_ACK) begin
+      fault_ack_reg <= merge(fault_ack_reg, write_data, write_mask);
+    end
+  end
+
+  assign log_slot = fault_count_reg[LOG_AW-1:0];
+  assign log_unacked = fault_count_reg - fault_ack_reg;
+  assign log_full = (log_unacked >= LOG_DEPTH);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_count_reg   <= 32'd0;
+      fault_lost_reg    <= 32'd0;
+      fault_dropped_reg <= 32'd0;
+      log_valid_reg     <= {LOG_DEPTH{1'b0}};
+    end else begin
+      fault_dropped_reg <= fault_dropped_reg + {{(32 - `SMN_EV_DROP_W) {1'b0}}, fault_dropped_inc};
+      if (flog_valid) begin
+        fault_count_reg         <= fault_count_reg + 32'd1;
+        log_valid_reg[log_slot] <= 1'b1;
+        if (log_full) begin
+          fault_lost_reg <= fault_lost_reg + 32'd1;
+        end
+      end
     end
   end
 
@@ -488,6 +512,9 @@ module smn_regs (
       if (log_valid_reg[fault_sel_reg]) begin
         read_data = log_job_reg[fault_sel_reg];
       end
+      `SMN_REG_FAULT_ACK: read_data = fault_ack_reg;
+      `SMN_REG_FAULT_LOST: read_data = fault_lost_reg;
+      `SMN_REG_FAULT_DROPPED: read_data = fault_dropped_reg;
       default: read_data = 32'd0;
     endcase
   end

@@ -25,7 +25,11 @@ module smn_regs_chk (
     input wire                       irq_done,
     input wire                       irq_fault,
     input wire                       flog_valid,
-    input wire [               31:0] fault_count_reg
+    input wire [               31:0] fault_count_reg,
+    input wire [               31:0] fault_ack_reg,
+    input wire [               31:0] fault_lost_reg,
+    input wire [               31:0] fault_dropped_reg,
+    input wire [                3:0] fault_dropped_inc
 );
 
   // reset
@@ -72,7 +76,27 @@ module smn_regs_chk (
       fault_count_reg
   ) + 32'd1);
 
+  // every fault is logged or counted
+  lost_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) flog_valid |=> fault_lost_reg == $past(
+      fault_lost_reg
+  ) + {31'd0, ($past(
+      fault_count_reg
+  ) - $past(
+      fault_ack_reg
+  )) >= 32'd16});
+  lost_only_with_log :
+  assert property (@(posedge clk) disable iff (!rst_n) !flog_valid |=> $stable(fault_lost_reg));
+  dropped_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> fault_dropped_reg == $past(
+      fault_dropped_reg
+  ) + {28'd0, $past(
+      fault_dropped_inc
+  )});
+
   // coverage
+  log_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) flog_valid && fault_count_reg - fault_ack_reg >= 32'd16);
   write_while_b_stalled :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready && s_axil_awvalid && s_axil_awready);
@@ -83,29 +107,33 @@ module smn_regs_chk (
 endmodule
 
 bind smn_regs smn_regs_chk u_regs_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rdata   (s_axil_rdata),
-    .cfg_enable     (cfg_enable),
-    .job_active     (job_active),
-    .ring_reset     (ring_reset),
-    .ring_tail      (ring_tail),
-    .cfg_ring_size  (cfg_ring_size),
-    .irq_status_reg (irq_status_reg),
-    .irq_enable_reg (irq_enable_reg),
-    .irq_done       (irq_done),
-    .irq_fault      (irq_fault),
-    .flog_valid     (flog_valid),
-    .fault_count_reg(fault_count_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .s_axil_rresp     (s_axil_rresp),
+    .s_axil_rdata     (s_axil_rdata),
+    .cfg_enable       (cfg_enable),
+    .job_active       (job_active),
+    .ring_reset       (ring_reset),
+    .ring_tail        (ring_tail),
+    .cfg_ring_size    (cfg_ring_size),
+    .irq_status_reg   (irq_status_reg),
+    .irq_enable_reg   (irq_enable_reg),
+    .irq_done         (irq_done),
+    .irq_fault        (irq_fault),
+    .flog_valid       (flog_valid),
+    .fault_count_reg  (fault_count_reg),
+    .fault_ack_reg    (fault_ack_reg),
+    .fault_lost_reg   (fault_lost_reg),
+    .fault_dropped_reg(fault_dropped_reg),
+    .fault_dropped_inc(fault_dropped_inc)
 );
