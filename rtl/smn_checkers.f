@@ -8,3 +8,4 @@ rtl/checkers/smn_errmgr_chk.sv
 rtl/checkers/smn_regs_chk.sv
 rtl/checkers/smn_spad_bank_chk.sv
 rtl/checkers/smn_spad_chk.sv
+rtl/checkers/smn_npu_top_chk.sv

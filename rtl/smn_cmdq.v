@@ -15,6 +15,10 @@ module smn_cmdq (
     input wire sweep_done,
     input wire engine_halted,
     input wire engine_resetting,
+    // the top level fixes this name, which is also a C library symbol
+    /* verilator lint_off SYMRSVDWORD */
+    input wire abort,
+    /* verilator lint_on SYMRSVDWORD */
 
     output wire                   fetch_req_valid,
     input  wire                   fetch_req_ready,
@@ -65,7 +69,8 @@ module smn_cmdq (
     output wire                   ev_valid,
     output wire [`SMN_CODE_W-1:0] ev_code,
     output wire [`SMN_UNIT_W-1:0] ev_unit,
-    output wire [`SMN_AXI_AW-1:0] ev_addr
+    output wire [`SMN_AXI_AW-1:0] ev_addr,
+    input  wire                   ev_ready
 );
 
   localparam AW = `SMN_AXI_AW;
@@ -94,17 +99,17 @@ module smn_cmdq (
   localparam [3:0] ST_MASK_WAIT = 4'd5;
   localparam [3:0] ST_MASK_SCAN = 4'd6;
   localparam [3:0] ST_MASK_CHECK = 4'd7;
-  localparam [3:0] ST_RUN = 4'd8;
-  localparam [3:0] ST_HOLD = 4'd9;
-  localparam [3:0] ST_REC_REQ = 4'd10;
-  localparam [3:0] ST_REC_WAIT = 4'd11;
+  localparam [3:0] ST_START = 4'd8;
+  localparam [3:0] ST_RUN = 4'd9;
+  localparam [3:0] ST_HOLD = 4'd10;
+  localparam [3:0] ST_REC_REQ = 4'd11;
+  localparam [3:0] ST_REC_WAIT = 4'd12;
 
   reg                      record_fault_reg;
   reg  [              3:0] state_reg;
   reg  [        IDX_W-1:0] head_reg;
   reg  [           AW-1:0] slot_addr_reg;
   reg                      job_active_reg;
-  reg                      job_start_reg;
   reg                      fetch_err_reg;
   reg                      mask_beat_reg;
   reg  [           DW-1:0] desc_reg;
@@ -263,7 +268,6 @@ module smn_cmdq (
     if (!rst_n || !engine_rst_n) begin
       state_reg       <= ST_IDLE;
       job_active_reg  <= 1'b0;
-      job_start_reg   <= 1'b0;
       fetch_err_reg   <= 1'b0;
       mask_beat_reg   <= 1'b0;
       ev_valid_reg    <= 1'b0;
@@ -271,9 +275,10 @@ module smn_cmdq (
       ev_addr_reg     <= {AW{1'b0}};
       retire_done_reg <= 1'b0;
     end else begin
-      job_start_reg   <= 1'b0;
-      ev_valid_reg    <= 1'b0;
       retire_done_reg <= 1'b0;
+      if (ev_ready) begin
+        ev_valid_reg <= 1'b0;
+      end
       case (state_reg)
         ST_IDLE: begin
           if (fetch_allowed) begin
@@ -291,12 +296,14 @@ module smn_cmdq (
           if (fetch_rsp_valid) begin
             fetch_err_reg <= fetch_err_reg || fetch_rsp_err;
             if (fetch_rsp_last) begin
-              state_reg <= (fetch_err_reg || fetch_rsp_err) ? ST_HOLD : ST_DESC_CHECK;
+              state_reg <= (fetch_err_reg || fetch_rsp_err || abort) ? ST_HOLD : ST_DESC_CHECK;
             end
           end
         end
         ST_DESC_CHECK: begin
-          if (desc_bad) begin
+          if (abort) begin
+            state_reg <= ST_HOLD;
+          end else if (desc_bad) begin
             ev_valid_reg <= 1'b1;
             ev_code_reg  <= `SMN_EV_BAD_DESC;
             ev_addr_reg  <= slot_addr_reg;
@@ -317,23 +324,28 @@ module smn_cmdq (
             fetch_err_reg <= fetch_err_reg || fetch_rsp_err;
             mask_beat_reg <= 1'b1;
             if (fetch_rsp_last) begin
-              state_reg <= (fetch_err_reg || fetch_rsp_err) ? ST_HOLD : ST_MASK_SCAN;
+              state_reg <= (fetch_err_reg || fetch_rsp_err || abort) ? ST_HOLD : ST_MASK_SCAN;
             end
           end
         end
         ST_MASK_SCAN: begin
-          state_reg <= ST_MASK_CHECK;
+          state_reg <= abort ? ST_HOLD : ST_MASK_CHECK;
         end
         ST_MASK_CHECK: begin
-          if (mask_any_reg == {MASK_BLOCKS{1'b0}}) begin
+          if (abort) begin
+            state_reg <= ST_HOLD;
+          end else if (mask_any_reg == {MASK_BLOCKS{1'b0}}) begin
             ev_valid_reg <= 1'b1;
             ev_code_reg  <= `SMN_EV_MASK_EMPTY;
             ev_addr_reg  <= mask_addr;
             state_reg    <= ST_HOLD;
           end else begin
-            job_start_reg <= 1'b1;
-            state_reg     <= ST_RUN;
+            state_reg <= ST_START;
           end
+        end
+        // an abort that rises in this cycle cancels the start
+        ST_START: begin
+          state_reg <= abort ? ST_HOLD : ST_RUN;
         end
         ST_RUN, ST_HOLD: begin
           if (retire_valid) begin
@@ -396,7 +408,7 @@ module smn_cmdq (
     end else if (state_reg <= ST_HOLD && !retire_valid) begin
       cycles_reg <= cycles_reg + 32'd1;
     end
-    if (state_reg == ST_IDLE || job_start_reg || job_restart) begin
+    if (state_reg == ST_IDLE || job_start || job_restart) begin
       sat_count_reg <= 32'd0;
     end else begin
       sat_count_reg <= sat_count_reg + {24'd0, sat_inc};
@@ -439,7 +451,7 @@ module smn_cmdq (
   assign fetch_req_addr = (state_reg == ST_MASK_REQ) ? mask_addr : slot_addr_reg;
   assign fetch_req_beats = (state_reg == ST_MASK_REQ) ? MASK_BEATS : DESC_BEATS;
 
-  assign job_start = job_start_reg;
+  assign job_start = (state_reg == ST_START) && !abort;
   assign job_active = job_active_reg;
   assign job_tag = desc_word[`SMN_DESC_TAG_WORD];
   assign job_prog_addr = prog_addr;
@@ -461,7 +473,9 @@ module smn_cmdq (
   assign rec_addr = {slot_addr_reg[AW-1:SLOT_LSB], `SMN_SLOT_RECORD};
   assign rec_data = rec_data_reg;
 
-  assign idle = (state_reg == ST_IDLE) || (state_reg == ST_RUN) || (state_reg == ST_HOLD);
+  // a held event keeps the drain and the engine reset waiting
+  assign idle = ((state_reg == ST_IDLE) || (state_reg == ST_RUN) || (state_reg == ST_HOLD)) &&
+      !ev_valid_reg;
 
   assign ev_valid = ev_valid_reg;
   assign ev_code = ev_code_reg;

@@ -6,17 +6,18 @@ module smn_errmgr #(
     input wire clk,
     input wire rst_n,
 
-    input wire [            NUM_EV-1:0] ev_valid,
-    input wire [NUM_EV*`SMN_CODE_W-1:0] ev_code,
-    input wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit,
-    input wire [NUM_EV*`SMN_AXI_AW-1:0] ev_addr,
+    input  wire [            NUM_EV-1:0] ev_valid,
+    input  wire [NUM_EV*`SMN_CODE_W-1:0] ev_code,
+    input  wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit,
+    input  wire [NUM_EV*`SMN_AXI_AW-1:0] ev_addr,
+    output wire [            NUM_EV-1:0] ev_ready,
+    input  wire [    `SMN_EV_DROP_W-1:0] ev_dropped,
 
     input wire [ 7:0] cfg_retry_limit,
     input wire [31:0] cfg_watchdog,
     input wire        sw_abort,
     input wire        sw_engine_reset,
 
-    input  wire                  job_start,
     input  wire                  job_active,
     input  wire [`SMN_TAG_W-1:0] job_tag,
     input  wire                  job_end,
@@ -28,7 +29,12 @@ module smn_errmgr #(
     input wire array_idle,
     input wire accum_idle,
     input wire requant_idle,
+    input wire spad_idle,
     input wire sweep_done,
+
+    output wire                    erw_req_valid,
+    input  wire                    erw_req_ready,
+    output wire [`SMN_SPAD_AW-1:0] erw_req_addr,
 
     output wire engine_abort,
     output wire write_gate_open,
@@ -67,6 +73,10 @@ module smn_errmgr #(
   localparam BODY_W = SOURCES * ENTRY_W + 1 + 8 + TAG_W;
   localparam LOG_DEPTH = 4;
   localparam LOG_PTR_W = 2;
+  localparam SAW = `SMN_SPAD_AW;
+  localparam WORD_W = SAW - 3;
+  localparam ERW_DEPTH = `SMN_ERW_DEPTH;
+  localparam ERW_CNT_W = 4;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_RUN = 3'd1;
@@ -90,8 +100,6 @@ module smn_errmgr #(
   reg     [                2:0] cause_reg;
   reg     [                2:0] cause_next;
   reg     [                7:0] retries_reg;
-  reg                           job_started_reg;
-  reg                           fetch_fault_reg;
   reg                           abort_reg;
   reg                           abort_settled_reg;
   reg                           gate_open_reg;
@@ -113,12 +121,20 @@ module smn_errmgr #(
   // watchdog
   reg     [               31:0] attempt_cycles_reg;
   reg                           watchdog_hit_reg;
+  reg                           watchdog_held_reg;
+
+  // error rewrite list
+  reg     [         WORD_W-1:0] rewrite_word_reg       [0:ERW_DEPTH-1];
+  reg     [      ERW_CNT_W-1:0] rewrite_count_reg;
+  reg     [      ERW_CNT_W-1:0] rewrite_index_reg;
+  reg                           rewrite_incomplete_reg;
+  reg                           rewrite_go_reg;
 
   // log queue
   reg     [        SOURCES-1:0] cur_valid_reg;
   reg     [         BODY_W-1:0] cur_body_reg;
-  reg     [        SOURCES-1:0] queue_valid_reg    [0:LOG_DEPTH-1];
-  reg     [         BODY_W-1:0] queue_body_reg     [0:LOG_DEPTH-1];
+  reg     [        SOURCES-1:0] queue_valid_reg        [0:LOG_DEPTH-1];
+  reg     [         BODY_W-1:0] queue_body_reg         [0:LOG_DEPTH-1];
   reg     [      LOG_PTR_W-1:0] queue_read_reg;
   reg     [      LOG_PTR_W-1:0] queue_write_reg;
   reg     [        LOG_PTR_W:0] queue_count_reg;
@@ -136,6 +152,19 @@ module smn_errmgr #(
   wire    [        SOURCES-1:0] in_engine_fault;
   wire    [         NUM_EV-1:0] in_drain_fault;
   wire                          watchdog_fire;
+  wire                          watchdog_pending;
+  wire                          room;
+  wire                          drop_now;
+  wire                          events_held;
+  wire                          log_empty;
+  wire                          quiet;
+  wire                          collecting;
+  wire                          rewrite_insert;
+  wire    [         WORD_W-1:0] rewrite_word_in;
+  reg                           rewrite_match;
+  wire                          rewrite_full;
+  wire                          rewrite_done;
+  wire                          rewrite_clear;
   wire                          new_job;
   wire                          job_running;
   wire                          job_in_progress;
@@ -150,8 +179,6 @@ module smn_errmgr #(
   reg     [                2:0] event_cause;
   wire    [                2:0] run_cause;
   wire                          entering_run;
-  wire                          job_started_next;
-  wire                          fetch_fault_next;
   wire    [         BODY_W-1:0] in_body;
   wire                          in_any;
   wire                          cur_any;
@@ -177,16 +204,16 @@ module smn_errmgr #(
       wire [       2:0] event_class;
       wire [CODE_W-1:0] logged_code;
       if (s == WATCHDOG_SOURCE) begin : g_watchdog
-        assign in_valid[s] = watchdog_fire;
+        assign in_valid[s] = watchdog_pending && room;
         assign code = `SMN_EV_WATCHDOG;
         assign unit = `SMN_UNIT_ERRMGR;
         assign addr = {AW{1'b0}};
       end else begin : g_unit
-        assign in_valid[s] = ev_valid[s];
+        assign in_valid[s] = ev_valid[s] && room;
         assign code = ev_code[s*CODE_W+:CODE_W];
         assign unit = ev_unit[s*UNIT_W+:UNIT_W];
         assign addr = ev_addr[s*AW+:AW];
-        assign in_drain_fault[s] = ev_valid[s] && (code[6:4] >= `SMN_CLASS_JOB);
+        assign in_drain_fault[s] = in_valid[s] && (code[6:4] >= `SMN_CLASS_JOB);
       end
       assign event_class = code[6:4];
       assign in_loggable[s] = in_valid[s] && (event_class != `SMN_CLASS_CORRECTED);
@@ -211,12 +238,17 @@ module smn_errmgr #(
   assign any_engine_fault = |in_engine_fault;
   assign reset_request = sw_engine_reset && !resetting_reg;
 
+  // events are taken while the queue has room for one more cycle of them
+  assign room = (queue_count_reg != LOG_DEPTH[LOG_PTR_W:0]);
+  assign drop_now = (ev_dropped != {`SMN_EV_DROP_W{1'b0}});
+  assign events_held = |ev_valid;
+
   always @(*) begin
     if (|in_engine_fault) begin
       event_cause = CAUSE_ENGINE;
     end else if (|in_final_fault) begin
       event_cause = CAUSE_FINAL;
-    end else if (|in_job_fault) begin
+    end else if ((|in_job_fault) || drop_now) begin
       event_cause = CAUSE_JOB;
     end else begin
       event_cause = CAUSE_NONE;
@@ -228,8 +260,11 @@ module smn_errmgr #(
 
   // drain end
   assign all_idle = cmdq_idle && cmdproc_idle && dma_idle && array_idle && accum_idle &&
-      requant_idle;
-  assign drain_done = (state_reg == ST_DRAIN) && abort_reg && abort_settled_reg && all_idle;
+      requant_idle && spad_idle;
+  assign quiet = abort_reg && abort_settled_reg && all_idle && !events_held && log_empty;
+  assign rewrite_done = (rewrite_count_reg == {ERW_CNT_W{1'b0}}) ||
+      (rewrite_go_reg && (rewrite_index_reg == rewrite_count_reg));
+  assign drain_done = (state_reg == ST_DRAIN) && quiet && rewrite_done;
 
   // drain cause
   always @(*) begin
@@ -251,7 +286,8 @@ module smn_errmgr #(
     endcase
   end
 
-  assign retry_allowed = (cause_next == CAUSE_JOB) && (retries_now < cfg_retry_limit);
+  assign retry_allowed = (cause_next == CAUSE_JOB) && (retries_now < cfg_retry_limit) &&
+      !rewrite_incomplete_reg && !drop_now;
 
   always @(*) begin
     state_next = state_reg;
@@ -283,7 +319,7 @@ module smn_errmgr #(
       ST_DMA_WAIT: begin
         if (job_active) begin
           state_next = ST_DRAIN;
-        end else if (dma_idle) begin
+        end else if (dma_idle && !events_held) begin
           state_next = ST_RESET;
         end
       end
@@ -299,22 +335,13 @@ module smn_errmgr #(
     endcase
   end
 
-  // the abort waits until the command queue has stopped fetching, because it
-  // has no abort input and would start the job after a drain that ended early
   assign entering_run = (state_next == ST_RUN) && (state_reg != ST_RUN);
-  // a job can start in the cycle after the previous one retired, so the
-  // flags of the old job are ignored in that cycle
-  assign job_started_next = job_in_progress && ((job_started_reg && !new_job) || job_start);
-  assign fetch_fault_next = job_in_progress && !(state_reg == ST_DRAIN && drain_done) &&
-      ((fetch_fault_reg && !new_job) || |in_drain_fault);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= ST_IDLE;
       cause_reg         <= CAUSE_NONE;
       retries_reg       <= 8'd0;
-      job_started_reg   <= 1'b0;
-      fetch_fault_reg   <= 1'b0;
       abort_reg         <= 1'b0;
       abort_settled_reg <= 1'b0;
       gate_open_reg     <= 1'b1;
@@ -325,9 +352,7 @@ module smn_errmgr #(
     end else begin
       state_reg         <= state_next;
       cause_reg         <= cause_next;
-      job_started_reg   <= job_started_next;
-      fetch_fault_reg   <= fetch_fault_next;
-      abort_reg         <= (state_next == ST_DRAIN) && (job_started_next || fetch_fault_next);
+      abort_reg         <= (state_next == ST_DRAIN);
       abort_settled_reg <= abort_reg && (state_next == ST_DRAIN);
       job_restart_reg   <= 1'b0;
       retire_valid_reg  <= 1'b0;
@@ -353,31 +378,6 @@ module smn_errmgr #(
           default: retire_status_reg <= `SMN_STATUS_ENGINE_RESET;
         endcase
         retire_record_reg <= (cause_next != CAUSE_ENGINE) && (cause_next != CAUSE_RESET);
-      end
-    end
-  end
-
-  // engine reset and halt
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resetting_reg    <= 1'b0;
-      reset_fault_reg  <= 1'b0;
-      halted_reg       <= 1'b0;
-      engine_rst_n_reg <= 1'b0;
-    end else begin
-      engine_rst_n_reg <= (state_next != ST_RESET);
-      if (reset_request) begin
-        resetting_reg   <= 1'b1;
-        reset_fault_reg <= 1'b0;
-      end else if (state_reg == ST_SWEEP && sweep_done) begin
-        resetting_reg <= 1'b0;
-      end else if (resetting_reg && any_engine_fault) begin
-        reset_fault_reg <= 1'b1;
-      end
-      if (state_reg == ST_RESET) begin
-        halted_reg <= reset_fault_reg || any_engine_fault;
-      end else if (any_engine_fault) begin
-        halted_reg <= 1'b1;
       end
     end
   end
@@ -410,14 +410,42 @@ module smn_errmgr #(
     end
   end
 
-  // watchdog of the current attempt
+  // engine reset and halt
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resetting_reg    <= 1'b0;
+      reset_fault_reg  <= 1'b0;
+      halted_reg       <= 1'b0;
+      engine_rst_n_reg <= 1'b0;
+    end else begin
+      engine_rst_n_reg <= (state_next != ST_RESET);
+      if (reset_request) begin
+        resetting_reg   <= 1'b1;
+        reset_fault_reg <= 1'b0;
+      end else if (state_reg == ST_SWEEP && sweep_done) begin
+        resetting_reg <= 1'b0;
+      end else if (resetting_reg && any_engine_fault) begin
+        reset_fault_reg <= 1'b1;
+      end
+      if (state_reg == ST_RESET) begin
+        halted_reg <= reset_fault_reg || any_engine_fault;
+      end else if (any_engine_fault) begin
+        halted_reg <= 1'b1;
+      end
+    end
+  end
+
+  // watchdog of the current attempt, held like a unit's event
   assign watchdog_fire = (state_reg == ST_RUN) && watchdog_hit_reg;
+  assign watchdog_pending = watchdog_fire || watchdog_held_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       attempt_cycles_reg <= 32'd0;
       watchdog_hit_reg   <= 1'b0;
+      watchdog_held_reg  <= 1'b0;
     end else begin
+      watchdog_held_reg <= watchdog_pending && !room;
       if (entering_run) begin
         attempt_cycles_reg <= 32'd0;
       end else if (state_reg == ST_RUN) begin
@@ -437,6 +465,8 @@ module smn_errmgr #(
   };
   assign in_any = |in_loggable;
   assign cur_any = |cur_valid_reg;
+  assign log_empty = !cur_any && (queue_count_reg == {(LOG_PTR_W + 1) {1'b0}}) &&
+      !flog_valid_reg && !watchdog_held_reg;
   assign pick_valid = cur_any ? cur_valid_reg : in_loggable;
   assign pick_body = cur_any ? cur_body_reg : in_body;
   assign pick_entries = pick_body[BODY_W-1-:SOURCES*ENTRY_W];
@@ -513,6 +543,62 @@ module smn_errmgr #(
     end
   end
 
+  // error rewrite list, filled from the log output
+  assign collecting = (state_reg == ST_RUN) || (state_reg == ST_DRAIN);
+  assign rewrite_word_in = flog_entry_reg[3+:WORD_W];
+  assign rewrite_insert = collecting && flog_valid_reg &&
+      (flog_entry_reg[ENTRY_W-1-:CODE_W] == `SMN_EV_ECC_DOUBLE);
+  assign rewrite_full = (rewrite_count_reg == ERW_DEPTH[ERW_CNT_W-1:0]);
+  assign rewrite_clear = new_job || drain_done;
+
+  always @(*) begin
+    rewrite_match = 1'b0;
+    for (i = 0; i < ERW_DEPTH; i = i + 1) begin
+      if ((i < rewrite_count_reg) && (rewrite_word_reg[i] == rewrite_word_in)) begin
+        rewrite_match = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rewrite_count_reg      <= {ERW_CNT_W{1'b0}};
+      rewrite_index_reg      <= {ERW_CNT_W{1'b0}};
+      rewrite_incomplete_reg <= 1'b0;
+      rewrite_go_reg         <= 1'b0;
+    end else if (rewrite_clear) begin
+      rewrite_count_reg      <= {ERW_CNT_W{1'b0}};
+      rewrite_index_reg      <= {ERW_CNT_W{1'b0}};
+      rewrite_incomplete_reg <= 1'b0;
+      rewrite_go_reg         <= 1'b0;
+    end else begin
+      if (rewrite_insert && !rewrite_match) begin
+        if (rewrite_full) begin
+          rewrite_incomplete_reg <= 1'b1;
+        end else begin
+          rewrite_count_reg <= rewrite_count_reg + {{(ERW_CNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+      if (drop_now && (collecting || new_job)) begin
+        rewrite_incomplete_reg <= 1'b1;
+      end
+      rewrite_go_reg <= (state_reg == ST_DRAIN) && (rewrite_go_reg || quiet);
+      if (erw_req_valid && erw_req_ready) begin
+        rewrite_index_reg <= rewrite_index_reg + {{(ERW_CNT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rewrite_insert && !rewrite_match && !rewrite_full) begin
+      rewrite_word_reg[rewrite_count_reg[ERW_CNT_W-2:0]] <= rewrite_word_in;
+    end
+  end
+
+  assign erw_req_valid = rewrite_go_reg && (rewrite_index_reg != rewrite_count_reg);
+  assign erw_req_addr = {rewrite_word_reg[rewrite_index_reg[ERW_CNT_W-2:0]], 3'b000};
+
+  assign ev_ready = {NUM_EV{room}};
   assign job_restart = job_restart_reg;
   assign engine_abort = abort_reg;
   assign write_gate_open = gate_open_reg;

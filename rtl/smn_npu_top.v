@@ -108,6 +108,14 @@ module smn_npu_top #(
   wire [NUM_EV*`SMN_CODE_W-1:0] ev_code;
   wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit;
   wire [         NUM_EV*AW-1:0] ev_addr;
+  wire [            NUM_EV-1:0] ev_ready;
+  wire [    `SMN_EV_DROP_W-1:0] spad_ev_dropped;
+  wire                          spad_idle;
+
+  // error rewrite
+  wire                          erw_req_valid;
+  wire                          erw_req_ready;
+  wire [               SAW-1:0] erw_req_addr;
 
   // fault log
   wire                          flog_valid;
@@ -362,6 +370,12 @@ module smn_npu_top #(
   assign ev_unit[EV_LAYERNORM*`SMN_UNIT_W+:`SMN_UNIT_W] = `SMN_UNIT_LAYERNORM;
   assign ev_addr[EV_LAYERNORM*AW+:AW]                   = {AW{1'b0}};
 
+  // the scratchpad has no idle, drop count or rewrite port yet, so rewrites
+  // are taken and dropped as before
+  assign spad_ev_dropped                                = {`SMN_EV_DROP_W{1'b0}};
+  assign spad_idle                                      = 1'b1;
+  assign erw_req_ready                                  = 1'b1;
+
   smn_regs u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -421,6 +435,7 @@ module smn_npu_top #(
       .flog_job              (flog_job),
       .flog_attempt          (flog_attempt),
       .flog_secondary        (flog_secondary),
+      .fault_dropped_inc     (spad_ev_dropped),
       .irq_done              (irq_done),
       .irq_fault             (irq_fault)
   );
@@ -438,6 +453,7 @@ module smn_npu_top #(
       .sweep_done            (sweep_done),
       .engine_halted         (engine_halted),
       .engine_resetting      (engine_resetting),
+      .abort                 (engine_abort),
       .fetch_req_valid       (cq_fetch_req_valid),
       .fetch_req_ready       (cq_fetch_req_ready),
       .fetch_req_addr        (cq_fetch_req_addr),
@@ -481,7 +497,8 @@ module smn_npu_top #(
       .ev_valid              (ev_valid[EV_CMDQ]),
       .ev_code               (ev_code[EV_CMDQ*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit               (ev_unit[EV_CMDQ*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr               (ev_addr[EV_CMDQ*AW+:AW])
+      .ev_addr               (ev_addr[EV_CMDQ*AW+:AW]),
+      .ev_ready              (ev_ready[EV_CMDQ])
   );
 
   smn_errmgr #(
@@ -493,11 +510,12 @@ module smn_npu_top #(
       .ev_code          (ev_code),
       .ev_unit          (ev_unit),
       .ev_addr          (ev_addr),
+      .ev_ready         (ev_ready),
+      .ev_dropped       (spad_ev_dropped),
       .cfg_retry_limit  (cfg_retry_limit),
       .cfg_watchdog     (cfg_watchdog),
       .sw_abort         (sw_abort),
       .sw_engine_reset  (sw_engine_reset),
-      .job_start        (job_start),
       .job_active       (job_active),
       .job_tag          (job_tag),
       .job_end          (job_end),
@@ -508,7 +526,11 @@ module smn_npu_top #(
       .array_idle       (array_idle),
       .accum_idle       (accum_idle),
       .requant_idle     (requant_idle),
+      .spad_idle        (spad_idle),
       .sweep_done       (sweep_done),
+      .erw_req_valid    (erw_req_valid),
+      .erw_req_ready    (erw_req_ready),
+      .erw_req_addr     (erw_req_addr),
       .engine_abort     (engine_abort),
       .write_gate_open  (write_gate_open),
       .engine_rst_n     (engine_rst_n),

@@ -8,6 +8,7 @@ module smn_cmdq_chk (
     input wire                       sweep_done,
     input wire                       engine_halted,
     input wire                       engine_resetting,
+    input wire                       abort,
     input wire [`SMN_RING_IDX_W-1:0] cfg_ring_size,
     input wire [`SMN_RING_IDX_W-1:0] ring_tail,
     input wire                       ring_reset,
@@ -28,12 +29,15 @@ module smn_cmdq_chk (
     input wire                       rec_done,
     input wire                       idle,
     input wire                       ev_valid,
+    input wire [    `SMN_CODE_W-1:0] ev_code,
+    input wire [    `SMN_AXI_AW-1:0] ev_addr,
+    input wire                       ev_ready,
     input wire [                3:0] state_reg
 );
 
   localparam [3:0] ST_DESC_WAIT = 4'd2;
   localparam [3:0] ST_MASK_WAIT = 4'd5;
-  localparam [3:0] ST_REC_WAIT = 4'd11;
+  localparam [3:0] ST_REC_WAIT = 4'd12;
 
   wire engine_in_reset = !rst_n || !engine_rst_n;
 
@@ -84,6 +88,27 @@ module smn_cmdq_chk (
       job_active
   ));
 
+  // an abort stops the fetch before the job starts
+  no_start_under_abort :
+  assert property (@(posedge clk) disable iff (engine_in_reset) job_start |-> !abort);
+  no_request_after_abort :
+  assert property (@(posedge clk) disable iff (engine_in_reset) $rose(
+      fetch_req_valid
+  ) |-> !$past(
+      abort
+  ));
+
+  // events are held until taken
+  event_held :
+  assert property (@(posedge clk) disable iff (engine_in_reset)
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_code
+  ) && $stable(
+      ev_addr
+  ));
+  busy_while_holding :
+  assert property (@(posedge clk) disable iff (engine_in_reset) ev_valid |-> !idle);
+
   // the head moves only on retirement or a ring reset
   head_moves :
   assert property (@(posedge clk) disable iff (!rst_n) ring_head != $past(
@@ -98,6 +123,11 @@ module smn_cmdq_chk (
   // coverage
   event_raised :
   cover property (@(posedge clk) disable iff (engine_in_reset) ev_valid);
+  event_waited :
+  cover property (@(posedge clk) disable iff (engine_in_reset) ev_valid && !ev_ready);
+  fetch_aborted :
+  cover property (@(posedge clk) disable iff (engine_in_reset)
+      abort && (state_reg == ST_DESC_WAIT || state_reg == ST_MASK_WAIT));
   fetch_stalled :
   cover property (@(posedge clk) disable iff (engine_in_reset) fetch_req_valid && !fetch_req_ready);
 
@@ -111,6 +141,7 @@ bind smn_cmdq smn_cmdq_chk u_cmdq_chk (
     .sweep_done      (sweep_done),
     .engine_halted   (engine_halted),
     .engine_resetting(engine_resetting),
+    .abort           (abort),
     .cfg_ring_size   (cfg_ring_size),
     .ring_tail       (ring_tail),
     .ring_reset      (ring_reset),
@@ -131,5 +162,8 @@ bind smn_cmdq smn_cmdq_chk u_cmdq_chk (
     .rec_done        (rec_done),
     .idle            (idle),
     .ev_valid        (ev_valid),
+    .ev_code         (ev_code),
+    .ev_addr         (ev_addr),
+    .ev_ready        (ev_ready),
     .state_reg       (state_reg)
 );

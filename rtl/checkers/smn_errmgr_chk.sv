@@ -8,7 +8,6 @@ module smn_errmgr_chk #(
     input wire [       NUM_EV-1:0] in_drain_fault,
     input wire                     watchdog_fire,
     input wire                     job_running,
-    input wire                     job_start,
     input wire                     job_active,
     input wire                     job_restart,
     input wire                     all_idle,
@@ -24,7 +23,20 @@ module smn_errmgr_chk #(
     input wire [              2:0] queue_count_reg,
     input wire                     in_any,
     input wire                     cur_any,
-    input wire                     flog_valid
+    input wire                     flog_valid,
+    input wire [       NUM_EV-1:0] ev_valid,
+    input wire                     room,
+    input wire                     watchdog_held_reg,
+    input wire                     state_drain,
+    input wire                     quiet,
+    input wire                     drain_done,
+    input wire                     retry_allowed,
+    input wire                     rewrite_incomplete_reg,
+    input wire [              3:0] rewrite_count_reg,
+    input wire [              3:0] rewrite_index_reg,
+    input wire                     erw_req_valid,
+    input wire                     erw_req_ready,
+    input wire [ `SMN_SPAD_AW-1:0] erw_req_addr
 );
 
   localparam LOG_DEPTH = 4;
@@ -86,8 +98,6 @@ module smn_errmgr_chk #(
   gate_reopens :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_restart || retire_valid |-> write_gate_open);
-  no_start_under_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !engine_abort);
 
   // engine reset
   engine_reset_follows_reset :
@@ -102,7 +112,40 @@ module smn_errmgr_chk #(
   logged_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) in_any && !cur_any |=> flog_valid);
 
+  // events wait in their units while the queue is full, never long
+  queue_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) !room |-> ##[1:40] room);
+  drain_waits_for_events :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> ev_valid == '0 &&
+                   !watchdog_held_reg && !cur_any && !flog_valid);
+
+  // error rewrite
+  rewrite_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) erw_req_valid |-> state_drain &&
+                   engine_abort);
+  rewrite_held :
+  assert property (@(posedge clk) disable iff (!rst_n) erw_req_valid && !erw_req_ready |=>
+                   erw_req_valid && $stable(
+      erw_req_addr
+  ));
+  rewrite_addr_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) erw_req_valid |-> erw_req_addr[2:0] == 3'd0);
+  rewrite_within_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewrite_count_reg <= `SMN_ERW_DEPTH && rewrite_index_reg <= rewrite_count_reg);
+  drain_ends_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> quiet && !erw_req_valid);
+  incomplete_never_retries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_done && rewrite_incomplete_reg |-> !retry_allowed);
+
   // coverage
+  rewrote :
+  cover property (@(posedge clk) disable iff (!rst_n) erw_req_valid && erw_req_ready);
+  rewrite_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_done && rewrite_incomplete_reg);
+  queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !room && |ev_valid);
   log_backlog :
   cover property (@(posedge clk) disable iff (!rst_n) queue_push);
   restarted :
@@ -113,26 +156,38 @@ endmodule
 bind smn_errmgr smn_errmgr_chk #(
     .NUM_EV(NUM_EV)
 ) u_errmgr_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .in_drain_fault (in_drain_fault),
-    .watchdog_fire  (watchdog_fire),
-    .job_running    (job_running),
-    .job_start      (job_start),
-    .job_active     (job_active),
-    .job_restart    (job_restart),
-    .all_idle       (all_idle),
-    .engine_abort   (engine_abort),
-    .write_gate_open(write_gate_open),
-    .engine_rst_n   (engine_rst_n),
-    .retire_valid   (retire_valid),
-    .retire_status  (retire_status),
-    .retire_record  (retire_record),
-    .retire_done    (retire_done),
-    .queue_push     (queue_push),
-    .queue_pop      (queue_pop),
-    .queue_count_reg(queue_count_reg),
-    .in_any         (in_any),
-    .cur_any        (cur_any),
-    .flog_valid     (flog_valid)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .in_drain_fault        (in_drain_fault),
+    .watchdog_fire         (watchdog_fire),
+    .job_running           (job_running),
+    .job_active            (job_active),
+    .job_restart           (job_restart),
+    .all_idle              (all_idle),
+    .engine_abort          (engine_abort),
+    .write_gate_open       (write_gate_open),
+    .engine_rst_n          (engine_rst_n),
+    .retire_valid          (retire_valid),
+    .retire_status         (retire_status),
+    .retire_record         (retire_record),
+    .retire_done           (retire_done),
+    .queue_push            (queue_push),
+    .queue_pop             (queue_pop),
+    .queue_count_reg       (queue_count_reg),
+    .in_any                (in_any),
+    .cur_any               (cur_any),
+    .flog_valid            (flog_valid_reg),
+    .ev_valid              (ev_valid),
+    .room                  (room),
+    .watchdog_held_reg     (watchdog_held_reg),
+    .state_drain           (state_reg == 3'd2),
+    .quiet                 (quiet),
+    .drain_done            (drain_done),
+    .retry_allowed         (retry_allowed),
+    .rewrite_incomplete_reg(rewrite_incomplete_reg),
+    .rewrite_count_reg     (rewrite_count_reg),
+    .rewrite_index_reg     (rewrite_index_reg),
+    .erw_req_valid         (erw_req_valid),
+    .erw_req_ready         (erw_req_ready),
+    .erw_req_addr          (erw_req_addr)
 );
