@@ -68,7 +68,17 @@ void Env::reset_models() {
   engine_resets_ = 0;
   prev_irq_done_ = false;
   prev_job_active_ = false;
-  ev_valid_.fill(false);
+  for (auto& queue : held_) queue.clear();
+  ended_ = false;
+  drop_now_ = 0;
+  model_cur_ = 0;
+  model_queue_.clear();
+  expect_logged_ = false;
+  expect_logged_next_ = false;
+  rewrite_expected_.clear();
+  rewrite_incomplete_ = false;
+  rewrite_seen_.clear();
+  draining_seen_ = false;
   expected_log_.clear();
   sat_total_ = 0;
   ecc_total_ = 0;
@@ -97,7 +107,7 @@ void Env::cycle() {
   dut_->eval();
   observe();
   bench_.tick();
-  ev_valid_.fill(false);
+  drop_now_ = 0;
 }
 
 // inputs for the coming edge
@@ -134,12 +144,10 @@ void Env::drive() {
     for (int i = 0; i < 8; ++i) d->fetch_rsp_data[i] = beat.data[i];
     d->fetch_rsp_last = beat.last;
     d->fetch_rsp_err = beat.err;
+    if (beat.last && !beat.descriptor) last_mask_beat_at_ = now();
     // the DMA reports the read error itself
     if (beat.err) {
       inject(2, kRdSlverr, kUnitDma, beat.request_addr);
-      expect_log({kUnitDma, 2, attempt_faulted_, kRdSlverr, static_cast<uint8_t>(attempt_),
-                  beat.request_addr, known_tag_});
-      attempt_faulted_ = true;
     } else if (beat.descriptor) {
       known_tag_ = beat.data[0];
     }
@@ -163,22 +171,14 @@ void Env::drive() {
     auto found = jobs_by_slot_.find(cp_slot_);
     if (found != jobs_by_slot_.end()) {
       const JobPlan& plan = found->second.plan;
-      bool faulted_now = false;
       for (unsigned source = 1; source <= kUnitSources; ++source) {
         for (const Fault& fault : plan.faults) {
           if (fault.attempt != attempt_ || fault.after != cp_elapsed_ || fault.source != source) {
             continue;
           }
           inject(fault.source, fault.code, fault.unit, fault.addr);
-          unsigned cls = code_class(fault.code);
-          if (cls >= 1) {
-            expect_log({fault.unit, static_cast<uint8_t>(cls), attempt_faulted_, fault.code,
-                        static_cast<uint8_t>(attempt_), fault.addr, found->second.desc.word[0]});
-          }
-          if (cls >= 2) faulted_now = true;
         }
       }
-      if (faulted_now) attempt_faulted_ = true;
       if (plan.abort_in_run && attempt_ == 1 && plan.abort_after == cp_elapsed_) {
         write_nowait(kCtrl, kCtrlEnable | kCtrlAbort);
       }
@@ -201,6 +201,10 @@ void Env::drive() {
   d->requant_idle = cp_idle;
   d->dma_idle = fetch_beats_.empty() && !rec_pending_ && dma_busy_ == 0;
   d->sweep_done = sweep_remaining_ == 0;
+  spad_idle_now_ = !rng_.chance(spad_busy_percent_);
+  d->spad_idle = spad_idle_now_;
+  d->erw_req_ready = rng_.below(100) >= rewrite_backpressure_;
+  d->ev_dropped = drop_now_;
 
   // counters from the scratchpad
   ecc_now_ = 0;
@@ -211,19 +215,20 @@ void Env::drive() {
   d->ecc_corr_inc = ecc_now_;
   d->ecc_corr_addr = ecc_addr_now_;
 
-  // events of the fake units
+  // events of the fake units, the oldest of each held until taken
   uint64_t codes = 0;
   uint32_t units = 0;
   d->unit_ev_valid = 0;
   for (int i = 0; i < 8; ++i) d->unit_ev_addr[i] = 0;
   for (unsigned s = 1; s <= kUnitSources; ++s) {
     unsigned lane = s - 1;
-    if (!ev_valid_[s]) continue;
+    if (held_[s].empty()) continue;
+    const HeldEvent& event = held_[s].front();
     d->unit_ev_valid |= 1u << lane;
-    codes |= static_cast<uint64_t>(ev_code_[s]) << (8 * lane);
-    units |= static_cast<uint32_t>(ev_unit_[s]) << (4 * lane);
+    codes |= static_cast<uint64_t>(event.code) << (8 * lane);
+    units |= static_cast<uint32_t>(event.unit) << (4 * lane);
     for (unsigned bit = 0; bit < 40; ++bit) {
-      if ((ev_addr_[s] >> bit) & 1) {
+      if ((event.addr >> bit) & 1) {
         unsigned pos = 40 * lane + bit;
         d->unit_ev_addr[pos / 32] |= 1u << (pos % 32);
       }
@@ -242,6 +247,10 @@ void Env::observe() {
     reset_models();
     return;
   }
+
+  take_events();
+  check_log_model();
+  check_drain_end();
 
   // register port
   if (d->s_axil_bvalid && d->s_axil_bready) {
@@ -297,6 +306,10 @@ void Env::observe() {
   if (d->job_active && !prev_job_active_) {
     attempt_ = 1;
     attempt_faulted_ = false;
+    ended_ = false;
+    rewrite_expected_.clear();
+    rewrite_incomplete_ = false;
+    rewrite_seen_.clear();
     known_tag_ = 0;
     attempt_sat_ = 0;
     fetch_start_cycle_ = now();
@@ -308,6 +321,7 @@ void Env::observe() {
   if (d->fetch_rsp_valid) fetch_beats_.pop_front();
   if (d->fetch_req_valid && d->fetch_req_ready) {
     ++fetch_requests_;
+    fetch_addresses_.push_back(d->fetch_req_addr);
     if (!d->job_active) report_->fail("fetch request outside a job");
     uint64_t addr = d->fetch_req_addr;
     unsigned beats = d->fetch_req_beats;
@@ -355,6 +369,7 @@ void Env::observe() {
   // job lifecycle, saturations of this cycle count unless the attempt restarts
   attempt_sat_ += sat_now_;
   if (d->job_active) ++job_cycles_total_;
+  if (d->job_end) ended_ = true;
   if (d->retire_valid) {
     attempt_faulted_ = false;
     record_cycles_[cp_slot_] = now() - fetch_start_cycle_;
@@ -397,6 +412,7 @@ void Env::observe() {
     ++attempt_;
     attempt_sat_ = 0;
     attempt_faulted_ = false;
+    ended_ = false;
     if (cp_started_) {
       cp_state_ = kCpRun;
       cp_elapsed_ = 0;
@@ -440,8 +456,11 @@ void Env::observe() {
   }
   prev_irq_done_ = d->irq_done;
 
-  // scratchpad sweep after every engine reset
-  if (!d->engine_rst_n && prev_engine_rst_n_) ++engine_resets_;
+  // scratchpad sweep after every engine reset, which waits for held events
+  if (!d->engine_rst_n && prev_engine_rst_n_) {
+    ++engine_resets_;
+    report_->check(!events_held(), "engine reset at cycle %" PRIu64 " with an event held", now());
+  }
   prev_engine_rst_n_ = d->engine_rst_n;
   if (!d->engine_rst_n) {
     sweep_remaining_ = kSweepCycles;
@@ -600,11 +619,175 @@ void Env::inject(unsigned source, uint8_t code, uint8_t unit, uint64_t addr) {
     report_->fail("event source %u does not exist", source);
     return;
   }
-  if (ev_valid_[source]) report_->fail("two events on source %u in one cycle", source);
-  ev_valid_[source] = true;
-  ev_code_[source] = code;
-  ev_unit_[source] = unit;
-  ev_addr_[source] = addr & 0xffffffffffull;
+  uint64_t since = held_[source].empty() ? now() : ~0ull;
+  held_[source].push_back({code, unit, addr & 0xffffffffffull, false, LogEntry(), since});
+}
+
+void Env::inject_logged(unsigned source, uint8_t code, uint8_t unit, uint64_t addr,
+                        const LogEntry& entry) {
+  if (source < 1 || source > kUnitSources) {
+    report_->fail("event source %u does not exist", source);
+    return;
+  }
+  uint64_t since = held_[source].empty() ? now() : ~0ull;
+  held_[source].push_back({code, unit, addr & 0xffffffffffull, true, entry, since});
+}
+
+bool Env::events_held() const {
+  for (const auto& queue : held_) {
+    if (!queue.empty()) return true;
+  }
+  return false;
+}
+
+// events taken at the coming edge, logged in source order; a fault is
+// secondary once a job-fatal fault of its attempt has been taken, after END
+// and while no job is active
+void Env::take_events() {
+  Vsmn_ctrl_tb* d = dut_;
+  unsigned ready = d->unit_ev_ready;
+  bool common = (ready == 0) || (ready == 0x3f);
+  report_->check(common, "ev_ready differs between sources (0x%02x) at cycle %" PRIu64, ready,
+                 now());
+  report_->check((d->cmdq_ev_ready != 0) == ((ready & 1) != 0),
+                 "the command queue's ev_ready differs at cycle %" PRIu64, now());
+  bool job = d->job_active || d->retire_done;
+  bool secondary = attempt_faulted_ || d->engine_abort || !d->job_active || ended_;
+  bool faulted = false;
+  unsigned loggable = 0;
+  if (d->cmdq_ev_valid && d->cmdq_ev_ready) ++loggable;
+  if (d->watchdog_taken) {
+    ++loggable;
+    faulted = true;
+  }
+  if (!(ready & 1)) {
+    bool waiting = d->cmdq_ev_valid != 0;
+    for (unsigned s = 1; s <= kUnitSources; ++s) waiting = waiting || !held_[s].empty();
+    if (waiting) ++cycles_refused_;
+  }
+  unsigned taken_now = 0;
+  for (unsigned s = 1; s <= kUnitSources; ++s) {
+    if (held_[s].empty() || !((ready >> (s - 1)) & 1)) continue;
+    HeldEvent event = held_[s].front();
+    held_[s].pop_front();
+    if (!held_[s].empty()) held_[s].front().since = now() + 1;
+    ++events_taken_;
+    ++taken_now;
+    uint64_t wait = now() - event.since;
+    longest_wait_ = std::max(longest_wait_, wait);
+    report_->check(wait <= kMaxWait, "event on source %u waited %" PRIu64 " cycles", s, wait);
+    unsigned cls = code_class(event.code);
+    if (cls == 0) continue;
+    ++loggable;
+    if (event.given) {
+      expected_log_.push_back(event.entry);
+    } else {
+      expected_log_.push_back({event.unit, static_cast<uint8_t>(cls), secondary, event.code,
+                               static_cast<uint8_t>(job ? attempt_ : 0), event.addr,
+                               job ? known_tag_ : 0});
+    }
+    if (cls >= 2) faulted = true;
+    // scratchpad words of double-bit errors are rewritten before the retry
+    if (event.code == kEccDouble && d->job_active && !ended_) {
+      uint32_t word = static_cast<uint32_t>((event.addr >> 3) & 0x3ffff);
+      bool known = false;
+      for (uint32_t seen : rewrite_expected_) known = known || seen == word;
+      if (!known) {
+        if (rewrite_expected_.size() < kRewriteDepth) {
+          rewrite_expected_.push_back(word);
+        } else {
+          rewrite_incomplete_ = true;
+        }
+      }
+    }
+  }
+  busiest_take_ = std::max<uint64_t>(busiest_take_, taken_now);
+  if (drop_now_) {
+    dropped_total_ += drop_now_;
+    if (d->job_active && !ended_) {
+      rewrite_incomplete_ = true;
+      faulted = true;
+    }
+  }
+  if (faulted && d->job_active && !ended_) attempt_faulted_ = true;
+
+  // the log queue, one fault per cycle behind the cycle being logged
+  report_->check((ready != 0) == (model_queue_.size() < kLogQueue),
+                 "ev_ready %s with %zu cycles of events queued at cycle %" PRIu64,
+                 ready ? "high" : "low", model_queue_.size(), now());
+  bool logs = false;
+  if (model_cur_ == 0) {
+    if (loggable) {
+      logs = true;
+      model_cur_ = loggable - 1;
+    }
+  } else {
+    logs = true;
+    unsigned remaining = model_cur_ - 1;
+    if (remaining) {
+      model_cur_ = remaining;
+      if (loggable) model_queue_.push_back(loggable);
+    } else if (!model_queue_.empty()) {
+      model_cur_ = model_queue_.front();
+      model_queue_.pop_front();
+      if (loggable) model_queue_.push_back(loggable);
+    } else {
+      model_cur_ = loggable;
+    }
+  }
+  expect_logged_next_ = logs;
+}
+
+void Env::check_log_model() {
+  Vsmn_ctrl_tb* d = dut_;
+  report_->check((d->fault_logged != 0) == expect_logged_,
+                 "fault %slogged at cycle %" PRIu64 ", the log queue says otherwise",
+                 d->fault_logged ? "" : "not ", now());
+  if (d->fault_logged) ++faults_logged_;
+  expect_logged_ = expect_logged_next_;
+}
+
+// a drain ends only when every unit is idle, no event is held, every fault is
+// logged and the rewrite list has been written
+void Env::check_drain_end() {
+  Vsmn_ctrl_tb* d = dut_;
+  if (d->erw_req_valid) {
+    report_->check(d->engine_abort, "rewrite request outside a drain at cycle %" PRIu64, now());
+    report_->check((d->erw_req_addr & 7) == 0, "rewrite address 0x%x not a word",
+                   d->erw_req_addr);
+    if (d->erw_req_ready) {
+      rewrite_seen_.push_back(d->erw_req_addr >> 3);
+      ++rewrites_total_;
+    }
+  }
+  if (d->engine_abort) {
+    draining_seen_ = true;
+    bool units_idle = d->cmdproc_idle && d->dma_idle && d->accum_idle && spad_idle_now_;
+    if (units_idle && events_held()) ++held_while_idle_;
+  }
+  bool ended = draining_seen_ && !d->engine_abort && d->job_active;
+  if (ended) {
+    report_->check(!presented_before_, "drain ended at cycle %" PRIu64 " with an event held",
+                   now());
+    report_->check(!d->fault_logged && model_cur_ == 0 && model_queue_.empty(),
+                   "drain ended at cycle %" PRIu64 " with faults not yet logged", now());
+    report_->check(rewrite_seen_ == rewrite_expected_,
+                   "drain ended at cycle %" PRIu64 " after %zu rewrites, expected %zu", now(),
+                   rewrite_seen_.size(), rewrite_expected_.size());
+    bool retried = d->job_restart != 0;
+    if (rewrite_incomplete_) {
+      report_->check(!retried, "retry at cycle %" PRIu64 " after an incomplete rewrite", now());
+    }
+    rewrite_lists_.push_back(rewrite_seen_);
+    ++drains_checked_;
+    rewrite_expected_.clear();
+    rewrite_seen_.clear();
+    rewrite_incomplete_ = false;
+    draining_seen_ = false;
+  } else if (!d->engine_abort) {
+    draining_seen_ = false;
+  }
+  presented_before_ = d->cmdq_ev_valid || d->unit_ev_valid;
 }
 
 }  // namespace ctrl

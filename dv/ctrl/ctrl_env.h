@@ -45,6 +45,9 @@ enum Reg : uint32_t {
   kFaultAddrLo = 0x08c,
   kFaultAddrHi = 0x090,
   kFaultJob = 0x094,
+  kFaultAck = 0x098,
+  kFaultLost = 0x09c,
+  kFaultDropped = 0x0a0,
 };
 
 enum Status : uint8_t {
@@ -94,6 +97,9 @@ constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqFault = 1u << 1;
 constexpr unsigned kUnitSources = 6;  // event sources 1 to 6 of the block
 constexpr unsigned kSweepCycles = 64;
+constexpr unsigned kLogQueue = 4;     // cycles of events queued behind the one being logged
+constexpr unsigned kMaxWait = 40;     // cycles an event may wait before it is taken
+constexpr unsigned kRewriteDepth = 8;  // distinct rewrite words per attempt
 
 inline unsigned code_class(uint8_t code) { return (code >> 4) & 7; }
 
@@ -202,8 +208,15 @@ class Env {
   std::vector<LogEntry>& expected_log() { return expected_log_; }
   void check_log(const char* what);
 
-  // fake units
+  // fake units, which hold their events until the error manager takes them;
+  // the log entry of an event is worked out when it is taken, unless given
   void inject(unsigned source, uint8_t code, uint8_t unit, uint64_t addr);
+  void inject_logged(unsigned source, uint8_t code, uint8_t unit, uint64_t addr,
+                     const LogEntry& entry);
+  bool events_held() const;
+  void drop_events(unsigned count) { drop_now_ = count; }
+  void set_rewrite_backpressure(unsigned percent) { rewrite_backpressure_ = percent; }
+  void set_spad_busy(unsigned percent) { spad_busy_percent_ = percent; }
   void set_backpressure(unsigned percent) { backpressure_ = percent; }
   void set_fetch_latency(unsigned cycles) { fetch_latency_ = cycles; }
   std::deque<uint32_t>& fetch_errors() { return fetch_errors_; }
@@ -222,6 +235,8 @@ class Env {
   uint64_t engine_resets() const { return engine_resets_; }
   uint64_t job_starts() const { return job_starts_; }
   uint64_t fetch_requests() const { return fetch_requests_; }
+  uint64_t last_mask_beat_at() const { return last_mask_beat_at_; }
+  std::vector<uint64_t>& fetch_addresses() { return fetch_addresses_; }
   uint64_t irq_done_rises() const { return irq_done_rises_; }
   uint64_t last_irq_done_rise() const { return last_irq_done_rise_; }
   uint32_t current_attempt() const { return attempt_; }
@@ -230,6 +245,16 @@ class Env {
   bool draining() const { return cp_state_ == kCpAbort; }
   bool cp_running() const { return cp_state_ == kCpRun; }
   uint64_t last_sat_attempt() const { return last_sat_attempt_; }
+  uint64_t events_taken() const { return events_taken_; }
+  uint64_t longest_wait() const { return longest_wait_; }
+  uint64_t cycles_refused() const { return cycles_refused_; }
+  uint64_t busiest_take() const { return busiest_take_; }
+  uint64_t faults_logged() const { return faults_logged_; }
+  uint64_t rewrites() const { return rewrites_total_; }
+  uint64_t drains_checked() const { return drains_checked_; }
+  uint64_t dropped_total() const { return dropped_total_; }
+  uint64_t held_while_idle() const { return held_while_idle_; }
+  std::vector<std::vector<uint32_t>>& rewrite_lists() { return rewrite_lists_; }
   std::map<uint32_t, uint64_t>& record_cycles() { return record_cycles_; }
   std::map<uint32_t, uint64_t>& record_sat() { return record_sat_; }
 
@@ -260,10 +285,21 @@ class Env {
     Descriptor desc;
     JobPlan plan;
   };
+  struct HeldEvent {
+    uint8_t code;
+    uint8_t unit;
+    uint64_t addr;
+    bool given;
+    LogEntry entry;
+    uint64_t since;
+  };
   enum CpState { kCpIdle, kCpRun, kCpAbort };
 
   void drive();
   void observe();
+  void take_events();
+  void check_log_model();
+  void check_drain_end();
   void reset_models();
   uint32_t rand_ready() { return rng_.below(100) >= backpressure_; }
 
@@ -322,11 +358,37 @@ class Env {
   uint64_t fetch_start_cycle_ = 0;
   bool prev_job_active_ = false;
 
-  // pending event injections for the next cycle
-  std::array<bool, kUnitSources + 1> ev_valid_{};
-  std::array<uint8_t, kUnitSources + 1> ev_code_{};
-  std::array<uint8_t, kUnitSources + 1> ev_unit_{};
-  std::array<uint64_t, kUnitSources + 1> ev_addr_{};
+  // events held by the fake units
+  std::array<std::deque<HeldEvent>, kUnitSources + 1> held_;
+  bool ended_ = false;
+  unsigned drop_now_ = 0;
+
+  // log queue of the error manager as the specification gives it
+  unsigned model_cur_ = 0;
+  std::deque<unsigned> model_queue_;
+  bool expect_logged_ = false;
+  bool expect_logged_next_ = false;
+  uint64_t events_taken_ = 0;
+  uint64_t longest_wait_ = 0;
+  uint64_t cycles_refused_ = 0;
+  uint64_t busiest_take_ = 0;
+  uint64_t faults_logged_ = 0;
+
+  // error rewrite
+  std::vector<uint32_t> rewrite_expected_;
+  bool rewrite_incomplete_ = false;
+  std::vector<uint32_t> rewrite_seen_;
+  std::vector<std::vector<uint32_t>> rewrite_lists_;
+  unsigned rewrite_backpressure_ = 30;
+  unsigned spad_busy_percent_ = 20;
+  bool spad_idle_now_ = true;
+  uint64_t rewrites_total_ = 0;
+  uint64_t drains_checked_ = 0;
+  uint64_t dropped_total_ = 0;
+  uint64_t held_while_idle_ = 0;
+  bool draining_seen_ = false;
+  bool presented_before_ = false;
+  uint64_t last_mask_beat_at_ = 0;
 
   // results
   std::vector<Retirement> retirements_;
@@ -342,6 +404,7 @@ class Env {
   uint64_t restarts_ = 0;
   uint64_t job_starts_ = 0;
   uint64_t fetch_requests_ = 0;
+  std::vector<uint64_t> fetch_addresses_;
   uint64_t irq_done_rises_ = 0;
   uint64_t last_irq_done_rise_ = 0;
   uint8_t sat_now_ = 0;

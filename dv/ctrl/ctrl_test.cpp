@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <functional>
 #include <string>
 
@@ -28,14 +29,15 @@ const Field kRwFields[] = {
     {kCoalCount, 0x0000ffffu, 1},
     {kCoalTimeout, 0xffffffffu, 0},
     {kFaultSel, 0x0000000fu, 0},
+    {kFaultAck, 0xffffffffu, 0},
 };
 
 const uint32_t kReadOnly[] = {kId,        kBuild,       kStatus,      kRingHead,   kLastStatus,
                               kLastTag,   kJobsDone,    kSatTotal,    kEccCorr,    kEccAddr,
                               kArrayBusy, kGemmCycles,  kJobCycles,   kFaultCount, kFaultInfo,
-                              kFaultAddrLo, kFaultAddrHi, kFaultJob};
+                              kFaultAddrLo, kFaultAddrHi, kFaultJob,  kFaultLost,  kFaultDropped};
 
-const uint32_t kUnmapped[] = {0x064, 0x068, 0x07c, 0x098, 0x100, 0x800, 0xffc};
+const uint32_t kUnmapped[] = {0x064, 0x068, 0x07c, 0x0a4, 0x100, 0x800, 0xffc};
 
 uint32_t strobe_mask(uint8_t strobe) {
   uint32_t mask = 0;
@@ -138,6 +140,7 @@ void test_regs(Env& env) {
     }
   }
   env.write(kRingSize, 0);
+  env.write(kFaultAck, 0);
   env.write(kAxiTimeout, 0x0badf00d);
   report.check_eq(env.dut()->cfg_axi_timeout, 0x0badf00d, "time-out passed to the DMA");
 
@@ -209,8 +212,8 @@ void test_regs(Env& env) {
   env.inject(3, kEccSingle, kUnitSpad, 0x40);
   env.run(4);
   env.check_reg(kIrqStatus, 0, "a corrected event is not logged");
-  env.inject(3, kScrubDouble, kUnitScrubber, 0x100208);
-  env.expect_log({kUnitScrubber, 1, true, kScrubDouble, 0, 0x100208, 0});
+  env.inject_logged(3, kScrubDouble, kUnitScrubber, 0x100208,
+                    {kUnitScrubber, 1, true, kScrubDouble, 0, 0x100208, 0});
   env.run(3);
   report.check(env.dut()->irq_fault, "irq_fault after a logged fault");
   env.check_reg(kIrqStatus, kIrqFault, "IRQ_STATUS after a logged fault");
@@ -223,8 +226,8 @@ void test_regs(Env& env) {
   report.check(!env.dut()->irq_fault, "irq_fault after the clear");
 
   // a clear in the cycle the block sets the bit leaves it set
-  env.inject(3, kScrubDouble, kUnitScrubber, 0x100210);
-  env.expect_log({kUnitScrubber, 1, true, kScrubDouble, 0, 0x100210, 0});
+  env.inject_logged(3, kScrubDouble, kUnitScrubber, 0x100210,
+                    {kUnitScrubber, 1, true, kScrubDouble, 0, 0x100210, 0});
   env.cycle();
   uint64_t logged = env.now();
   env.write_nowait(kIrqStatus, kIrqFault);
@@ -592,7 +595,7 @@ void test_errors(Env& env) {
     report.check_eq(env.retirements().size(), index, "abort with no job");
   }
 
-  // an abort during the descriptor fetch takes effect once the job has started
+  // an abort during the descriptor fetch ends the fetch, and the job never starts
   {
     env.set_fetch_latency(60);
     uint32_t expected_tag = next_tag(env);
@@ -607,14 +610,14 @@ void test_errors(Env& env) {
     env.wait_retirements(index + 1, 5000);
     check_retirement(env, index++, kAborted, expected_tag, 0, 0, 0, "abort during the fetch");
     env.check_record(slot, kAborted, 0, expected_tag, 0, 0, 0, "abort during the fetch");
-    report.check_eq(env.job_starts() - starts, 1, "job starts of a job aborted in its fetch");
+    report.check_eq(env.job_starts() - starts, 0, "job starts of a job aborted in its fetch");
     env.set_fetch_latency(6);
   }
 
   // a fault with no job active is secondary and starts nothing
   {
-    env.inject(4, kPsumParity, kUnitAccum, 0x3003);
-    env.expect_log({kUnitAccum, 2, true, kPsumParity, 0, 0x3003, 0});
+    env.inject_logged(4, kPsumParity, kUnitAccum, 0x3003,
+                      {kUnitAccum, 2, true, kPsumParity, 0, 0x3003, 0});
     env.run(30);
     report.check_eq(env.retirements().size(), index, "retirements after a fault with no job");
     env.check_reg(kStatus, kStatSweepDone, "STATUS after a fault with no job");
@@ -720,8 +723,8 @@ void test_errors(Env& env) {
   {
     env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
     env.run(10);
-    env.inject(2, kAxiTimeoutCode, kUnitDma, 0x4440000);
-    env.expect_log({kUnitDma, 4, true, kResetFault, 0, 0x4440000, 0});
+    env.inject_logged(2, kAxiTimeoutCode, kUnitDma, 0x4440000,
+                      {kUnitDma, 4, true, kResetFault, 0, 0x4440000, 0});
     env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 2000, "reset end");
     env.check_reg(kStatus, kStatSweepDone | kStatHalted, "STATUS after a reset fault");
     env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
@@ -894,6 +897,541 @@ void test_random(Env& env) {
   env.check_reg(kRingHead, env.tail(), "RING_HEAD");
 }
 
+
+// sources hold their events, the manager logs one per cycle and every fault
+// is logged or counted
+void test_events(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  env.set_counters(false);
+  uint32_t logged = 0;
+
+  // one source streaming is taken once per cycle, never refused
+  {
+    uint64_t refused = env.cycles_refused();
+    uint64_t taken = env.events_taken();
+    for (unsigned n = 0; n < 50; ++n) {
+      env.inject(3, kScrubDouble, kUnitScrubber, 0x100000 + 8 * n);
+    }
+    uint64_t start = env.now();
+    env.until([&] { return !env.events_held(); }, 200, "a stream of one source");
+    report.check_eq(env.now() - start, 50, "cycles to take 50 events of one source");
+    report.check_eq(env.events_taken() - taken, 50, "events taken of one source");
+    report.check_eq(env.cycles_refused() - refused, 0, "cycles a lone source was refused");
+    env.run(5);
+    logged += 50;
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT after one source");
+  }
+
+  // six sources at once fill the queue, wait and are all logged in order
+  {
+    uint64_t refused = env.cycles_refused();
+    for (unsigned n = 0; n < 30; ++n) {
+      for (unsigned source = 1; source <= kUnitSources; ++source) {
+        uint8_t code = (n + source) % 3 == 0 ? kPsumParity : kScrubDouble;
+        uint8_t unit = code == kPsumParity ? kUnitAccum : kUnitScrubber;
+        env.inject(source, code, unit, 0x200000ull * source + 8 * n);
+      }
+    }
+    uint64_t start = env.now();
+    env.until([&] { return !env.events_held(); }, 400, "six sources");
+    env.run(60);
+    uint64_t took = env.now() - start;
+    logged += 180;
+    report.check(env.cycles_refused() > refused, "the queue never filled under six sources");
+    report.check_eq(env.busiest_take(), kUnitSources, "events taken in one cycle at most");
+    report.check(env.longest_wait() <= kMaxWait, "longest wait %" PRIu64, env.longest_wait());
+    report.check(took >= 180, "180 faults logged in %" PRIu64 " cycles", took);
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT after six sources");
+    report.check_eq(env.faults_logged(), logged, "log pulses after six sources");
+    env.check_log("six sources");
+  }
+
+  // corrected events are taken and never logged
+  {
+    for (unsigned n = 0; n < 20; ++n) env.inject(1 + n % kUnitSources, kEccSingle, kUnitSpad, 8 * n);
+    env.until([&] { return !env.events_held(); }, 100, "corrected events");
+    env.run(10);
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT after corrected events");
+  }
+
+  // full log: faults past 16 unacknowledged ones are counted as lost
+  {
+    env.check_reg(kFaultLost, logged - 16, "FAULT_LOST without an acknowledgement");
+    env.write(kFaultAck, logged);
+    uint32_t lost = logged - 16;
+    for (unsigned n = 0; n < 16; ++n) env.inject(2, kScrubDouble, kUnitScrubber, 0x100400 + 8 * n);
+    env.run(30);
+    logged += 16;
+    env.check_reg(kFaultLost, lost, "FAULT_LOST with 16 unacknowledged faults");
+    env.inject(5, kScrubDouble, kUnitScrubber, 0x100500);
+    env.run(10);
+    logged += 1;
+    env.check_reg(kFaultLost, lost + 1, "FAULT_LOST with 17 unacknowledged faults");
+    env.write(kFaultAck, logged - 3);
+    for (unsigned n = 0; n < 13; ++n) env.inject(6, kScrubDouble, kUnitScrubber, 0x100600 + 8 * n);
+    env.run(30);
+    logged += 13;
+    env.check_reg(kFaultLost, lost + 1, "FAULT_LOST after acknowledging up to 3 faults ago");
+    env.inject(1, kScrubDouble, kUnitScrubber, 0x100700);
+    env.run(10);
+    logged += 1;
+    env.check_reg(kFaultLost, lost + 2, "FAULT_LOST once 16 are unacknowledged again");
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT with acknowledgements");
+    env.check_log("acknowledged log");
+  }
+
+  // dropped events are counted apart and start nothing without a job
+  {
+    env.drop_events(3);
+    env.run(1);
+    env.drop_events(15);
+    env.run(10);
+    env.check_reg(kFaultDropped, 18, "FAULT_DROPPED");
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT after drops");
+    env.check_reg(kStatus, kStatSweepDone, "STATUS after drops without a job");
+    report.check_eq(env.retirements().size(), 0, "retirements after drops without a job");
+  }
+
+  // events held through a job and its drain are all logged
+  {
+    JobPlan plan;
+    plan.run_cycles = 60;
+    for (unsigned source = 1; source <= kUnitSources; ++source) {
+      for (unsigned n = 0; n < 6; ++n) {
+        plan.faults.push_back({1, 10, source, kScrubDouble, kUnitScrubber, 0x100800 + 64 * source + 8 * n});
+      }
+    }
+    uint32_t tag = next_tag(env);
+    unsigned slot = run_one(env, legal_descriptor(env.rng(), tag), plan);
+    logged += 36;
+    check_retirement(env, 0, kOk, tag, 0, kScrubDouble, kUnitScrubber, "job with held class 1 events");
+    env.check_record(slot, kOk, 0, tag, kScrubDouble, kUnitScrubber, 0x100840, "job with held class 1 events");
+    env.run(20);
+    env.check_reg(kFaultCount, logged, "FAULT_COUNT after the job");
+    env.check_reg(kFaultDropped, 18, "FAULT_DROPPED after the job");
+    report.check_eq(env.faults_logged(), logged, "log pulses after the job");
+    env.check_log("held events in a job");
+  }
+}
+
+// drain end, error rewrite, descriptor read retries and aborts in the fetch
+void test_drain(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  env.set_counters(false);
+  size_t index = 0;
+  uint32_t tag;
+  auto job = [&](const JobPlan& plan, uint32_t& job_tag) {
+    job_tag = next_tag(env);
+    return run_one(env, legal_descriptor(env.rng(), job_tag), plan);
+  };
+  auto words = [](std::initializer_list<uint32_t> list) {
+    std::vector<uint32_t> out;
+    for (uint32_t addr : list) out.push_back(addr >> 3);
+    return out;
+  };
+
+  // a drain waits for events still held after every unit went idle
+  {
+    env.set_drain_cycles(2);
+    env.set_spad_busy(0);
+    uint64_t held = env.held_while_idle();
+    JobPlan plan;
+    plan.run_cycles = 80;
+    plan.faults.push_back({1, 5, 2, kRdSlverr, kUnitDma, 0x5550000});
+    for (unsigned source = 1; source <= kUnitSources; ++source) {
+      for (unsigned n = 0; n < 8; ++n) {
+        plan.faults.push_back({1, 5, source, kScrubDouble, kUnitScrubber, 0x101000 + 64 * source + 8 * n});
+      }
+    }
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 1, kScrubDouble, kUnitScrubber, "held events in a drain");
+    env.check_record(slot, kOk, 1, tag, kScrubDouble, kUnitScrubber, 0x101040, "held events in a drain");
+    report.check(env.held_while_idle() > held, "no drain met a held event with the units idle");
+    env.check_log("held events in a drain");
+    env.set_drain_cycles(12);
+    env.set_spad_busy(20);
+  }
+
+  // an event raised during the drain is secondary, of the drained attempt,
+  // and its word is rewritten before the retry
+  {
+    JobPlan plan;
+    plan.run_cycles = 60;
+    plan.faults.push_back({1, 6, 4, kEccDouble, kUnitSpad, 0x40100});
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    size_t drains = env.rewrite_lists().size();
+    env.submit(legal_descriptor(env.rng(), tag), plan);
+    env.doorbell();
+    env.until([&] { return env.dut()->engine_abort != 0; }, 5000, "drain start");
+    env.inject_logged(5, kEccDouble, kUnitAccum, 0x48208,
+                      {kUnitAccum, 2, true, kEccDouble, 1, 0x48208, tag});
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, tag, 1, kEccDouble, kUnitSpad, "event in a drain");
+    env.check_record(slot, kOk, 1, tag, kEccDouble, kUnitSpad, 0x40100, "event in a drain");
+    if (report.check(env.rewrite_lists().size() > drains, "no drain for the late event")) {
+      report.check(env.rewrite_lists()[drains] == words({0x40100, 0x48208}),
+                   "rewrite of the attempt and its late event");
+    }
+    env.check_log("event in a drain");
+  }
+
+  // the last event of a drain arrives in the cycle the scratchpad goes idle
+  {
+    env.set_drain_cycles(2);
+    env.set_spad_busy(100);
+    JobPlan plan;
+    plan.run_cycles = 60;
+    plan.faults.push_back({1, 5, 2, kCrcMismatch, kUnitDma, 0x6660000});
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), plan);
+    env.doorbell();
+    env.until([&] { return env.dut()->engine_abort != 0; }, 5000, "drain start");
+    env.run(60);
+    report.check(env.dut()->engine_abort, "drain ended with the scratchpad busy");
+    env.inject_logged(6, kScrubDouble, kUnitScrubber, 0x100ff8,
+                      {kUnitScrubber, 1, true, kScrubDouble, 1, 0x100ff8, tag});
+    env.set_spad_busy(0);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, tag, 1, kCrcMismatch, kUnitDma, "event as the drain ends");
+    env.check_record(slot, kOk, 1, tag, kCrcMismatch, kUnitDma, 0x6660000, "event as the drain ends");
+    env.check_log("event as the drain ends");
+    env.set_drain_cycles(12);
+    env.set_spad_busy(20);
+  }
+
+  // a word reported twice is rewritten once, in the order reported
+  {
+    JobPlan plan;
+    plan.faults.push_back({1, 4, 4, kEccDouble, kUnitSpad, 0x60018});
+    plan.faults.push_back({1, 4, 5, kEccDouble, kUnitSpad, 0x7ffc0});
+    plan.faults.push_back({1, 5, 3, kEccDouble, kUnitSpad, 0x6001c});
+    size_t drains = env.rewrite_lists().size();
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kOk, tag, 1, kEccDouble, kUnitSpad, "repeated word");
+    env.check_record(slot, kOk, 1, tag, kEccDouble, kUnitSpad, 0x60018, "repeated word");
+    if (report.check(env.rewrite_lists().size() == drains + 1, "drains of the repeated word")) {
+      report.check(env.rewrite_lists()[drains] == words({0x60018, 0x7ffc0}), "rewrite of a repeated word");
+    }
+  }
+
+  // eight distinct words still retry, nine fail without a retry
+  for (unsigned count : {8u, 9u}) {
+    JobPlan plan;
+    std::vector<uint32_t> addrs;
+    for (unsigned n = 0; n < count; ++n) {
+      uint32_t addr = 0x80000 + 0x1040 * n;
+      unsigned source = 1 + n % kUnitSources;
+      plan.faults.push_back({1, 4 + n / kUnitSources, source, kEccDouble, kUnitSpad, addr});
+      if (n < kRewriteDepth) addrs.push_back(addr);
+    }
+    std::vector<uint32_t> expected;
+    for (uint32_t addr : addrs) expected.push_back(addr >> 3);
+    size_t drains = env.rewrite_lists().size();
+    unsigned slot = job(plan, tag);
+    uint8_t status = count <= kRewriteDepth ? kOk : kFailed;
+    uint8_t retries = count <= kRewriteDepth ? 1 : 0;
+    check_retirement(env, index++, status, tag, retries, kEccDouble, kUnitSpad, "distinct words");
+    env.check_record(slot, status, retries, tag, kEccDouble, kUnitSpad, 0x80000, "distinct words");
+    if (report.check(env.rewrite_lists().size() == drains + 1, "drains of %u words", count)) {
+      report.check(env.rewrite_lists()[drains] == expected, "rewrite of %u distinct words", count);
+    }
+  }
+
+  // a drain that retires still rewrites its words
+  {
+    env.write(kRetryLimit, 0);
+    JobPlan plan;
+    plan.faults.push_back({1, 3, 4, kEccDouble, kUnitSpad, 0x90008});
+    size_t drains = env.rewrite_lists().size();
+    unsigned slot = job(plan, tag);
+    check_retirement(env, index++, kFailed, tag, 0, kEccDouble, kUnitSpad, "rewrite at retirement");
+    env.check_record(slot, kFailed, 0, tag, kEccDouble, kUnitSpad, 0x90008, "rewrite at retirement");
+    if (report.check(env.rewrite_lists().size() == drains + 1, "drains of the retired job")) {
+      report.check(env.rewrite_lists()[drains] == words({0x90008}), "rewrite at retirement");
+    }
+    env.write(kRetryLimit, 2);
+  }
+
+  // a dropped event makes the rewrite incomplete, and alone it still fails the attempt
+  {
+    uint32_t dropped = env.read(kFaultDropped);
+    JobPlan plan;
+    plan.run_cycles = 200;
+    plan.faults.push_back({1, 5, 4, kEccDouble, kUnitSpad, 0xa0010});
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), plan);
+    env.doorbell();
+    env.until([&] { return env.cp_running(); }, 5000, "job start");
+    env.run(5);
+    env.drop_events(2);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kFailed, tag, 0, kEccDouble, kUnitSpad, "drop with an event");
+    env.check_record(slot, kFailed, 0, tag, kEccDouble, kUnitSpad, 0xa0010, "drop with an event");
+
+    JobPlan quiet;
+    quiet.run_cycles = 200;
+    tag = next_tag(env);
+    slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), quiet);
+    env.doorbell();
+    env.until([&] { return env.cp_running(); }, 5000, "job start");
+    env.run(10);
+    env.drop_events(1);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kFailed, tag, 0, 0, 0, "drop alone");
+    env.check_record(slot, kFailed, 0, tag, 0, 0, 0, "drop alone");
+    env.check_reg(kFaultDropped, dropped + 3, "FAULT_DROPPED after the drops");
+    env.check_log("drops");
+  }
+
+  // a descriptor read error is retried from the same slot up to the limit
+  {
+    for (int n = 0; n < 3; ++n) env.fetch_errors().push_back(1);
+    uint64_t starts = env.job_starts();
+    env.fetch_addresses().clear();
+    unsigned slot = env.tail();
+    JobPlan plan;
+    env.submit(legal_descriptor(env.rng(), next_tag(env)), plan);
+    env.doorbell();
+    env.wait_retirements(index + 1, 20000);
+    uint64_t slot_addr = env.slot_addr(slot);
+    check_retirement(env, index++, kFailed, 0, 2, kRdSlverr, kUnitDma, "descriptor errors");
+    env.check_record(slot, kFailed, 2, 0, kRdSlverr, kUnitDma, slot_addr, "descriptor errors");
+    report.check_eq(env.job_starts(), starts, "job starts with descriptor errors");
+    report.check_eq(env.fetch_addresses().size(), 3, "descriptor fetches with errors");
+    for (uint64_t addr : env.fetch_addresses()) {
+      report.check_eq(addr, slot_addr, "descriptor fetch address of the retry");
+    }
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD after descriptor errors");
+    env.check_log("descriptor errors");
+
+    // descriptor error, then mask error, then success
+    env.fetch_errors().push_back(1);
+    env.fetch_errors().push_back(0);
+    env.fetch_errors().push_back(2);
+    env.fetch_addresses().clear();
+    uint64_t mask_addr = 0x7f00000000ull + 64ull * env.tail();
+    slot = job(JobPlan(), tag);
+    slot_addr = env.slot_addr(slot);
+    check_retirement(env, index++, kOk, tag, 2, kRdSlverr, kUnitDma, "descriptor then mask error");
+    env.check_record(slot, kOk, 2, tag, kRdSlverr, kUnitDma, slot_addr, "descriptor then mask error");
+    std::vector<uint64_t> want = {slot_addr, slot_addr, mask_addr, slot_addr, mask_addr};
+    report.check(env.fetch_addresses() == want, "fetches of descriptor then mask errors");
+    report.check_eq(env.job_starts(), starts + 1, "job starts after descriptor then mask errors");
+  }
+
+  // an abort during the mask fetch ends the fetch and the job never starts
+  {
+    env.set_fetch_latency(50);
+    uint64_t starts = env.job_starts();
+    uint64_t fetches = env.fetch_requests();
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    env.doorbell();
+    env.until([&] { return env.fetch_requests() == fetches + 2; }, 2000, "mask request");
+    env.write(kCtrl, kCtrlEnable | kCtrlAbort);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kAborted, tag, 0, 0, 0, "abort in the mask fetch");
+    env.check_record(slot, kAborted, 0, tag, 0, 0, 0, "abort in the mask fetch");
+    report.check_eq(env.job_starts(), starts, "job starts of a job aborted in its mask fetch");
+    report.check_eq(env.fetch_requests(), fetches + 2, "fetches of a job aborted in its mask fetch");
+  }
+
+  // a job-fatal event of another unit during the fetch drains it at once
+  {
+    uint64_t starts = env.job_starts();
+    uint64_t fetches = env.fetch_requests();
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    env.doorbell();
+    env.until([&] { return env.fetch_requests() == fetches + 1; }, 2000, "descriptor request");
+    env.inject(5, kPsumParity, kUnitAccum, 0x1777);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kOk, tag, 1, kPsumParity, kUnitAccum, "fault in the fetch");
+    env.check_record(slot, kOk, 1, tag, kPsumParity, kUnitAccum, 0x1777, "fault in the fetch");
+    report.check_eq(env.job_starts(), starts + 1, "job starts of a job faulted in its fetch");
+    report.check_eq(env.fetch_requests(), fetches + 3, "fetches of a job faulted in its fetch");
+
+    fetches = env.fetch_requests();
+    tag = next_tag(env);
+    slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    env.doorbell();
+    env.until([&] { return env.fetch_requests() == fetches + 1; }, 2000, "descriptor request");
+    env.inject(2, kBadInstr, kUnitCmdproc, 0x3330);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kRejected, tag, 0, kBadInstr, kUnitCmdproc, "class 3 in the fetch");
+    env.check_record(slot, kRejected, 0, tag, kBadInstr, kUnitCmdproc, 0x3330, "class 3 in the fetch");
+    report.check_eq(env.job_starts(), starts + 1, "job starts of a job rejected in its fetch");
+    env.set_fetch_latency(6);
+  }
+
+  // a fault in the cycles around the end of the mask fetch: before the
+  // start the fetch is retried, after it the started job is
+  for (unsigned offset = 0; offset <= 4; ++offset) {
+    uint64_t starts = env.job_starts();
+    uint64_t fetches = env.fetch_requests();
+    uint64_t beat = env.last_mask_beat_at();
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    env.doorbell();
+    env.until([&] { return env.last_mask_beat_at() != beat; }, 2000, "mask beat");
+    uint64_t at = env.last_mask_beat_at() + offset;
+    env.until([&] { return env.now() >= at; }, 10, "fault cycle");
+    env.inject(5, kPsumParity, kUnitAccum, 0x2000 + offset);
+    env.wait_retirements(index + 1, 5000);
+    check_retirement(env, index++, kOk, tag, 1, kPsumParity, kUnitAccum, "fault at the start");
+    env.check_record(slot, kOk, 1, tag, kPsumParity, kUnitAccum, 0x2000 + offset,
+                     "fault at the start");
+    report.check_eq(env.job_starts() - starts, 1, "job starts with a fault at the start");
+    report.check_eq(env.fetch_requests() - fetches, offset <= 2 ? 4 : 2,
+                    "fetches with a fault at the start");
+  }
+
+  // an engine reset waits for held events
+  {
+    for (unsigned n = 0; n < 12; ++n) {
+      for (unsigned source = 1; source <= kUnitSources; ++source) {
+        env.inject(source, kScrubDouble, kUnitScrubber, 0x102000 + 64 * source + 8 * n);
+      }
+    }
+    env.run(2);
+    env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.until([&] { return env.read(kStatus) == kStatSweepDone; }, 4000, "engine reset");
+    report.check(!env.events_held(), "events held after the engine reset");
+  }
+  env.check_log("drain cases");
+  report.check(env.drains_checked() >= 10, "drains checked %" PRIu64, env.drains_checked());
+  report.check(env.rewrites() > 0, "no word was rewritten");
+}
+
+// random jobs with bursts of events, rewrites, drops and fetch faults
+void test_random_events(Env& env) {
+  smn::Report& report = env.report();
+  unsigned size = 4 + env.rng().below(12);
+  bring_up(env, size);
+  unsigned limit = 1 + env.rng().below(3);
+  env.write(kRetryLimit, limit);
+  env.set_counters(false);
+  size_t index = 0;
+  for (int batch = 0; batch < 10 && report.ok(); ++batch) {
+    env.set_backpressure(env.rng().below(50));
+    env.set_rewrite_backpressure(env.rng().below(70));
+    env.set_spad_busy(env.rng().below(40));
+    env.set_drain_cycles(2 + env.rng().below(30));
+    unsigned count = 1 + env.rng().below(size - 1);
+    struct Expect {
+      unsigned slot;
+      uint32_t tag;
+      uint8_t status;
+      uint8_t retries;
+      uint8_t code;
+      uint8_t unit;
+      uint64_t addr;
+    };
+    std::vector<Expect> expects;
+    for (unsigned j = 0; j < count; ++j) {
+      uint32_t tag = next_tag(env);
+      JobPlan plan;
+      plan.run_cycles = 20 + env.rng().below(60);
+      Expect expect{env.tail(), tag, kOk, 0, 0, 0, 0};
+      unsigned kind = env.rng().below(100);
+      if (kind < 30) {
+        // a burst of double-bit errors in every attempt up to some
+        unsigned failing = 1 + env.rng().below(limit + 1);
+        unsigned words = 1 + env.rng().below(11);
+        for (unsigned a = 1; a <= failing; ++a) {
+          for (unsigned n = 0; n < words; ++n) {
+            uint32_t addr = 0x40000 + 0x2000 * a + 8 * env.rng().below(16);
+            plan.faults.push_back({a, 3 + n / 3, 1 + env.rng().below(kUnitSources), kEccDouble,
+                                   kUnitSpad, addr});
+          }
+        }
+        // the first fault is the oldest of the lowest source of the first cycle
+        unsigned best = kUnitSources + 1;
+        for (const Fault& fault : plan.faults) {
+          if (fault.attempt == 1 && fault.after == 3) best = std::min(best, fault.source);
+        }
+        for (const Fault& fault : plan.faults) {
+          if (fault.attempt == 1 && fault.after == 3 && fault.source == best) {
+            expect.addr = fault.addr;
+            break;
+          }
+        }
+        expect.code = kEccDouble;
+        expect.unit = kUnitSpad;
+        // distinct words decide whether a drain may retry
+        bool overflow = false;
+        unsigned attempts = 0;
+        for (unsigned a = 1; a <= failing && !overflow; ++a) {
+          std::vector<uint32_t> seen;
+          for (const Fault& fault : plan.faults) {
+            if (fault.attempt != a) continue;
+            uint32_t word = fault.addr >> 3;
+            if (std::find(seen.begin(), seen.end(), word) == seen.end()) seen.push_back(word);
+          }
+          attempts = a;
+          if (seen.size() > kRewriteDepth) overflow = true;
+        }
+        if (overflow || failing > limit) {
+          expect.status = kFailed;
+          expect.retries = static_cast<uint8_t>(attempts - 1);
+        } else {
+          expect.retries = static_cast<uint8_t>(failing);
+        }
+      } else if (kind < 45) {
+        // class 1 bursts from every source in one cycle, logged before END
+        unsigned after = 2 + env.rng().below(10);
+        plan.run_cycles = after + 60;
+        unsigned first = 1 + env.rng().below(kUnitSources);
+        for (unsigned source = first; source <= kUnitSources; ++source) {
+          for (unsigned n = 0; n < 1 + env.rng().below(5); ++n) {
+            plan.faults.push_back({1, after, source, kScrubDouble, kUnitScrubber,
+                                   0x100000 + 8 * env.rng().below(2048)});
+          }
+        }
+        expect.addr = plan.faults.front().addr;
+        expect.code = kScrubDouble;
+        expect.unit = kUnitScrubber;
+      } else if (kind < 55) {
+        // a descriptor read error in the first attempt
+        plan.descriptor_errors = 1;
+        expect.code = kRdSlverr;
+        expect.unit = kUnitDma;
+        expect.addr = env.slot_addr(env.tail());
+        expect.retries = 1;
+      } else if (kind < 65) {
+        plan.run_cycles += 100;
+        plan.abort_in_run = true;
+        plan.abort_after = 1 + env.rng().below(plan.run_cycles - 100);
+        expect.status = kAborted;
+      }
+      env.submit(legal_descriptor(env.rng(), tag), plan);
+      expects.push_back(expect);
+    }
+    env.doorbell();
+    env.wait_retirements(index + count, 400000);
+    for (const Expect& expect : expects) {
+      check_retirement(env, index++, expect.status, expect.tag, expect.retries, expect.code,
+                       expect.unit, "random job");
+      env.check_record(expect.slot, expect.status, expect.retries, expect.tag, expect.code,
+                       expect.unit, expect.addr, "random job");
+    }
+  }
+  env.run(50);
+  env.check_log("random events");
+  env.check_reg(kJobsDone, static_cast<uint32_t>(index), "JOBS_DONE");
+  report.check(env.drains_checked() > 0, "no drain was checked");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -916,6 +1454,12 @@ int main(int argc, char** argv) {
     test_reset(env);
   } else if (name == "ctrl_random") {
     test_random(env);
+  } else if (name == "ctrl_events") {
+    test_events(env);
+  } else if (name == "ctrl_drain") {
+    test_drain(env);
+  } else if (name == "ctrl_random_events") {
+    test_random_events(env);
   } else {
     report.fail("unknown test %s", name.c_str());
   }

@@ -73,12 +73,23 @@ module smn_ctrl_tb (
     input wire array_idle,
     input wire accum_idle,
     input wire requant_idle,
+    input wire spad_idle,
     input wire sweep_done,
 
-    input wire [              5:0] unit_ev_valid,
-    input wire [6*`SMN_CODE_W-1:0] unit_ev_code,
-    input wire [6*`SMN_UNIT_W-1:0] unit_ev_unit,
-    input wire [6*`SMN_AXI_AW-1:0] unit_ev_addr,
+    input  wire [               5:0] unit_ev_valid,
+    input  wire [ 6*`SMN_CODE_W-1:0] unit_ev_code,
+    input  wire [ 6*`SMN_UNIT_W-1:0] unit_ev_unit,
+    input  wire [ 6*`SMN_AXI_AW-1:0] unit_ev_addr,
+    output wire [               5:0] unit_ev_ready,
+    output wire                      cmdq_ev_valid,
+    output wire                      cmdq_ev_ready,
+    output wire                      watchdog_taken,
+    output wire                      fault_logged,
+    input  wire [`SMN_EV_DROP_W-1:0] ev_dropped,
+
+    output wire                    erw_req_valid,
+    input  wire                    erw_req_ready,
+    output wire [`SMN_SPAD_AW-1:0] erw_req_addr,
 
     input wire [             7:0] sat_inc,
     input wire [             3:0] ecc_corr_inc,
@@ -103,6 +114,7 @@ module smn_ctrl_tb (
   wire [NUM_EV*`SMN_CODE_W-1:0] ev_code;
   wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit;
   wire [         NUM_EV*AW-1:0] ev_addr;
+  wire [            NUM_EV-1:0] ev_ready;
   wire                          flog_valid;
   wire [       `SMN_UNIT_W-1:0] flog_unit;
   wire [      `SMN_CLASS_W-1:0] flog_class;
@@ -124,6 +136,13 @@ module smn_ctrl_tb (
   assign ev_code[NUM_EV*`SMN_CODE_W-1:`SMN_CODE_W] = unit_ev_code;
   assign ev_unit[NUM_EV*`SMN_UNIT_W-1:`SMN_UNIT_W] = unit_ev_unit;
   assign ev_addr[NUM_EV*AW-1:AW] = unit_ev_addr;
+  assign unit_ev_ready = ev_ready[NUM_EV-1:1];
+  assign cmdq_ev_valid = ev_valid[0];
+  assign cmdq_ev_ready = ev_ready[0];
+  assign fault_logged = flog_valid;
+
+  // the watchdog is the error manager's own source, seen here for the log model
+  assign watchdog_taken = u_errmgr.in_valid[NUM_EV];
 
   smn_regs u_regs (
       .clk                   (clk),
@@ -184,6 +203,7 @@ module smn_ctrl_tb (
       .flog_job              (flog_job),
       .flog_attempt          (flog_attempt),
       .flog_secondary        (flog_secondary),
+      .fault_dropped_inc     (ev_dropped),
       .irq_done              (irq_done),
       .irq_fault             (irq_fault)
   );
@@ -201,6 +221,7 @@ module smn_ctrl_tb (
       .sweep_done            (sweep_done),
       .engine_halted         (engine_halted),
       .engine_resetting      (engine_resetting),
+      .abort                 (engine_abort),
       .fetch_req_valid       (fetch_req_valid),
       .fetch_req_ready       (fetch_req_ready),
       .fetch_req_addr        (fetch_req_addr),
@@ -244,7 +265,8 @@ module smn_ctrl_tb (
       .ev_valid              (ev_valid[0]),
       .ev_code               (ev_code[0+:`SMN_CODE_W]),
       .ev_unit               (ev_unit[0+:`SMN_UNIT_W]),
-      .ev_addr               (ev_addr[0+:AW])
+      .ev_addr               (ev_addr[0+:AW]),
+      .ev_ready              (ev_ready[0])
   );
 
   smn_errmgr #(
@@ -256,11 +278,12 @@ module smn_ctrl_tb (
       .ev_code          (ev_code),
       .ev_unit          (ev_unit),
       .ev_addr          (ev_addr),
+      .ev_ready         (ev_ready),
+      .ev_dropped       (ev_dropped),
       .cfg_retry_limit  (cfg_retry_limit),
       .cfg_watchdog     (cfg_watchdog),
       .sw_abort         (sw_abort),
       .sw_engine_reset  (sw_engine_reset),
-      .job_start        (job_start),
       .job_active       (job_active),
       .job_tag          (job_tag),
       .job_end          (job_end),
@@ -271,7 +294,11 @@ module smn_ctrl_tb (
       .array_idle       (array_idle),
       .accum_idle       (accum_idle),
       .requant_idle     (requant_idle),
+      .spad_idle        (spad_idle),
       .sweep_done       (sweep_done),
+      .erw_req_valid    (erw_req_valid),
+      .erw_req_ready    (erw_req_ready),
+      .erw_req_addr     (erw_req_addr),
       .engine_abort     (engine_abort),
       .write_gate_open  (write_gate_open),
       .engine_rst_n     (engine_rst_n),

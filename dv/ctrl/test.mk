@@ -1,8 +1,10 @@
-CTRL_TESTS := ctrl_regs ctrl_ring ctrl_desc ctrl_errors ctrl_reset ctrl_random
+CTRL_TESTS := ctrl_regs ctrl_ring ctrl_desc ctrl_errors ctrl_reset ctrl_random ctrl_events \
+	ctrl_drain ctrl_random_events
 TESTS += $(CTRL_TESTS)
 
 $(foreach test,$(CTRL_TESTS),$(eval $(test)_MODEL := ctrl))
 ctrl_random_SEED := 7
+ctrl_random_events_SEED := 11
 
 ctrl_TOP := smn_ctrl_tb
 ctrl_RTL := +incdir+rtl rtl/smn_regs.v rtl/smn_cmdq.v rtl/smn_errmgr.v \
