@@ -121,13 +121,16 @@ Each line is a failing test, a missed target or a feature not yet built.
   requantizer reports the pass done.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
-- The error manager's event queue holds four bundles. Two units raising
-  events every cycle for more than about five cycles would overflow it. An
-  assertion watches for it, and no case that does it is known.
-- The command queue has no abort input. The error manager holds the abort
-  back while a descriptor is being fetched, so a job-fatal event from another
-  unit during that fetch would let the job start under abort (an assertion
-  watches for it).
+- Only the command queue holds its events until the error manager takes
+  them. The command processor, DMA, scratchpad and accumulator still raise
+  one-cycle events, so two of them raising events every cycle for more than
+  about five cycles would fill the manager's queue, and an event it refused
+  then would be lost. The top-level checker flags a refused event that its
+  unit does not hold, and no case that does it is known.
+- The scratchpad has no `idle` output, no dropped-event count and no error
+  rewrite port yet. The error manager's inputs for them are tied at the top,
+  so a drain does not wait for the scratchpad's own pipeline and the words of
+  a double-bit error are not rewritten before the retry.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
