@@ -727,7 +727,9 @@ Read errors on a descriptor, mask or program fetch are class 2 like any other
 read error, and the retry fetches again. A read error on the descriptor or the
 mask is a fault of the job in the slot being fetched. Its retry fetches the
 descriptor and the mask of that slot again, and at the retry limit the job
-retires ``FAILED`` with its record in that slot and the head advances. A job's
+retires ``FAILED`` with its record in that slot and the head advances. The
+tag of a job whose descriptor never arrived without an error is zero in its
+record, ``LAST_TAG`` and the fault log. A job's
 program starts at instruction 0 only once its descriptor and mask have been
 accepted, so the program of an earlier job never runs again. A read error on
 the program fetch is retried from the checkpoint like any other fault.
