@@ -378,15 +378,6 @@ module smn_npu_top #(
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
 
-  wire                          erw_req_valid;
-  wire                          erw_req_ready;
-  wire [               SAW-1:0] erw_req_addr;
-  wire                          spad_idle;
-
-  // the error manager does not rewrite words yet
-  assign erw_req_valid                                  = 1'b0;
-  assign erw_req_addr                                   = {SAW{1'b0}};
-
   // softmax and layer norm ports idle until those units are placed, and the
   // command processor rejects their steps
   assign sx_ready = 1'b0;
@@ -417,11 +408,9 @@ module smn_npu_top #(
   assign ev_unit[EV_LAYERNORM*`SMN_UNIT_W+:`SMN_UNIT_W] = `SMN_UNIT_LAYERNORM;
   assign ev_addr[EV_LAYERNORM*AW+:AW]                   = {AW{1'b0}};
 
-  // the scratchpad has no idle, drop count or rewrite port yet, so rewrites
-  // are taken and dropped as before
+  // the scratchpad stalls a port whose events are not taken rather than
+  // count them, so it never drops one
   assign spad_ev_dropped                                = {`SMN_EV_DROP_W{1'b0}};
-  assign spad_idle                                      = 1'b1;
-  assign erw_req_ready                                  = 1'b1;
 
   smn_regs u_regs (
       .clk                   (clk),
@@ -714,7 +703,7 @@ module smn_npu_top #(
       .ln_shift        (ln_shift),
       .ln_done         (ln_done),
       .ev_valid        (ev_valid[EV_CMDPROC]),
-      .ev_ready        (1'b1),
+      .ev_ready        (ev_ready[EV_CMDPROC]),
       .ev_code         (ev_code[EV_CMDPROC*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit         (ev_unit[EV_CMDPROC*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr         (ev_addr[EV_CMDPROC*AW+:AW])
@@ -826,7 +815,7 @@ module smn_npu_top #(
       .ev_code         (ev_code[EV_DMA*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit         (ev_unit[EV_DMA*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr         (ev_addr[EV_DMA*AW+:AW]),
-      .ev_ready        (1'b1)
+      .ev_ready        (ev_ready[EV_DMA])
   );
 
   smn_spad #(
@@ -897,7 +886,7 @@ module smn_npu_top #(
       .ecc_corr_inc   (ecc_corr_inc),
       .ecc_corr_addr  (ecc_corr_addr),
       .ev_valid       (ev_valid[EV_SPAD]),
-      .ev_ready       (1'b1),
+      .ev_ready       (ev_ready[EV_SPAD]),
       .ev_code        (ev_code[EV_SPAD*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit        (ev_unit[EV_SPAD*`SMN_UNIT_W+:`SMN_UNIT_W]),
       .ev_addr        (ev_addr[EV_SPAD*AW+:AW]),
