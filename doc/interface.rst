@@ -832,10 +832,10 @@ overwrites the oldest unacknowledged entry and is counted in ``FAULT_LOST``
 as well (see Registers). Corrected errors and saturations are class 0. They
 are counted in ``ECC_CORR`` and ``SAT_TOTAL`` and never logged.
 
-The scratchpad alone may count a fault instead of reporting it. When it finds
-more double-bit errors at once than it can hold as events, and it already
-holds an ``ECC_DOUBLE`` event of the same attempt, it counts the rest in
-``FAULT_DROPPED``. A dropped fault is not logged, never becomes a first fault
+The accumulator alone may count a fault instead of reporting it, because it
+cannot stall the array. It holds two ``PSUM_PARITY`` events, and a parity
+fault that it finds while both are held is counted in ``FAULT_DROPPED``. A
+dropped fault is not logged, never becomes a first fault
 and makes the attempt's error rewrite incomplete. A drop while an attempt
 runs fails that attempt like a class 2 fault. The faults of class 1 or higher
 reported since ``rst_n`` are therefore ``FAULT_COUNT + FAULT_DROPPED``, of

@@ -140,11 +140,12 @@ only after bursts from several sources have filled the queue, and an event
 then waits at most 40 cycles (five cycles of up to eight events) before it is
 taken. An event of class 0 is taken and discarded.
 
-The scratchpad may count a double-bit error instead of holding it as an
-event, but only while it holds an ``ECC_DOUBLE`` event of the same attempt
-and has no room for another. It reports the count of such events on
-``ev_dropped`` (4 bits, events dropped in this cycle), which the register
-file adds to ``FAULT_DROPPED``. The error manager takes a drop while an
+The scratchpad stalls a port whose events are not taken, so it never drops
+one. The accumulator cannot stall the array. It holds one event on its
+output and one more behind it, reports a parity fault found while both are
+full on ``ev_dropped`` (events dropped in this cycle, widened to 4 bits at
+the top level), and keeps ``idle`` low in the cycle of a drop. The register
+file adds the count to ``FAULT_DROPPED``. The error manager takes a drop while an
 attempt runs as a class 2 fault of that attempt that is not logged, and a
 drop from the start of an attempt to the end of its drain makes the
 attempt's error rewrite incomplete.

@@ -29,9 +29,11 @@ module smn_accum #(
     input  wire                         release_valid,
     input  wire                         release_bank,
     output wire                         ev_valid,
+    input  wire                         ev_ready,
     output wire [      `SMN_CODE_W-1:0] ev_code,
     output wire [      `SMN_UNIT_W-1:0] ev_unit,
-    output wire [      `SMN_AXI_AW-1:0] ev_addr
+    output wire [      `SMN_AXI_AW-1:0] ev_addr,
+    output wire [                  1:0] ev_dropped
 );
 
   localparam ACC_W = `SMN_ACC_W;
@@ -347,9 +349,9 @@ module smn_accum #(
   endgenerate
 
   // parity events
-  // the fill read is reported ahead of the drain read, a second fault found in
-  // the same cycle waits one cycle, and a third is dropped because the job is
-  // already lost
+  // the fill read is reported ahead of the drain read and a second fault
+  // waits in the held register; a fault that finds both registers full is
+  // counted on ev_dropped, which fails the attempt like a reported fault
   wire                 fill_fault = |fill_bad_reg;
   wire                 drain_fault = |drain_bad_reg;
   wire [EV_ADDR_W-1:0] fill_addr = {add_bank_reg, add_row_reg, first_column(fill_bad_reg)};
@@ -359,30 +361,44 @@ module smn_accum #(
   reg  [EV_ADDR_W-1:0] ev_addr_reg;
   reg                  held_valid_reg;
   reg  [EV_ADDR_W-1:0] held_addr_reg;
+  reg  [          1:0] dropped_reg;
+
+  wire                 ev_free = !ev_valid_reg || ev_ready;
+  wire [          1:0] found = {1'b0, fill_fault} + {1'b0, drain_fault};
+  wire [          1:0] room = {1'b0, ev_free} + {1'b0, !held_valid_reg || ev_free};
+  wire [          1:0] backlog = {1'b0, held_valid_reg && ev_free};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_valid_reg   <= 1'b0;
       held_valid_reg <= 1'b0;
+      dropped_reg    <= 2'd0;
     end else begin
-      ev_valid_reg   <= held_valid_reg || fill_fault || drain_fault;
-      held_valid_reg <= held_valid_reg ? (fill_fault || drain_fault) : (fill_fault && drain_fault);
+      dropped_reg <= (found + backlog > room) ? found + backlog - room : 2'd0;
+      if (ev_free) begin
+        ev_valid_reg   <= held_valid_reg || fill_fault || drain_fault;
+        held_valid_reg <= held_valid_reg ? (fill_fault || drain_fault) : (fill_fault && drain_fault);
+      end else if (!held_valid_reg) begin
+        held_valid_reg <= fill_fault || drain_fault;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (held_valid_reg) begin
-      ev_addr_reg <= held_addr_reg;
-    end else if (fill_fault) begin
-      ev_addr_reg <= fill_addr;
-    end else begin
-      ev_addr_reg <= drain_addr;
+    if (ev_free) begin
+      if (held_valid_reg) begin
+        ev_addr_reg <= held_addr_reg;
+      end else if (fill_fault) begin
+        ev_addr_reg <= fill_addr;
+      end else begin
+        ev_addr_reg <= drain_addr;
+      end
     end
 
-    if (held_valid_reg && fill_fault) begin
+    if (ev_free && held_valid_reg && fill_fault) begin
       held_addr_reg <= fill_addr;
-    end else begin
-      held_addr_reg <= drain_addr;
+    end else if (ev_free || !held_valid_reg) begin
+      held_addr_reg <= (!ev_free && fill_fault) ? fill_addr : drain_addr;
     end
   end
 
@@ -391,8 +407,10 @@ module smn_accum #(
   assign ev_code = `SMN_EV_PSUM_PARITY;
   assign ev_unit = `SMN_UNIT_ACCUM;
   assign ev_addr = {{(`SMN_AXI_AW - EV_ADDR_W) {1'b0}}, ev_addr_reg};
+  assign ev_dropped = dropped_reg;
 
   assign idle = !sweep_active_reg && !in_valid_reg && !hold_valid_reg && !add_valid_reg && !wb_valid_reg &&
-                !drain_valid_reg && !out_valid_reg && !held_valid_reg && !ev_valid_reg;
+                !drain_valid_reg && !out_valid_reg && !held_valid_reg && !ev_valid_reg &&
+                (dropped_reg == 2'd0);
 
 endmodule

@@ -109,7 +109,8 @@ module smn_npu_top #(
   wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit;
   wire [         NUM_EV*AW-1:0] ev_addr;
   wire [            NUM_EV-1:0] ev_ready;
-  wire [    `SMN_EV_DROP_W-1:0] spad_ev_dropped;
+  wire [    `SMN_EV_DROP_W-1:0] ev_dropped;
+  wire [                   1:0] accum_ev_dropped;
   wire                          spad_idle;
 
   // error rewrite
@@ -408,9 +409,9 @@ module smn_npu_top #(
   assign ev_unit[EV_LAYERNORM*`SMN_UNIT_W+:`SMN_UNIT_W] = `SMN_UNIT_LAYERNORM;
   assign ev_addr[EV_LAYERNORM*AW+:AW]                   = {AW{1'b0}};
 
-  // the scratchpad stalls a port whose events are not taken rather than
-  // count them, so it never drops one
-  assign spad_ev_dropped                                = {`SMN_EV_DROP_W{1'b0}};
+  // the scratchpad stalls a port whose events are not taken, so only the
+  // accumulator, which cannot stall the array, ever counts a fault instead
+  assign ev_dropped = {{(`SMN_EV_DROP_W - 2) {1'b0}}, accum_ev_dropped};
 
   smn_regs u_regs (
       .clk                   (clk),
@@ -471,7 +472,7 @@ module smn_npu_top #(
       .flog_job              (flog_job),
       .flog_attempt          (flog_attempt),
       .flog_secondary        (flog_secondary),
-      .fault_dropped_inc     (spad_ev_dropped),
+      .fault_dropped_inc     (ev_dropped),
       .irq_done              (irq_done),
       .irq_fault             (irq_fault)
   );
@@ -547,7 +548,7 @@ module smn_npu_top #(
       .ev_unit          (ev_unit),
       .ev_addr          (ev_addr),
       .ev_ready         (ev_ready),
-      .ev_dropped       (spad_ev_dropped),
+      .ev_dropped       (ev_dropped),
       .cfg_retry_limit  (cfg_retry_limit),
       .cfg_watchdog     (cfg_watchdog),
       .sw_abort         (sw_abort),
@@ -968,9 +969,11 @@ module smn_npu_top #(
       .release_valid(ps_release),
       .release_bank (ps_release_bank),
       .ev_valid     (ev_valid[EV_ACCUM]),
+      .ev_ready     (ev_ready[EV_ACCUM]),
       .ev_code      (ev_code[EV_ACCUM*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit      (ev_unit[EV_ACCUM*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr      (ev_addr[EV_ACCUM*AW+:AW])
+      .ev_addr      (ev_addr[EV_ACCUM*AW+:AW]),
+      .ev_dropped   (accum_ev_dropped)
   );
 
   smn_requant #(

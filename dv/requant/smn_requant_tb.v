@@ -89,9 +89,11 @@ module smn_requant_tb #(
       .release_valid(ps_release),
       .release_bank (ps_release_bank),
       .ev_valid     (ev_valid),
+      .ev_ready     (1'b1),
       .ev_code      (ev_code),
       .ev_unit      (ev_unit),
-      .ev_addr      (ev_addr)
+      .ev_addr      (ev_addr),
+      .ev_dropped   ()
   );
 
   smn_requant #(

@@ -16,6 +16,8 @@ module smn_accum_chk (
     input logic                       release_valid,
     input logic                       release_bank,
     input logic                       ev_valid,
+    input logic                       ev_ready,
+    input logic [    `SMN_AXI_AW-1:0] ev_addr,
     input logic [    `SMN_CODE_W-1:0] ev_code,
     input logic [    `SMN_UNIT_W-1:0] ev_unit,
     input logic                       fill_rd_en,
@@ -110,6 +112,10 @@ module smn_accum_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    ev_valid |-> ev_code == `SMN_EV_PSUM_PARITY && ev_unit == `SMN_UNIT_ACCUM);
 
+  event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ev_valid && !ev_ready |=> ev_valid && $stable(ev_addr));
+
 endmodule
 
 bind smn_accum smn_accum_chk u_accum_chk (
@@ -128,6 +134,8 @@ bind smn_accum smn_accum_chk u_accum_chk (
     .release_valid   (release_valid),
     .release_bank    (release_bank),
     .ev_valid        (ev_valid),
+    .ev_ready        (ev_ready),
+    .ev_addr         (ev_addr),
     .ev_code         (ev_code),
     .ev_unit         (ev_unit),
     .fill_rd_en      (fill_rd_en),

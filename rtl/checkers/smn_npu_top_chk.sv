@@ -221,7 +221,7 @@ bind smn_npu_top smn_npu_top_chk #(
     .ev_ready          (ev_ready),
     .ev_code           (ev_code),
     .watchdog_taken    (u_errmgr.in_valid[NUM_EV]),
-    .ev_dropped        (spad_ev_dropped),
+    .ev_dropped        (ev_dropped),
     .flog_valid        (flog_valid),
     .flog_class        (flog_class),
     .erw_req_valid     (erw_req_valid),
