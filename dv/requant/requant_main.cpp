@@ -251,12 +251,12 @@ class Harness {
 
   // traffic
 
-  Pass* make_pass(Style style, int bank, int chunks = 0) {
+  Pass* make_pass(Style style, int bank, int chunks = 0, int rows = 0) {
     auto pass = std::make_unique<Pass>();
     Pass* p = pass.get();
     p->id = static_cast<int>(passes_.size());
     passes_.push_back(std::move(pass));
-    build(p, style, bank, chunks);
+    build(p, style, bank, chunks, rows);
     return p;
   }
 
@@ -336,6 +336,26 @@ class Harness {
 
   void at(uint64_t when, std::function<void()> action) { actions_.emplace(when, std::move(action)); }
 
+  // called at the start of every cycle until it returns true
+  void watch(std::function<bool()> hook) { watch_ = std::move(hook); }
+
+  // accumulate read in this cycle, of the row streamed in the previous one
+  bool fill_read(int* bank, int* row) const {
+    if (!streamed_ || streamed_at_ + 1 != cycle() || last_stream_.first) return false;
+    if (!dut_->rst_n || dut_->engine_abort) return false;
+    *bank = last_stream_.bank;
+    *row = last_stream_.row;
+    return true;
+  }
+
+  // drain read in this cycle
+  bool drain_read(int* bank, int* row) const {
+    if (!dut_->ps_rd_valid) return false;
+    *bank = dut_->ps_rd_bank;
+    *row = dut_->ps_rd_row;
+    return true;
+  }
+
  private:
   std::string bank_scope(int bank) const {
     return "TOP.smn_requant_tb.u_accum.g_bank[" + std::to_string(bank) + "].u_ram";
@@ -393,10 +413,14 @@ class Harness {
     return rand_range(-limit, limit);
   }
 
-  void build(Pass* p, Style style, int bank, int chunks) {
+  void build(Pass* p, Style style, int bank, int chunks, int rows) {
     Context& ctx = p->ctx;
     ctx.bank = bank;
-    p->rows_streamed = rng_.chance(60) ? kRows : 8 + static_cast<int>(rng_.below(kRows - 7));
+    if (rows > 0) {
+      p->rows_streamed = rows;
+    } else {
+      p->rows_streamed = rng_.chance(60) ? kRows : 8 + static_cast<int>(rng_.below(kRows - 7));
+    }
     p->chunks = chunks > 0 ? chunks : 1 + static_cast<int>(rng_.below(3));
     ctx.rows = p->rows_streamed;
     ctx.cols = kPe;
@@ -575,6 +599,7 @@ class Harness {
       it = actions_.erase(it);
       action();
     }
+    if (watch_ && watch_()) watch_ = nullptr;
 
     bool live = dut_->rst_n && !dut_->engine_abort;
 
@@ -623,6 +648,9 @@ class Harness {
       const uint32_t* values = &p->parts[row.chunk][static_cast<size_t>(row.row) * kPe];
       for (int c = 0; c < kPe; ++c) dut_->ac_data[c] = values[c];
       if (row.end) end_cycle_[row.bank] = now;
+      last_stream_ = row;
+      streamed_at_ = now;
+      streamed_ = true;
     }
 
     // command processor: contexts in pass order
@@ -919,6 +947,10 @@ class Harness {
   std::deque<Write> expected_;
   std::deque<Response> responses_;
   std::multimap<uint64_t, std::function<void()>> actions_;
+  std::function<bool()> watch_;
+  Row last_stream_{};
+  uint64_t streamed_at_ = 0;
+  bool streamed_ = false;
   std::map<int, uint64_t> last_write_;
   std::vector<std::pair<uint64_t, uint32_t>> events_;
 
@@ -1067,6 +1099,101 @@ void test_parity(Harness& h, smn::Report& report) {
   report.check(h.events().empty(), "parity event on clean traffic");
 }
 
+// parity faults on the accumulate read of one bank and the drain read of the
+// other in the same cycle
+void test_parity_pair(Harness& h, smn::Report& report) {
+  int bank = 0;
+  h.set_same_bank(0);
+  batch(h, 4, &bank, true);
+  h.drain(50000);
+  report.check(h.events().empty(), "parity event on clean traffic");
+
+  unsigned met_rounds = 0;
+  for (int round = 0; round < 6 && h.running(); ++round) {
+    int drained = round % 2;
+    Pass* full = h.make_pass(kNormal, drained, 1, kRows);
+    int chunks = 2 + static_cast<int>(h.rng().below(2));
+    Pass* filling = h.make_pass(kNormal, 1 - drained, chunks, 24 + static_cast<int>(h.rng().below(17)));
+
+    // the pair is planted at one of the first coincident reads
+    unsigned skip = h.rng().below(4);
+    int fill_column = static_cast<int>(h.rng().below(kPe));
+    int drain_column = static_cast<int>(h.rng().below(kPe));
+    int fill_bit = round == 0 ? 32 : static_cast<int>(h.rng().below(33));
+    int drain_bit = round == 1 ? 32 : static_cast<int>(h.rng().below(33));
+    bool met = false;
+    uint64_t met_cycle = 0;
+    uint32_t fill_addr = 0;
+    uint32_t drain_addr = 0;
+    h.watch([&]() {
+      int fill_bank = 0;
+      int fill_row = 0;
+      int drain_bank = 0;
+      int drain_row = 0;
+      if (!h.fill_read(&fill_bank, &fill_row) || !h.drain_read(&drain_bank, &drain_row)) return false;
+      if (fill_bank != filling->ctx.bank || drain_bank != full->ctx.bank) return false;
+      if (skip > 0) {
+        --skip;
+        return false;
+      }
+      h.flip(fill_bank, fill_row, fill_column, fill_bit);
+      h.flip(drain_bank, drain_row, drain_column, drain_bit);
+      filling->tainted = true;
+      full->tainted = true;
+      fill_addr = (static_cast<uint32_t>(fill_bank) << 14) | (fill_row << 8) | fill_column;
+      drain_addr = (static_cast<uint32_t>(drain_bank) << 14) | (drain_row << 8) | drain_column;
+      met_cycle = h.cycle();
+      met = true;
+      return true;
+    });
+    h.admit(full);
+    h.admit(filling);
+
+    uint64_t start = h.cycle();
+    while (h.running() && !met && h.cycle() - start < 3000) h.run(1);
+    h.watch(nullptr);
+    if (!report.check(met, "round %d: no accumulate read met a drain read of the other bank", round)) {
+      h.drain(50000);
+      continue;
+    }
+    ++met_rounds;
+
+    // both faults, each once, and nothing else
+    start = h.cycle();
+    while (h.running() && h.events().size() < 2 && h.cycle() - start < 64) h.run(1);
+    h.run(8);
+    const auto& events = h.events();
+    report.check(events.size() == 2, "round %d: %zu parity events, expected 2", round, events.size());
+    unsigned fill_seen = 0;
+    unsigned drain_seen = 0;
+    for (const auto& event : events) {
+      if (event.second == fill_addr) {
+        ++fill_seen;
+      } else if (event.second == drain_addr) {
+        ++drain_seen;
+      } else {
+        report.fail("round %d: parity event address 0x%x, expected 0x%x and 0x%x", round, event.second,
+                    fill_addr, drain_addr);
+      }
+      report.check(event.first > met_cycle && event.first <= met_cycle + 16,
+                   "round %d: parity event at cycle %" PRIu64 " for reads at cycle %" PRIu64, round,
+                   event.first, met_cycle);
+    }
+    report.check(fill_seen == 1, "round %d: accumulate read fault 0x%x reported %u times", round, fill_addr,
+                 fill_seen);
+    report.check(drain_seen == 1, "round %d: drain read fault 0x%x reported %u times", round, drain_addr,
+                 drain_seen);
+    h.clear_events();
+
+    h.abort(3);
+    batch(h, 3, &bank, true);
+    h.drain(50000);
+    report.check(h.events().empty(), "round %d: parity event on clean traffic", round);
+    h.clear_events();
+  }
+  report.check(met_rounds == 6, "reads met in %u of 6 rounds", met_rounds);
+}
+
 void test_abort(Harness& h, smn::Report& report) {
   int bank = 0;
   unsigned aborted = 0;
@@ -1127,6 +1254,8 @@ int main(int argc, char** argv) {
     test_arith(h, report);
   } else if (name == "requant_parity") {
     test_parity(h, report);
+  } else if (name == "requant_parity_pair") {
+    test_parity_pair(h, report);
   } else if (name == "requant_abort") {
     test_abort(h, report);
   } else if (name == "requant_reset") {

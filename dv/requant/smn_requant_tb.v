@@ -20,6 +20,8 @@ module smn_requant_tb #(
     output wire [                  1:0] bank_free,
     output wire [                  1:0] bank_full,
     output wire                         ps_rd_valid,
+    output wire                         ps_rd_bank,
+    output wire [  `SMN_PSUM_ROW_W-1:0] ps_rd_row,
     output wire                         ps_release,
     output wire                         ps_release_bank,
     input  wire                         rc_valid,
@@ -58,10 +60,8 @@ module smn_requant_tb #(
 
   localparam PSUM_W = NUM_PE * `SMN_ACC_W;
 
-  wire                       ps_rd_bank;
-  wire [`SMN_PSUM_ROW_W-1:0] ps_rd_row;
-  wire [         PSUM_W-1:0] ps_rd_data;
-  wire [         PSUM_W-1:0] ps_rd_bias;
+  wire [PSUM_W-1:0] ps_rd_data;
+  wire [PSUM_W-1:0] ps_rd_bias;
 
   smn_accum #(
       .NUM_PE(NUM_PE)
