@@ -135,7 +135,7 @@ TEST_DIR := $(BUILD)/$(SIM)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
-MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+MODEL_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 model_of = $(or $($(1)_MODEL),$(1))
 MODELS := $(sort $(foreach test,$(TESTS),$(call model_of,$(test))))
