@@ -103,6 +103,8 @@ class AxiMemory {
   // address ranges the design must never touch
   std::vector<std::pair<uint64_t, uint64_t>> forbidden;
   bool check_hazards = true;
+  // a design in reset may drop its valids and cut a write burst short
+  bool in_reset = false;
 
   // drops every transaction, as the memory system does on the design's reset
   void reset() {
@@ -133,6 +135,37 @@ class AxiMemory {
         if (burst.beats > burst.len) burst.ready_cycle = cycle_ + 1;
       }
     }
+  }
+
+  // releases only the held bursts that start in [low, high)
+  void release_held(bool write, uint64_t low, uint64_t high) {
+    if (!write) {
+      for (auto& entry : reads_) {
+        for (auto& burst : entry.second) {
+          if (burst.held && burst.address >= low && burst.address < high) {
+            burst.held = false;
+            burst.ready_cycle = cycle_ + 1;
+          }
+        }
+      }
+      return;
+    }
+    for (auto& entry : writes_) {
+      for (auto& burst : entry.second) {
+        if (!burst.held || burst.address < low || burst.address >= high) continue;
+        burst.held = false;
+        if (burst.beats > burst.len) burst.ready_cycle = cycle_ + 1;
+      }
+    }
+  }
+
+  // cycles of the logged read beats in [low, high), oldest first
+  std::vector<uint64_t> beat_cycles(uint64_t low, uint64_t high) const {
+    std::vector<uint64_t> cycles;
+    for (const auto& entry : beat_log_) {
+      if (entry.address < high && entry.address + kBeatBytes > low) cycles.push_back(entry.cycle);
+    }
+    return cycles;
   }
 
   unsigned outstanding_reads() const { return count(reads_); }
@@ -190,7 +223,7 @@ class AxiMemory {
     if (pins.arvalid && pins.arready) accept_read(pins);
     if (pins.awvalid && pins.awready) accept_write(pins);
 
-    if (w_in_burst_ && !pins.wvalid) report_->fail("write data gap at cycle %" PRIu64, cycle);
+    if (!in_reset && w_in_burst_ && !pins.wvalid) report_->fail("write data gap at cycle %" PRIu64, cycle);
     if (pins.wvalid && pins.wready) accept_data(pins);
 
     if (pins.rvalid && pins.rready) {
@@ -443,6 +476,7 @@ class AxiMemory {
   }
 
   void check_stable(const AxiPins& pins) {
+    if (in_reset) return;
     if (previous_.arvalid && !previous_.arready &&
         (!pins.arvalid || pins.araddr != previous_.araddr || pins.arid != previous_.arid || pins.arlen != previous_.arlen)) {
       report_->fail("read address changed or dropped before its handshake at cycle %" PRIu64, cycle_);

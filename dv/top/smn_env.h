@@ -103,6 +103,7 @@ struct WriteAddress {
   uint64_t cycle = 0;
   unsigned id = 0;
   uint64_t address = 0;
+  uint64_t presented = 0;  // cycle in which its valid rose
 };
 
 struct FaultWindow {
@@ -158,6 +159,16 @@ class Env {
     check_reset_quiet(pins);
     bool aw = pins.awvalid && pins.awready;
     unsigned awid = pins.awid;
+    // AXI keeps a write address valid until it is taken, so the check below
+    // goes by the cycle in which it was first presented
+    if (!pins.awvalid) {
+      aw_waiting_ = false;
+    } else if (!aw_waiting_) {
+      aw_waiting_ = true;
+      aw_presented_ = now();
+    }
+    uint64_t aw_presented = aw_presented_;
+    if (aw) aw_waiting_ = false;
     bool lite_aw = dut_->s_axil_awvalid && dut_->s_axil_awready;
     bool lite_w = dut_->s_axil_wvalid && dut_->s_axil_wready;
     bool lite_b = dut_->s_axil_bvalid && dut_->s_axil_bready;
@@ -176,8 +187,8 @@ class Env {
     bench_.tick();
     mem.edge(pins, now());
     if (!in_reset) edge_lite(lite_aw, lite_w, lite_b, lite_ar, lite_r, rdata, rresp, bresp, lite_bvalid, lite_rvalid);
-    watch_faults(irq_fault, aw, awid);
-    if (aw) writes.push_back({now(), awid, pins.awaddr});
+    watch_faults(irq_fault, aw, awid, aw_presented);
+    if (aw) writes.push_back({now(), awid, pins.awaddr, aw_presented + 1});
     if (record_response) record_responses.push_back(now());
     if (irq_done && !irq_done_previous_) done_rises.push_back(now());
     irq_done_previous_ = irq_done;
@@ -559,16 +570,17 @@ class Env {
   }
 
   // From the fault interrupt until the port is quiet, no write address other
-  // than a completion record may be issued.
-  void watch_faults(bool irq_fault, bool aw, unsigned awid) {
+  // than a completion record may be presented. One presented before it may
+  // still be taken.
+  void watch_faults(bool irq_fault, bool aw, unsigned awid, uint64_t presented) {
     if (irq_fault && !irq_fault_previous_) {
       fault_windows.push_back({now(), 0});
       gate_open_ = false;
     }
     if (!gate_open_) {
-      if (aw && awid != 4) {
-        report_->fail("write address on ID %u issued at cycle %" PRIu64 " after the fault was posted at %" PRIu64,
-                      awid, now(), fault_windows.back().posted);
+      if (aw && awid != 4 && presented + 1 >= fault_windows.back().posted) {
+        report_->fail("write address on ID %u presented at cycle %" PRIu64 " after the fault was posted at %" PRIu64,
+                      awid, presented + 1, fault_windows.back().posted);
       }
       if (mem.outstanding() == 0 || (expect_orphans && mem.outstanding() <= 1)) {
         gate_open_ = true;
@@ -592,6 +604,8 @@ class Env {
   bool irq_fault_previous_ = false;
   bool irq_done_previous_ = false;
   bool gate_open_ = true;
+  bool aw_waiting_ = false;
+  uint64_t aw_presented_ = 0;
 };
 
 }  // namespace smn

@@ -7,6 +7,7 @@
 #include <string>
 
 #include "Vsmn_npu_top.h"
+#include "fault_cases.h"
 #include "smn_dump.h"
 #include "smn_env.h"
 
@@ -1296,7 +1297,7 @@ int main(int argc, char** argv) {
   Report report(context.get(), "top");
   Env env(context.get(), dut.get(), &report);
 
-  static const std::map<std::string, std::function<void(Env&)>> tests = {
+  static std::map<std::string, std::function<void(Env&)>> tests = {
       {"gemm_random", test_gemm_random},   {"gemm_boundary", test_gemm_boundary}, {"store_load", test_store_load},
       {"late_slverr", test_late_slverr},   {"reset_random", test_reset_random},   {"reset_traffic", test_reset_traffic},
       {"ecc_double", test_ecc_double},     {"ecc_single", test_ecc_single},       {"crc_mismatch", test_crc_mismatch},
@@ -1306,6 +1307,8 @@ int main(int argc, char** argv) {
       {"perf_layer_shared", test_perf_layer_shared}, {"abort", test_abort},             {"watchdog", test_watchdog},
       {"coalescing", test_coalescing},     {"record_err", test_record_err},       {"retry_exhaust", test_retry_exhaust},
   };
+
+  add_fault_cases(tests);
 
   // test names carry a prefix of the build, such as top_ or top_d256_
   std::string name = report.name();

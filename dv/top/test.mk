@@ -20,9 +20,13 @@ model_selftest_shell_FLAGS := $(DV_CFLAGS)
 
 # top level, default build
 TOP_CPP := dv/top/smn_top_tb.cpp $(MODEL_CPP)
+TOP_CPP += dv/top/fault_cases.cpp
 TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
 	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust
+FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recovery late_end late_boundary \
+	fetch_abort fetch_watchdog drain_events fetch_retry ecc_single_random load_overlap
+TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
 top_default_TOP := smn_npu_top
@@ -51,6 +55,7 @@ top_retry_exhaust_POST := $(GEMM_CHECK)
 # from the scope dump, and every Verilator run compares the two.
 SRAM_SCOPES := +sram_scopes=$(CURDIR)/dv/top/sram_scopes_default.txt
 $(foreach test,$(addprefix top_,$(TOP_CASES)) top_gemm_random_seed2,$(eval $(test)_ARGS += $(SRAM_SCOPES)))
+$(foreach case,$(FAULT_CASES),$(eval top_$(case)_ARGS += +case=$(case)))
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top
@@ -62,3 +67,8 @@ D256_CASES := nofit gemm_boundary malformed
 TESTS += $(addprefix top_d256_,$(D256_CASES))
 $(foreach case,$(D256_CASES),$(eval top_d256_$(case)_MODEL := top_d256))
 top_d256_gemm_boundary_POST := $(GEMM_CHECK)
+
+D256_FAULT_CASES := late_end late_boundary
+TESTS += $(addprefix top_d256_,$(D256_FAULT_CASES))
+$(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_MODEL := top_d256))
+$(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_ARGS += +case=$(case)))

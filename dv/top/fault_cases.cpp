@@ -1,0 +1,1120 @@
+#include "fault_cases.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "smn_fault_env.h"
+
+namespace smn {
+namespace {
+
+using namespace fault;
+
+// cycles from a fault's cause to its log entry, and from the entry until no
+// AXI transaction is outstanding
+constexpr uint64_t kRecoveryBound = 2000;
+
+// A double-bit error in the weight half that is being filled while the array
+// computes from the other half.
+void test_ecc_prefetch(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+
+  unsigned unit = gemm_unit(env.build);
+  unsigned k = std::max(1u, 1024 / unit) * unit;
+  unsigned blocks = 4;
+  GemmCase c = make_gemm(env, 64, k, blocks * env.build.num_pe, 1);
+  Job job = gemm_job(env, layout, 0x21000, {c});
+  const PlacedGemm& placed = job.gemms[0];
+  uint64_t block = block_bytes(env.build, k);
+  uint64_t third = placed.weight_addr + 2 * block;
+  env.mem.hold_rules.push_back({false, third, third + block, 2, -1});
+  env.mem.log_beats(true);
+  uint32_t busy_start = env.read(kRegArrayBusy);
+  size_t held = env.mem.held_addresses.size();
+  env.ring_doorbell();
+
+  // the third block goes to weight half 0 once the first block is done
+  if (!run_until(env, [&] { return env.mem.held_addresses.size() > held; }, 400000, "third weight block requested")) return;
+  std::vector<size_t> half = rams.group_instances(0);
+  std::vector<uint64_t> before = rams.read_words(half);
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  if (!run_until(env, [&] { return env.mem.beat_cycles(third, third + block).size() >= block / kBeatBytes; }, 400000,
+                 "third weight block delivered")) {
+    return;
+  }
+
+  std::vector<uint32_t> written;
+  size_t previous = 0;
+  uint64_t payload_words = weight_payload_bytes(env.build, k) / 8;
+  for (unsigned poll = 0; poll < 256 && env.running(); ++poll) {
+    env.idle(16);
+    std::vector<uint64_t> after = rams.read_words(half);
+    std::set<uint32_t> words;
+    for (size_t i = 0; i < after.size(); ++i) {
+      if (after[i] != before[i]) {
+        words.insert(rams.address_of(half[i / env.build.spad_depth], static_cast<unsigned>(i % env.build.spad_depth)));
+      }
+    }
+    written.assign(words.begin(), words.end());
+    if (written.size() >= payload_words * 9 / 10 && written.size() == previous) break;
+    previous = written.size();
+  }
+  if (!env.report().check(written.size() >= payload_words * 9 / 10,
+                          "third block: %zu words of weight half 0 changed, the payload has %" PRIu64, written.size(),
+                          payload_words)) {
+    return;
+  }
+
+  uint32_t target = written[written.size() / 4 + env.random().below(static_cast<uint32_t>(written.size() / 2))];
+  rams.flip_double(target);
+  uint64_t flipped = env.now();
+  uint32_t rows = env.read(kRegArrayBusy) - busy_start;
+  uint64_t block_rows = static_cast<uint64_t>(c.seq) * (k / env.build.pe_mults);
+  std::printf("double-bit error at scratchpad 0x%05x, cycle %" PRIu64 ", after %u array rows (%" PRIu64 " a block)\n",
+              target, flipped, rows, block_rows);
+  env.report().check(rows >= block_rows && rows < 2 * block_rows,
+                     "the flip did not fall while the array computed the second block: %u rows done, %" PRIu64 " a block",
+                     rows, block_rows);
+
+  uint32_t faults = env.read(kRegFaultCount);
+  env.wait_idle(800000);
+  expect_entries(env, faults, {{kEvEccDouble, kUnitArray, target, false, 1, job.tag}}, "double-bit error in weight half 0");
+  gemm_job(env, layout, 0x21001, {make_gemm(env, 16, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+
+  int gemm = index_of(job, kOpGemm);
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == job.slot) script.injections.push_back({0, gemm, kEvEccDouble, kUnitArray, target});
+    return script;
+  });
+  env.report().check_eq(env.results.at(1).status, kStatusOk, "job with the double-bit error in the weight half");
+  env.report().check_eq(env.results.at(1).retries, 1, "retries of the job with the double-bit error");
+  env.report().check_eq(env.results.at(2).status, kStatusOk, "job after it");
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+// One-beat ranges strictly inside a tensor, so bursts at both ends are free.
+uint64_t beat_inside(Env& env, uint64_t base, uint64_t bytes, uint64_t skip_beats) {
+  uint64_t beats = bytes / kBeatBytes;
+  return base + kBeatBytes * (skip_beats + env.random().below(static_cast<uint32_t>(beats - 2 * skip_beats)));
+}
+
+// SLVERR on the last beat of a read burst and on a write response, each
+// arriving while a software abort or another fault drains the engine.
+void test_slverr_drain(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  std::map<unsigned, JobScript> scripts;
+  auto new_job = [&](uint32_t tag) { return gemm_job(env, layout, tag, {make_gemm(env, 64, 4 * unit, 2 * unit)}); };
+  auto x_bytes = [&](const Job& job) { return static_cast<uint64_t>(job.seq) * job.gemms[0].fields.x_pitch; };
+
+  auto software_abort = [&](const Job& job, bool write, uint64_t target) {
+    unsigned id = write ? 3 : 1;
+    env.mem.error_rules.push_back({write, target, target + kBeatBytes, static_cast<int>(id), -1, 2, 1});
+    env.mem.hold_rules.push_back({write, target, target + kBeatBytes, static_cast<int>(id), 1});
+    size_t held = env.mem.held_addresses.size();
+    size_t errors = env.mem.errors.size();
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.held_addresses.size() > held; }, 400000, "response held")) return;
+    uint64_t burst = env.mem.held_addresses.back();
+    env.idle(env.random().below(40));
+    env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+    uint64_t aborted = env.now();
+    size_t writes = env.writes.size();
+    env.idle(100 + env.random().below(200));
+    env.report().check(env.read(kRegStatus) & kStatusBusy, "software abort: the job retired with a response outstanding");
+    env.mem.release_held();
+    env.mem.hold_rules.clear();
+    env.wait_idle(400000);
+
+    const char* what = write ? "write SLVERR during a software abort" : "SLVERR on the last read beat during a software abort";
+    if (env.report().check(env.mem.errors.size() == errors + 1, "%s: %zu error responses given", what,
+                           env.mem.errors.size() - errors)) {
+      env.report().check(env.mem.errors[errors].cycle > aborted, "%s: the error came before the abort", what);
+    }
+    expect_entries(env, faults, {{static_cast<uint8_t>(write ? kEvWrSlverr : kEvRdSlverr), kUnitDma, burst, true, 1, job.tag}},
+                   what);
+    for (size_t i = writes; i < env.writes.size(); ++i) {
+      bool late = env.writes[i].id != 4 && env.writes[i].presented > aborted + 1;
+      env.report().check(!late, "%s: write address 0x%" PRIx64 " on ID %u at %" PRIu64 " after the abort at %" PRIu64, what,
+                         env.writes[i].address, env.writes[i].id, env.writes[i].cycle, aborted);
+    }
+    env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the aborted job");
+    scripts[job.slot].abort_attempt = 0;
+  };
+
+  auto fault_then_drain = [&](const Job& job, bool write, uint64_t first, uint64_t second) {
+    unsigned id = write ? 3 : 1;
+    int beat = write ? -1 : static_cast<int>(env.random().below(8));
+    env.mem.error_rules.push_back({write, first, first + kBeatBytes, static_cast<int>(id), beat, 2, 1});
+    env.mem.error_rules.push_back({write, second, second + kBeatBytes, static_cast<int>(id), -1, 2, 1});
+    env.mem.hold_rules.push_back({write, first, first + kBeatBytes, static_cast<int>(id), 1});
+    env.mem.hold_rules.push_back({write, second, second + kBeatBytes, static_cast<int>(id), 1});
+    size_t held = env.mem.held_addresses.size();
+    size_t windows = env.fault_windows.size();
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.held_addresses.size() >= held + 2; }, 400000, "two responses held")) return;
+    uint64_t burst_first = env.mem.held_addresses[held];
+    uint64_t burst_second = env.mem.held_addresses[held + 1];
+    env.mem.release_held(write, burst_first, burst_first + 1);
+    if (!run_until(env, [&] { return env.fault_windows.size() > windows; }, 20000, "first error posted")) return;
+    env.idle(20 + env.random().below(200));
+    env.report().check(env.read(kRegStatus) & kStatusBusy, "the drain ended with a response outstanding");
+    env.mem.release_held(write, burst_second, burst_second + 1);
+    env.mem.hold_rules.clear();
+    env.wait_idle(400000);
+
+    uint8_t code = write ? kEvWrSlverr : kEvRdSlverr;
+    expect_entries(env, faults, {{code, kUnitDma, burst_first, false, 1, job.tag}, {code, kUnitDma, burst_second, true, 1, job.tag}},
+                   write ? "write SLVERR during the drain of another write SLVERR"
+                         : "SLVERR on the last read beat during the drain of another read SLVERR");
+    env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the retried job");
+    int instr = index_of(job, write ? kOpStore : kOpLoad);
+    scripts[job.slot].injections.push_back({0, instr, code, kUnitDma, burst_first});
+  };
+
+  Job read_abort = new_job(0x22000);
+  software_abort(read_abort, false, beat_inside(env, instr_memory(read_abort.program[0]), x_bytes(read_abort), 16));
+
+  Job write_abort = new_job(0x22001);
+  const PlacedGemm& stored = write_abort.gemms[0];
+  env.model.dont_care.fill(stored.y_mem, 1, y_bytes(stored));
+  software_abort(write_abort, true, beat_inside(env, stored.y_mem, y_bytes(stored), 16));
+
+  Job read_fault = new_job(0x22002);
+  uint64_t x = instr_memory(read_fault.program[0]);
+  uint64_t first = x + kBeatBytes * (8 + env.random().below(64));
+  fault_then_drain(read_fault, false, first, first + 1024 + kBeatBytes * env.random().below(32));
+
+  Job write_fault = new_job(0x22003);
+  uint64_t y = write_fault.gemms[0].y_mem;
+  first = y + kBeatBytes * (8 + env.random().below(24));
+  fault_then_drain(write_fault, true, first, first + 1024 + kBeatBytes * env.random().below(32));
+
+  gemm_job(env, layout, 0x22004, {make_gemm(env, 32, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+
+  env.run_model([&](unsigned slot) { return scripts.count(slot) ? scripts[slot] : JobScript(); });
+  const uint8_t expected[] = {kStatusAborted, kStatusAborted, kStatusOk, kStatusOk, kStatusOk};
+  for (size_t i = 0; i < env.results.size() && i < 5; ++i) {
+    env.report().check_eq(env.results[i].status, expected[i], "job status");
+  }
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+// resets
+
+// the ready and valid outputs that are high, by name
+std::string port_active(Vsmn_npu_top* dut) {
+  std::string active;
+  auto add = [&](bool high, const char* name) {
+    if (high) active += std::string(active.empty() ? "" : " ") + name;
+  };
+  add(dut->s_axil_awready, "s_axil_awready");
+  add(dut->s_axil_wready, "s_axil_wready");
+  add(dut->s_axil_arready, "s_axil_arready");
+  add(dut->s_axil_bvalid, "s_axil_bvalid");
+  add(dut->s_axil_rvalid, "s_axil_rvalid");
+  add(dut->m_axi_arvalid, "m_axi_arvalid");
+  add(dut->m_axi_awvalid, "m_axi_awvalid");
+  add(dut->m_axi_wvalid, "m_axi_wvalid");
+  add(dut->m_axi_rready, "m_axi_rready");
+  add(dut->m_axi_bready, "m_axi_bready");
+  return active;
+}
+
+// The memory keeps presenting its responses while rst_n is low, as an
+// interconnect on another reset would, and drops them when rst_n rises.
+void pulse_rst_n(Env& env, unsigned cycles) {
+  Vsmn_npu_top* dut = env.dut();
+  dut->rst_n = 0;
+  dut->eval();
+  std::string active = port_active(dut);
+  env.report().check(active.empty(), "%s high in the cycle rst_n falls, cycle %" PRIu64, active.c_str(), env.now());
+  env.mem.in_reset = true;
+  for (unsigned i = 0; i < cycles && env.running(); ++i) {
+    env.cycle();
+    active = port_active(dut);
+    if (dut->irq_done) active += " irq_done";
+    if (dut->irq_fault) active += " irq_fault";
+    env.report().check(active.empty(), "%s high %u cycles into rst_n, cycle %" PRIu64, active.c_str(), i + 1, env.now());
+  }
+  env.mem.in_reset = false;
+  env.mem.reset();
+  env.model.reset();
+  env.fault_windows.clear();
+  dut->rst_n = 1;
+}
+
+struct RegisterValue {
+  uint32_t address;
+  uint32_t value;
+  const char* name;
+};
+
+const RegisterValue kResetValues[] = {
+    {kRegId, SMN_ID_VALUE, "ID"},         {kRegCtrl, 0, "CTRL"},
+    {kRegStatus, 0, "STATUS"},            {kRegRingBaseLo, 0, "RING_BASE_LO"},
+    {kRegRingBaseHi, 0, "RING_BASE_HI"},  {kRegRingSize, 0, "RING_SIZE"},
+    {kRegRingHead, 0, "RING_HEAD"},       {kRegRingTail, 0, "RING_TAIL"},
+    {kRegRetryLimit, 2, "RETRY_LIMIT"},   {kRegWatchdog, 0, "WATCHDOG"},
+    {kRegAxiTimeout, 4096, "AXI_TIMEOUT"}, {kRegIrqStatus, 0, "IRQ_STATUS"},
+    {kRegIrqEnable, 0, "IRQ_ENABLE"},     {kRegCoalCount, 1, "COAL_COUNT"},
+    {kRegLastStatus, 0, "LAST_STATUS"},   {kRegLastTag, 0, "LAST_TAG"},
+    {kRegJobsDone, 0, "JOBS_DONE"},       {kRegSatTotal, 0, "SAT_TOTAL"},
+    {kRegEccCorr, 0, "ECC_CORR"},         {kRegEccAddr, 0, "ECC_ADDR"},
+    {kRegArrayBusy, 0, "ARRAY_BUSY"},     {kRegGemmCycles, 0, "GEMM_CYCLES"},
+    {kRegJobCycles, 0, "JOB_CYCLES"},     {kRegFaultCount, 0, "FAULT_COUNT"},
+    {kRegFaultSel, 0, "FAULT_SEL"},       {kRegFaultInfo, 0, "FAULT_INFO"},
+    {kRegFaultAddrLo, 0, "FAULT_ADDR_LO"}, {kRegFaultAddrHi, 0, "FAULT_ADDR_HI"},
+    {kRegFaultJob, 0, "FAULT_JOB"},
+};
+
+// two steps that keep reads and writes in flight together
+Job traffic_job(Env& env, Layout& layout, uint32_t tag) {
+  unsigned unit = gemm_unit(env.build);
+  return gemm_job(env, layout, tag, {make_gemm(env, 64, 4 * unit, 4 * unit, 1), make_gemm(env, 64, 4 * unit, 8 * unit, 1)},
+                  {kSpadActBase, 0x80000});
+}
+
+bool wait_reads_and_writes(Env& env) {
+  return run_until(env, [&] { return env.mem.outstanding_reads() > 0 && env.mem.outstanding_writes() > 0; }, 400000,
+                   "reads and writes outstanding together");
+}
+
+// a register read and write in flight, started in this cycle
+void start_register_traffic(Env& env, uint32_t write_address, uint32_t data, uint32_t read_address) {
+  env.start_write(write_address, data, 0xf, 0);
+  env.start_read(read_address, 0);
+}
+
+void test_rst_n_traffic(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  MemSettings normal = env.mem.settings;
+  for (unsigned round = 0; round < 2 && env.running(); ++round) {
+    env.mem.settings.write_latency_min = 150;
+    env.mem.settings.write_latency_max = 400;
+    Job victim = traffic_job(env, layout, 0x23000 + round);
+    env.ring_doorbell();
+    if (!wait_reads_and_writes(env)) return;
+    env.idle(env.random().below(200));
+    std::printf("rst_n at cycle %" PRIu64 " with %u reads and %u writes outstanding\n", env.now(),
+                env.mem.outstanding_reads(), env.mem.outstanding_writes());
+    for (const PlacedGemm& placed : victim.gemms) env.model.dont_care.fill(placed.y_mem, 1, y_bytes(placed));
+    env.model.dont_care.fill(env.slot_address(victim.slot) + kRecordOffset, 1, 32);
+
+    start_register_traffic(env, kRegWatchdog, 0x1234, kRegRingHead);
+    env.cycle();
+    pulse_rst_n(env, 4 + env.random().below(12));
+    env.mem.settings = normal;
+
+    // the first cycle after rst_n: a read and a write
+    uint64_t released = env.now();
+    start_register_traffic(env, kRegCoalTimeout, 55, kRegStatus);
+    env.cycle();
+    while (env.lite_busy() && env.running()) env.cycle();
+    env.report().check(env.lite_read_accept_cycle() == released + 1 && env.lite_write_accept_cycle() == released + 1,
+                       "register read and write not both accepted in the first cycle after rst_n (%" PRIu64 ", %" PRIu64
+                       ", expected %" PRIu64 ")",
+                       env.lite_read_accept_cycle(), env.lite_write_accept_cycle(), released + 1);
+    env.report().check_eq(env.last_read(), 0, "STATUS read in the first cycle after rst_n");
+    for (const RegisterValue& reg : kResetValues) {
+      uint32_t value = env.read(reg.address);
+      env.report().check(value == reg.value, "%s after rst_n: got 0x%x, expected 0x%x", reg.name, value, reg.value);
+    }
+    env.report().check_eq(env.read(kRegCoalTimeout), 55, "COAL_TIMEOUT written in the first cycle after rst_n");
+    env.write(kRegCoalTimeout, 0);
+
+    // the memory port stays idle through the sweep and with the ring off
+    uint64_t start = env.now();
+    bool idle = true;
+    while (env.running() && env.now() - start < 3000) {
+      env.cycle();
+      idle = idle && !env.dut()->m_axi_arvalid && !env.dut()->m_axi_awvalid && !env.dut()->m_axi_wvalid;
+    }
+    env.report().check(idle, "the memory port was active after rst_n with no job");
+    env.wait_sweep();
+    env.setup_ring(kRingBase + 0x10000 * (round + 1), 8);
+    gemm_job(env, layout, 0x23100 + round, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+    env.ring_doorbell();
+    env.wait_idle(400000);
+    env.run_model();
+    env.report().check_eq(env.results.back().status, kStatusOk, "job after rst_n");
+    env.compare_memory();
+    env.check_registers();
+    env.check_quiet();
+  }
+}
+
+void test_engine_reset_traffic(Env& env) {
+  bring_up(env);
+  Layout layout;
+  unsigned unit = gemm_unit(env.build);
+  const RegisterValue kept[] = {
+      {kRegRetryLimit, 3, "RETRY_LIMIT"}, {kRegAxiTimeout, 3000, "AXI_TIMEOUT"}, {kRegCoalCount, 2, "COAL_COUNT"},
+      {kRegCoalTimeout, 77, "COAL_TIMEOUT"}, {kRegFaultSel, 5, "FAULT_SEL"},
+  };
+  for (const RegisterValue& reg : kept) env.write(reg.address, reg.value);
+  env.model.set_retry_limit(3);
+
+  gemm_job(env, layout, 0x24000, {make_gemm(env, 32, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model();
+
+  // reads and writes in flight, then the engine reset with a register read beside it
+  env.mem.settings.write_latency_min = 150;
+  env.mem.settings.write_latency_max = 400;
+  Job victim = traffic_job(env, layout, 0x24001);
+  // scratchpad the victim loaded, stored by the next job without a LOAD of its own
+  uint64_t swept = layout.outputs.take(1024);
+  Job after = queue_program(env, layout, 0x24002, 16,
+                            {instr_store(swept, kSpadActBase, 512, 2, 512, 512), instr_end()});
+  env.ring_doorbell();
+  if (!wait_reads_and_writes(env)) return;
+  env.idle(env.random().below(200));
+  std::vector<uint32_t> counters_before;
+  const uint32_t counters[] = {kRegJobsDone, kRegSatTotal, kRegArrayBusy, kRegGemmCycles, kRegJobCycles, kRegFaultCount};
+  for (uint32_t reg : counters) counters_before.push_back(env.read(reg));
+  std::printf("engine reset at cycle %" PRIu64 " with %u reads and %u writes outstanding\n", env.now(),
+              env.mem.outstanding_reads(), env.mem.outstanding_writes());
+  for (const PlacedGemm& placed : victim.gemms) env.model.dont_care.fill(placed.y_mem, 1, y_bytes(placed));
+
+  start_register_traffic(env, kRegCtrl, kCtrlEnable | kCtrlEngineReset, kRegRetryLimit);
+  size_t writes = env.writes.size();
+  while (env.lite_busy() && env.running()) env.cycle();
+  uint64_t requested = env.lite_write_accept_cycle();
+  uint64_t answered = env.now();
+  env.report().check_eq(env.last_read(), 3, "RETRY_LIMIT read beside the engine reset");
+  env.mem.settings.write_latency_min = 4;
+  env.mem.settings.write_latency_max = 40;
+  run_until(env, [&] { return env.mem.outstanding() == 0; }, 20000, "the interrupted job's transactions complete");
+  uint64_t drained = env.now();
+
+  uint32_t status = env.read(kRegStatus);
+  env.report().check(status & kStatusResetting, "RESETTING after the engine reset request (STATUS 0x%x)", status);
+  unsigned polls = 0;
+  bool id_ok = true;
+  uint64_t start = env.now();
+  while (env.running() && (status & kStatusResetting) && env.now() - start < 200000) {
+    if (++polls % 8 == 0) id_ok = id_ok && env.read(kRegId) == SMN_ID_VALUE;
+    status = env.read(kRegStatus);
+  }
+  uint64_t ended = env.now();
+  start_register_traffic(env, kRegIrqStatus, 0, kRegRingHead);
+  while (env.lite_busy() && env.running()) env.cycle();
+  std::printf("engine reset: transactions done %" PRIu64 " cycles and RESETTING read clear %" PRIu64
+              " cycles after the request, %u register polls\n",
+              drained - requested, ended - requested, polls);
+  env.report().check(!(status & kStatusResetting), "RESETTING still set %" PRIu64 " cycles after the request", ended - requested);
+  env.report().check(status & kStatusSweepDone, "SWEEP_DONE clear when RESETTING cleared (STATUS 0x%x)", status);
+  env.report().check(id_ok, "ID read wrong during the engine reset");
+  env.report().check_eq(env.last_read(), after.slot, "RING_HEAD read in the first cycles after the engine reset");
+  // as for a software abort, the gate is closed from the cycle after the register write's response
+  for (size_t i = writes; i < env.writes.size(); ++i) {
+    bool late = env.writes[i].presented > answered + 1 && env.writes[i].cycle <= ended && env.writes[i].id != 4;
+    env.report().check(!late, "write address 0x%" PRIx64 " issued at %" PRIu64 " during the engine reset requested at %" PRIu64,
+                       env.writes[i].address, env.writes[i].cycle, requested);
+  }
+  for (const RegisterValue& reg : kept) {
+    uint32_t value = env.read(reg.address);
+    env.report().check(value == reg.value, "%s after the engine reset: got 0x%x, expected 0x%x", reg.name, value, reg.value);
+  }
+  env.report().check_eq(env.read(kRegRingSize), 16, "RING_SIZE after the engine reset");
+  env.report().check_eq(env.read(kRegRingBaseLo), static_cast<uint32_t>(kRingBase), "RING_BASE_LO after the engine reset");
+  env.report().check_eq(env.read(kRegRingBaseHi), static_cast<uint32_t>(kRingBase >> 32), "RING_BASE_HI after the engine reset");
+  env.report().check_eq(env.read(kRegRingTail), env.tail(), "RING_TAIL after the engine reset");
+  env.report().check_eq(env.read(kRegIrqEnable), 3, "IRQ_ENABLE after the engine reset");
+  env.report().check_eq(env.read(kRegCtrl), kCtrlEnable, "CTRL after the engine reset");
+  for (size_t i = 0; i < counters_before.size(); ++i) {
+    uint32_t value = env.read(counters[i]);
+    env.report().check(value >= counters_before[i], "counter 0x%03x went back from %u to %u over the engine reset", counters[i],
+                       counters_before[i], value);
+  }
+  env.wait_idle(400000);
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == victim.slot) script.engine_reset_attempt = 0;
+    return script;
+  });
+  env.report().check_eq(env.results.at(1).status, kStatusEngineReset, "job retired by the engine reset");
+  env.report().check_eq(env.results.at(2).status, kStatusOk, "job after the engine reset");
+  finish_checks(env);
+
+  // an orphaned read answered in the first cycles after the engine reset ends
+  env.write(kRegAxiTimeout, 400);
+  Job stuck = gemm_job(env, layout, 0x24003, {make_gemm(env, 16, 2 * unit, 2 * unit)});
+  uint64_t x = instr_memory(stuck.program[0]);
+  size_t held = env.mem.held_addresses.size();
+  env.mem.hold_rules.push_back({false, x, x + 64, 1, 1});
+  env.expect_orphans = true;
+  env.ring_doorbell();
+  start = env.now();
+  // the reads behind the held one on its ID time out as well
+  uint32_t halted = 0;
+  while (env.running() && (halted & (kStatusHalted | kStatusBusy)) != kStatusHalted && env.now() - start < 100000) {
+    env.idle(32);
+    halted = env.read(kRegStatus);
+  }
+  if (!env.report().check(env.mem.held_addresses.size() == held + 1 && (halted & kStatusHalted),
+                          "one read held until its time-out: STATUS 0x%x, %zu held", halted, env.mem.held_addresses.size() - held)) {
+    return;
+  }
+  std::printf("engine halted by the time-out with %u transactions orphaned\n", env.mem.outstanding());
+  uint64_t orphan = env.mem.held_addresses.back();
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == stuck.slot) script.injections.push_back({0, index_of(stuck, kOpLoad), kEvAxiTimeout, kUnitDma, orphan});
+    return script;
+  });
+  env.report().check_eq(env.results.back().status, kStatusEngineFault, "job with the timed-out read");
+  gemm_job(env, layout, 0x24004, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+
+  env.lite_gap = 0;
+  env.write(kRegCtrl, kCtrlEnable | kCtrlEngineReset);
+  env.model.engine_reset();
+  requested = env.lite_write_accept_cycle();
+  do {
+    status = env.read(kRegStatus);
+  } while (env.running() && (status & kStatusResetting) && env.now() - requested < 200000);
+  env.mem.release_held();
+  env.mem.hold_rules.clear();
+  uint64_t released = env.now();
+  start_register_traffic(env, kRegFaultSel, 0, kRegStatus);
+  while (env.lite_busy() && env.running()) env.cycle();
+  env.lite_gap = 3;
+  std::printf("orphan answered %" PRIu64 " cycles after the engine reset request, register access accepted after %" PRIu64
+              " more\n",
+              released - requested, env.lite_read_accept_cycle() - released);
+  env.report().check(!(env.last_read() & kStatusHalted), "HALTED after the engine reset (STATUS 0x%x)", env.last_read());
+  if (run_until(env, [&] { return env.mem.outstanding() == 0; }, 2000, "orphan response taken")) env.expect_orphans = false;
+  env.wait_idle(400000);
+  env.run_model();
+  env.report().check_eq(env.results.back().status, kStatusOk, "job after the orphan's engine reset");
+  finish_checks(env);
+}
+
+// Every fault kind at random places: logged with unit and address within
+// the bound of its cause, the port quiet within the bound of the log entry,
+// the retry and the next job bit-exact. The cause is the bit flip for ECC,
+// the last beat of the block for CRC, and the error beat or write response
+// at the port for SLVERR.
+void test_recovery(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  const unsigned placements = static_cast<unsigned>(plusarg_u64(env.context(), "placements", 4));
+  const char* names[] = {"ECC_DOUBLE", "CRC_MISMATCH", "RD_SLVERR", "WR_SLVERR"};
+  uint64_t worst_log[4] = {};
+  uint64_t worst_quiet[4] = {};
+  uint32_t tag = 0x25000;
+
+  for (unsigned round = 0; round < placements && env.running(); ++round) {
+    for (unsigned kind = 0; kind < 4 && env.running(); ++kind) {
+      unsigned seq = 16 + env.random().below(49);
+      Job job = gemm_job(env, layout, tag++, {make_gemm(env, seq, (2 + env.random().below(3)) * unit, (1 + env.random().below(3)) * unit)});
+      const PlacedGemm& placed = job.gemms[0];
+      uint64_t x = instr_memory(job.program[0]);
+      uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+      uint32_t faults = env.read(kRegFaultCount);
+      size_t windows = env.fault_windows.size();
+      size_t errors = env.mem.errors.size();
+      uint64_t cause = 0;
+      Injection injection;
+      injection.unit = kUnitDma;
+
+      if (kind == 0) {
+        env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+        env.ring_doorbell();
+        run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+        env.idle(100);
+        unsigned row = env.random().below(seq);
+        uint32_t word = placed.fields.x_addr + row * placed.fields.x_pitch + 8 * env.random().below(placed.gemm.k / 8);
+        rams.flip_double(word);
+        cause = env.now();
+        env.mem.hold_rules.clear();
+        env.mem.release_held();
+        injection = {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word};
+      } else if (kind == 1) {
+        unsigned blocks = placed.gemm.n / env.build.num_pe;
+        uint64_t size = block_bytes(env.build, placed.gemm.k);
+        uint64_t block = placed.weight_addr + size * env.random().below(blocks);
+        uint64_t corrupt = block + 32 + env.random().below(static_cast<uint32_t>(size - 32));
+        uint8_t clean = env.mem.memory.read8(corrupt);
+        env.mem.memory.write8(corrupt, clean ^ static_cast<uint8_t>(1u << env.random().below(8)));
+        env.ring_doorbell();
+        run_until(env, [&] { return env.fault_windows.size() > windows; }, 400000, "CRC mismatch posted");
+        // the retry fetches a clean block
+        env.mem.memory.write8(corrupt, clean);
+        std::vector<uint64_t> beats = env.mem.beat_cycles(block, block + size);
+        cause = 0;
+        for (uint64_t beat : beats) {
+          if (beat <= env.fault_windows.back().posted) cause = std::max(cause, beat);
+        }
+        env.report().check(beats.size() >= size / kBeatBytes, "corrupted block not fully delivered before its fault");
+        injection = {0, index_of(job, kOpGemm), kEvCrcMismatch, kUnitDma, block};
+      } else if (kind == 2) {
+        bool weights = env.random().chance(50);
+        uint64_t target = weights ? beat_inside(env, placed.weight_addr, placed.weight_bytes, 1) : beat_inside(env, x, x_bytes, 1);
+        int beat = env.random().chance(50) ? -1 : static_cast<int>(env.random().below(8));
+        env.mem.error_rules.push_back({false, target, target + kBeatBytes, weights ? 2 : 1, beat, 2, 1});
+        env.ring_doorbell();
+        injection = {0, index_of(job, weights ? kOpGemm : kOpLoad), kEvRdSlverr, kUnitDma, 0};
+      } else {
+        uint64_t target = beat_inside(env, placed.y_mem, y_bytes(placed), 1);
+        env.mem.error_rules.push_back({true, target, target + kBeatBytes, 3, -1, 2, 1});
+        env.ring_doorbell();
+        injection = {0, index_of(job, kOpStore), kEvWrSlverr, kUnitDma, 0};
+      }
+      env.wait_idle(600000);
+      env.mem.error_rules.clear();
+
+      if (kind >= 2) {
+        if (!env.report().check(env.mem.errors.size() == errors + 1, "%s: %zu error responses given", names[kind],
+                                env.mem.errors.size() - errors)) {
+          return;
+        }
+        cause = env.mem.errors[errors].cycle;
+        injection.address = env.mem.errors[errors].address;
+      }
+      if (!env.report().check(env.fault_windows.size() == windows + 1, "%s: fault interrupt seen %zu times", names[kind],
+                              env.fault_windows.size() - windows)) {
+        return;
+      }
+      const FaultWindow& window = env.fault_windows.back();
+      uint64_t logged = window.posted - cause;
+      uint64_t quiet = window.quiet - window.posted;
+      worst_log[kind] = std::max(worst_log[kind], logged);
+      worst_quiet[kind] = std::max(worst_quiet[kind], quiet);
+      std::printf("%s at 0x%" PRIx64 ": logged %" PRIu64 " cycles after its cause, port quiet %" PRIu64 " cycles later\n",
+                  names[kind], injection.address, logged, quiet);
+      env.report().check(logged <= kRecoveryBound, "%s logged %" PRIu64 " cycles after its cause", names[kind], logged);
+      expect_entries(env, faults, {{injection.code, injection.unit, injection.address, false, 1, job.tag}}, names[kind]);
+
+      gemm_job(env, layout, tag++, {make_gemm(env, 16, 2 * unit, unit)});
+      env.ring_doorbell();
+      env.wait_idle(400000);
+      size_t first = env.results.size();
+      env.run_model([&](unsigned slot) {
+        JobScript script;
+        if (slot == job.slot) script.injections.push_back(injection);
+        return script;
+      });
+      if (env.results.size() == first + 2) {
+        env.report().check_eq(env.results[first].status, kStatusOk, "retried job status");
+        env.report().check_eq(env.results[first].retries, 1, "retries of the faulted job");
+        env.report().check_eq(env.results[first + 1].status, kStatusOk, "status of the job after it");
+      }
+      env.compare_memory(names[kind]);
+      check_counters(env);
+      env.check_quiet();
+    }
+  }
+  std::printf("recovery, worst of %u placements: log delay from the cause, then port quiet from the log entry (bound %" PRIu64 ")\n",
+              placements, kRecoveryBound);
+  for (unsigned kind = 0; kind < 4; ++kind) {
+    std::printf("  %-12s logged within %4" PRIu64 " cycles, quiet within %4" PRIu64 " cycles\n", names[kind], worst_log[kind],
+                worst_quiet[kind]);
+  }
+  check_windows(env, kRecoveryBound);
+}
+
+// Double-bit errors planted in every word of a GEMM's last output row just
+// before the GEMM, with END or BOUNDARY right after it. A whole-word write
+// may replace such a word unread. If the design reads one, the fault must
+// come before END or BOUNDARY lets the job on: logged as primary, retried
+// from a checkpoint before the GEMM, and the output bit-exact.
+void late_fault(Env& env, bool boundary) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(64))) return;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  unsigned seq = 16 + env.random().below(49);
+  GemmCase c = make_gemm(env, seq, 2 * unit, 2 * unit);
+  std::vector<Instr> program;
+  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase,
+                                 program, false);
+  placed.y_pitch_mem = placed.fields.y_pitch;
+  placed.y_mem = layout.outputs.take(y_bytes(placed));
+  Instr store = instr_store(placed.y_mem, placed.fields.y_addr, placed.fields.y_pitch, seq, placed.fields.y_pitch,
+                            placed.fields.y_pitch);
+  if (boundary) {
+    program.push_back(instr_boundary());
+    program.push_back(store);
+  }
+  program.push_back(instr_end());
+  Job job = queue_program(env, layout, 0x26000, seq, program);
+  job.gemms.push_back(placed);
+  Job reader;
+  if (!boundary) reader = queue_program(env, layout, 0x26001, seq, {store, instr_end()});
+
+  uint64_t x = instr_memory(program[0]);
+  uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+  env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  uint32_t busy = env.read(kRegArrayBusy);
+  env.ring_doorbell();
+  run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+  env.idle(100);
+  // one word of the last row's last N-tile, the GEMM's last write
+  std::set<uint32_t> planted;
+  uint32_t last_row = placed.fields.y_addr + (seq - 1) * placed.fields.y_pitch;
+  unsigned tile_words = std::max(1u, env.build.num_pe / 8);
+  uint32_t word = last_row + c.n - 8 * tile_words + 8 * env.random().below(tile_words);
+  rams.flip_double(word);
+  planted.insert(word);
+  std::printf("double-bit error planted at 0x%05x, the last output row starts at 0x%05x\n", word, last_row);
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  env.wait_idle(600000);
+  uint32_t rows = env.read(kRegArrayBusy) - busy;
+
+  std::vector<FaultEntry> log = entries_since(env, faults);
+  std::vector<FaultEntry> found;
+  for (const FaultEntry& entry : log) {
+    print_entry(entry);
+    if (entry.code == kEvEccDouble && planted.count(static_cast<uint32_t>(entry.address))) found.push_back(entry);
+    env.report().check(entry.code == kEvEccDouble && planted.count(static_cast<uint32_t>(entry.address)),
+                       "fault 0x%02x at 0x%" PRIx64 " is none of the planted errors", entry.code, entry.address);
+  }
+  uint64_t gemm_rows = static_cast<uint64_t>(seq) * (c.k / env.build.pe_mults) * (c.n / env.build.num_pe);
+  JobScript script;
+  if (found.empty()) {
+    std::printf("no planted error was read: the GEMM wrote its last row in whole words\n");
+    env.report().check_eq(rows, gemm_rows, "ARRAY_BUSY of one GEMM");
+  } else {
+    const FaultEntry& first = found.front();
+    env.report().check(!first.secondary && first.attempt == 1 && first.job == job.tag,
+                       "a double-bit error found by the GEMM's write passed %s: secondary %d attempt %u job 0x%x",
+                       boundary ? "BOUNDARY" : "END", first.secondary, first.attempt, first.job);
+    env.report().check(first.unit == kUnitSpad || first.unit == kUnitRequant,
+                       "double-bit error of a write logged by unit %u, not the scratchpad or the requantizer", first.unit);
+    env.report().check(rows > gemm_rows && rows <= 2 * gemm_rows,
+                       "ARRAY_BUSY rose by %u, the GEMM has %" PRIu64 " rows and must run again after the fault", rows, gemm_rows);
+    script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, first.unit, first.address});
+    std::printf("%zu planted errors read, the first at 0x%" PRIx64 " by unit %u\n", found.size(), first.address, first.unit);
+  }
+  env.run_model([&](unsigned slot) { return slot == job.slot ? script : JobScript(); });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  finish_checks(env);
+}
+
+void test_late_end(Env& env) { late_fault(env, false); }
+
+void test_late_boundary(Env& env) { late_fault(env, true); }
+
+// An abort while the descriptor or the mask is being fetched, by software or
+// by the watchdog, a job-fatal event of the error manager: the aborted
+// attempt never starts its steps.
+void fetch_abort(Env& env, bool watchdog) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  std::map<unsigned, JobScript> scripts;
+  uint32_t tag = 0x27000;
+
+  auto run_phase = [&](bool mask) {
+    Job job = gemm_job(env, layout, tag++, {make_gemm(env, 16, 2 * unit, 2 * unit)});
+    uint64_t slot = env.slot_address(job.slot);
+    uint64_t low = mask ? job.mask : slot;
+    uint64_t high = mask ? job.mask + 64 : slot + 32;
+    env.mem.hold_rules.push_back({false, low, high, 0, 1});
+    size_t held = env.mem.held_addresses.size();
+    size_t windows = env.fault_windows.size();
+    uint32_t faults = env.read(kRegFaultCount);
+    uint32_t records = env.read(kRegJobsDone);
+    const char* what = mask ? (watchdog ? "watchdog during the mask fetch" : "software abort during the mask fetch")
+                            : (watchdog ? "watchdog during the descriptor fetch" : "software abort during the descriptor fetch");
+    if (watchdog) env.write(kRegWatchdog, 300);
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.held_addresses.size() > held; }, 100000, "fetch held")) return;
+    if (watchdog) {
+      if (!run_until(env, [&] { return env.fault_windows.size() > windows; }, 5000, "watchdog fault posted")) return;
+      env.write(kRegWatchdog, 0);
+    } else {
+      env.idle(env.random().below(50));
+      env.report().check(env.read(kRegStatus) & kStatusBusy, "%s: BUSY clear during the fetch", what);
+      env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+    }
+    env.idle(50 + env.random().below(200));
+    env.report().check(env.read(kRegStatus) & kStatusBusy, "%s: the job retired with its fetch outstanding", what);
+    uint64_t released = env.now();
+    env.mem.release_held();
+    env.mem.hold_rules.clear();
+    env.wait_idle(100000);
+    env.report().check_eq(env.read(kRegJobsDone) - records, 1, "jobs retired");
+
+    // A program fetch may run beside the mask fetch, so behind a held mask
+    // only the steps' own reads show that the job started.
+    std::vector<uint64_t> started;
+    if (mask) {
+      const PlacedGemm& placed = job.gemms[0];
+      uint64_t x = instr_memory(job.program[0]);
+      started = env.mem.beat_cycles(x, x + static_cast<uint64_t>(job.seq) * placed.fields.x_pitch);
+      std::vector<uint64_t> weights = env.mem.beat_cycles(placed.weight_addr, placed.weight_addr + placed.weight_bytes);
+      started.insert(started.end(), weights.begin(), weights.end());
+    } else {
+      started = env.mem.beat_cycles(job.prog, job.prog_end());
+      std::vector<uint64_t> mask_beats = env.mem.beat_cycles(job.mask, job.mask + 64);
+      started.insert(started.end(), mask_beats.begin(), mask_beats.end());
+    }
+    std::vector<uint64_t> fetched = env.mem.beat_cycles(low, high);
+    if (watchdog) {
+      uint64_t restart = windows < env.fault_windows.size() ? env.fault_windows[windows].quiet : 0;
+      env.report().check(restart > released, "%s: the drain ended before the held fetch was answered", what);
+      for (uint64_t beat : started) {
+        env.report().check(beat > restart, "%s: read at %" PRIu64 " for the job before its retry at %" PRIu64, what, beat, restart);
+      }
+      bool fetched_again = false;
+      for (uint64_t beat : fetched) fetched_again = fetched_again || beat > restart;
+      env.report().check(fetched_again, "%s: the retry did not fetch again", what);
+      expect_entries(env, faults, {{kEvWatchdog, kUnitErrmgr, 0, false, 1, mask ? job.tag : 0}}, what);
+      scripts[job.slot].injections.push_back({0, -1, kEvWatchdog, kUnitErrmgr, 0});
+    } else {
+      env.report().check(started.empty(), "%s: %zu beats read for the steps of the aborted job", what, started.size());
+      env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a software abort");
+      uint32_t record = env.mem.memory.read32(slot + kRecordOffset);
+      env.report().check_eq(record, 0x80000000u | kStatusAborted, "record of the job aborted during its fetch");
+      if (!mask) {
+        // the descriptor's data was dropped, so its tag may not be known
+        uint32_t recorded = env.mem.memory.read32(slot + kRecordOffset + 4);
+        env.report().check(recorded == job.tag || recorded == 0, "%s: record tag 0x%x", what, recorded);
+        env.model.dont_care.fill(slot + kRecordOffset + 4, 1, 4);
+      }
+      scripts[job.slot].abort_attempt = 0;
+    }
+    env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the phase");
+    env.run_model([&](unsigned s) { return scripts.count(s) ? scripts[s] : JobScript(); });
+    env.report().check_eq(env.results.back().status, watchdog ? kStatusOk : kStatusAborted, what);
+    check_counters(env);
+  };
+
+  run_phase(false);
+  if (env.read(kRegJobsDone) == env.model.jobs_done()) run_phase(true);
+
+  gemm_job(env, layout, tag++, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(100000);
+  env.run_model();
+  env.report().check_eq(env.results.back().status, kStatusOk, "job after the aborted fetches");
+  env.compare_memory();
+  check_counters(env);
+  env.check_quiet();
+}
+
+void test_fetch_abort(Env& env) { fetch_abort(env, false); }
+
+void test_fetch_watchdog(Env& env) { fetch_abort(env, true); }
+
+// Two read bursts return SLVERR on their last beats in consecutive cycles,
+// the last transactions of a drain, so their events are still in the DMA
+// when the port goes quiet.
+void test_drain_events(Env& env) {
+  bring_up(env);
+  Layout layout;
+  std::map<unsigned, JobScript> scripts;
+  uint32_t tag = 0x28000;
+  for (unsigned round = 0; round < 3 && env.running(); ++round) {
+    // rows of one beat, each its own burst, and the two late rows last, so
+    // that the LOAD fits the 32 reads the DMA keeps outstanding
+    unsigned row_first = 2 + env.random().below(8);
+    unsigned row_late = row_first + 4 + env.random().below(12);
+    const unsigned rows = row_late + 2;
+    std::vector<uint8_t> data(rows * 64);
+    for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+    uint64_t source = layout.inputs.take(data.size());
+    env.poke(source, data.data(), data.size());
+    uint64_t target = layout.outputs.take(rows * 32);
+    uint32_t spad = kSpadActBase + 0x1000 * round;
+    Job job = queue_program(env, layout, tag++, 16,
+                            {instr_load(source, spad, 32, rows, 64, 32), instr_store(target, spad, 32, rows, 32, 32),
+                             instr_end()});
+    uint64_t first = source + 64 * row_first;
+    uint64_t late = source + 64 * row_late;
+    env.mem.error_rules.push_back({false, first, first + 32, 1, -1, 2, 1});
+    env.mem.error_rules.push_back({false, late, late + 64 + 32, 1, -1, 2, 2});
+    env.mem.hold_rules.push_back({false, first, first + 32, 1, 1});
+    env.mem.hold_rules.push_back({false, late, late + 64 + 32, 1, 2});
+    size_t held = env.mem.held_addresses.size();
+    size_t windows = env.fault_windows.size();
+    size_t errors = env.mem.errors.size();
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.held_addresses.size() >= held + 3; }, 100000, "three rows held")) return;
+    env.mem.release_held(false, first, first + 1);
+    if (!run_until(env, [&] { return env.fault_windows.size() > windows; }, 20000, "first error posted")) return;
+    if (!run_until(env, [&] { return env.mem.outstanding() == 2; }, 20000, "the drain down to the two held rows")) return;
+    env.idle(env.random().below(30));
+    MemSettings normal = env.mem.settings;
+    env.mem.settings.r_gap = 0;
+    env.mem.release_held();
+    env.mem.hold_rules.clear();
+    run_until(env, [&] { return env.mem.outstanding() == 0; }, 2000, "held rows answered");
+    env.mem.settings = normal;
+    env.wait_idle(200000);
+
+    if (!env.report().check(env.mem.errors.size() == errors + 3, "%zu error responses given, expected 3",
+                            env.mem.errors.size() - errors)) {
+      return;
+    }
+    uint64_t gap = env.mem.errors[errors + 2].cycle - env.mem.errors[errors + 1].cycle;
+    std::printf("round %u: last two SLVERR beats %" PRIu64 " cycle(s) apart, %" PRIu64 " cycles after the first error\n", round,
+                gap, env.mem.errors[errors + 1].cycle - env.mem.errors[errors].cycle);
+    env.report().check_eq(gap, 1, "cycles between the two SLVERR beats of the drain");
+    expect_entries(env, faults,
+                   {{kEvRdSlverr, kUnitDma, env.mem.errors[errors].address, false, 1, job.tag},
+                    {kEvRdSlverr, kUnitDma, env.mem.errors[errors + 1].address, true, 1, job.tag},
+                    {kEvRdSlverr, kUnitDma, env.mem.errors[errors + 2].address, true, 1, job.tag}},
+                   "SLVERR events at the end of a drain");
+    scripts[job.slot].injections.push_back({0, 0, kEvRdSlverr, kUnitDma, env.mem.errors[errors].address});
+  }
+  unsigned unit = gemm_unit(env.build);
+  gemm_job(env, layout, tag++, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model([&](unsigned slot) { return scripts.count(slot) ? scripts[slot] : JobScript(); });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  for (size_t i = 0; i + 1 < env.results.size(); ++i) env.report().check_eq(env.results[i].retries, 1, "retries");
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+// SLVERR on a descriptor and on a mask: the retry reads the same slot again
+// and never reruns the previous job's program.
+void test_fetch_retry(Env& env) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  Job first = gemm_job(env, layout, 0x29000, {make_gemm(env, 16, 2 * unit, 2 * unit)});
+  Job desc_error = gemm_job(env, layout, 0x29001, {make_gemm(env, 24, 2 * unit, unit)});
+  Job mask_error = gemm_job(env, layout, 0x29002, {make_gemm(env, 16, unit, 2 * unit)});
+  Job last = gemm_job(env, layout, 0x29003, {make_gemm(env, 16, 2 * unit, unit)});
+  uint64_t slot = env.slot_address(desc_error.slot);
+  env.mem.error_rules.push_back({false, slot, slot + 32, 0, static_cast<int>(env.random().below(2)) - 1, 2, 1});
+  env.mem.error_rules.push_back({false, mask_error.mask, mask_error.mask + 64, 0, -1, 2, 1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  env.wait_idle(800000);
+
+  if (!env.report().check(env.mem.errors.size() == 2, "%zu error responses given, expected 2", env.mem.errors.size())) return;
+  expect_entries(env, faults,
+                 {{kEvRdSlverr, kUnitDma, env.mem.errors[0].address, false, 1, 0},
+                  {kEvRdSlverr, kUnitDma, env.mem.errors[1].address, false, 1, mask_error.tag}},
+                 "SLVERR on a descriptor, then on a mask");
+  if (env.report().check(!env.record_responses.empty(), "no record written")) {
+    uint64_t retired = env.record_responses.front();
+    for (uint64_t beat : env.mem.beat_cycles(first.prog, first.prog_end())) {
+      env.report().check(beat < retired, "first job's program read at %" PRIu64 ", after it retired at %" PRIu64, beat, retired);
+    }
+    const PlacedGemm& output = first.gemms[0];
+    for (const WriteAddress& write : env.writes) {
+      bool into = write.address >= output.y_mem && write.address < output.y_mem + y_bytes(output);
+      env.report().check(!(into && write.cycle > retired), "first job's output written again at %" PRIu64, write.cycle);
+    }
+  }
+  env.report().check(env.mem.beat_cycles(slot, slot + 32).size() >= 2, "the failed descriptor was not read again");
+  env.run_model([&](unsigned s) {
+    JobScript script;
+    if (s == desc_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+    if (s == mask_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[1].address});
+    return script;
+  });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  env.report().check_eq(env.results.at(1).retries, 1, "retries after the descriptor error");
+  env.report().check_eq(env.results.at(2).retries, 1, "retries after the mask error");
+  env.compare_memory();
+  check_counters(env);
+  env.check_quiet();
+  check_windows(env, kRecoveryBound);
+  (void)last;
+}
+
+// Single-bit errors planted in the scratchpad and the parameter store while
+// jobs run never change an output, and ECC_CORR counts at least those in
+// words that are read before they are written again.
+void test_ecc_single_random(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  std::vector<uint8_t> table = gelu_table();
+  uint64_t gelu = layout.inputs.take(256);
+  env.poke(gelu, table.data(), table.size());
+  std::set<uint32_t> flipped;
+  uint32_t sure = 0;
+  uint32_t corrected = env.read(kRegEccCorr);
+  uint32_t faults = env.read(kRegFaultCount);
+
+  auto random_word = [&]() -> uint32_t {
+    if (env.random().chance(15)) return kSpadParamBase + 8 * env.random().below(kParamBytes / 8);
+    uint32_t group = env.random().below(8);
+    return (group << 17) | (env.random().below(env.build.spad_depth) << 6) | (env.random().below(8) << 3);
+  };
+  auto flip_new = [&](uint32_t word) {
+    if (flipped.count(word)) return false;
+    flipped.insert(word);
+    rams.flip_single(word);
+    return true;
+  };
+
+  const unsigned jobs = static_cast<unsigned>(plusarg_u64(env.context(), "jobs", 12));
+  for (unsigned n = 0; n < jobs && env.running(); ++n) {
+    unsigned seq = 16 + env.random().below(49);
+    // The weights are held back until X is in, so they stay well below the
+    // 32 reads the DMA keeps outstanding, and a BOUNDARY keeps their fetch
+    // behind the LOAD.
+    GemmCase c = random_gemm(env.random(), seq, (2 + env.random().below(3)) * unit, (1 + env.random().below(3)) * unit,
+                             n % 2 == 1, n % 6 == 2);
+    c.blocks_per_stage = 1 + env.random().below(2);
+    std::vector<Instr> program = {instr_load_param(gelu, kParamGelu, 256)};
+    uint32_t base = kSpadActBase + 0x20000 * env.random().below(3);
+    PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, base, program);
+    program.insert(program.end() - 2, instr_boundary());
+    program.push_back(instr_end());
+    Job job = queue_program(env, layout, 0x2a000 + n, seq, program);
+    job.gemms.push_back(placed);
+
+    // flips in X between its LOAD and the GEMM are sure to be read
+    uint64_t x = instr_memory(program[1]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    env.ring_doorbell();
+    run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+    env.idle(100);
+    for (unsigned i = 0; i < 4; ++i) {
+      uint32_t word = placed.fields.x_addr + env.random().below(seq) * placed.fields.x_pitch + 8 * env.random().below(c.k / 8);
+      if (flip_new(word)) ++sure;
+    }
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+
+    // and anywhere at random while the job runs
+    uint64_t start = env.now();
+    while (env.running() && env.now() - start < 400000) {
+      env.idle(20 + env.random().below(200));
+      flip_new(random_word());
+      if (!(env.read(kRegStatus) & kStatusBusy) && env.read(kRegRingHead) == env.tail()) break;
+    }
+    env.wait_idle(400000);
+    std::printf("job %u: L %u K %u N %u, %zu single-bit errors planted so far, cycle %" PRIu64 "\n", n, seq, c.k, c.n,
+                flipped.size(), env.now());
+    std::fflush(stdout);
+  }
+  // the scrubber has time to pass the parameter store
+  env.idle(20000);
+
+  env.run_model();
+  for (const auto& result : env.results) {
+    env.report().check_eq(result.status, kStatusOk, "job status");
+    env.report().check_eq(result.retries, 0, "retries");
+  }
+  uint32_t counted = env.read(kRegEccCorr) - corrected;
+  uint32_t last = env.read(kRegEccAddr);
+  std::printf("%zu single-bit errors planted, %u of them in X before its GEMM; ECC_CORR rose by %u, ECC_ADDR 0x%05x\n",
+              flipped.size(), sure, counted, last);
+  env.report().check(counted >= sure, "ECC_CORR rose by %u, below the %u errors sure to be read", counted, sure);
+  env.report().check(flipped.count(last & ~7u), "ECC_ADDR 0x%x is not a planted error", last);
+  env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after single-bit errors only");
+  finish_checks(env);
+}
+
+// A GEMM that reads nothing of a long LOAD starts while the LOAD's reads are
+// still outstanding.
+void test_load_overlap(Env& env) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  env.lite_gap = 0;
+  unsigned unit = gemm_unit(env.build);
+  GemmCase c = make_gemm(env, 64, 2 * unit, 4 * unit);
+  std::vector<Instr> program;
+  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program, false);
+  const unsigned rows = 256, row_bytes = 512;
+  std::vector<uint8_t> data(rows * row_bytes);
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t source = layout.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  uint64_t target = layout.outputs.take(data.size());
+  uint32_t spad = 0xc0000;
+  program.insert(program.begin() + 1, instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes));
+  placed.y_pitch_mem = placed.fields.y_pitch;
+  placed.y_mem = layout.outputs.take(y_bytes(placed));
+  program.push_back(instr_store(placed.y_mem, placed.fields.y_addr, placed.fields.y_pitch, c.seq, placed.fields.y_pitch,
+                                placed.fields.y_pitch));
+  program.push_back(instr_store(target, spad, row_bytes, rows, row_bytes, row_bytes));
+  program.push_back(instr_end());
+  queue_program(env, layout, 0x2b000, c.seq, program);
+
+  uint32_t busy = env.read(kRegArrayBusy);
+  env.ring_doorbell();
+  uint64_t started = 0;
+  uint64_t start = env.now();
+  while (env.running() && env.now() - start < 400000) {
+    uint32_t value = env.read(kRegArrayBusy);
+    if (value != busy) {
+      started = env.now();
+      break;
+    }
+  }
+  env.wait_idle(800000);
+  std::vector<uint64_t> beats = env.mem.beat_cycles(source, source + data.size());
+  uint64_t load_first = beats.empty() ? 0 : beats.front();
+  uint64_t load_last = beats.empty() ? 0 : beats.back();
+  std::printf("long LOAD read from cycle %" PRIu64 " to %" PRIu64 ", ARRAY_BUSY seen rising by cycle %" PRIu64 "\n", load_first,
+              load_last, started);
+  env.report().check(beats.size() == data.size() / kBeatBytes, "long LOAD: %zu beats", beats.size());
+  env.report().check(started != 0 && started < load_last,
+                     "the GEMM did not start before the long LOAD's last read beat (array busy by %" PRIu64 ", last beat %" PRIu64 ")",
+                     started, load_last);
+  env.run_model();
+  env.report().check_eq(env.results.at(0).status, kStatusOk, "job status");
+  env.lite_gap = 3;
+  finish_checks(env);
+}
+
+}  // namespace
+
+void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
+  tests["ecc_prefetch"] = test_ecc_prefetch;
+  tests["slverr_drain"] = test_slverr_drain;
+  tests["rst_n_midjob"] = test_rst_n_traffic;
+  tests["engine_reset_midjob"] = test_engine_reset_traffic;
+  tests["recovery"] = test_recovery;
+  tests["late_end"] = test_late_end;
+  tests["late_boundary"] = test_late_boundary;
+  tests["fetch_abort"] = test_fetch_abort;
+  tests["fetch_watchdog"] = test_fetch_watchdog;
+  tests["drain_events"] = test_drain_events;
+  tests["fetch_retry"] = test_fetch_retry;
+  tests["ecc_single_random"] = test_ecc_single_random;
+  tests["load_overlap"] = test_load_overlap;
+}
+
+}  // namespace smn

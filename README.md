@@ -128,6 +128,14 @@ Each line is a failing test, a missed target or a feature not yet built.
   back while a descriptor is being fetched, so a job-fatal event from another
   unit during that fetch would let the job start under abort (an assertion
   watches for it).
+- `top_fetch_abort` and `top_fetch_watchdog` fail. A software abort or a
+  watchdog fault while a job's descriptor is being fetched does not stop the
+  job. After the descriptor arrives the block reads further for the job and
+  stays busy, and the job never retires. The cases with a held mask are not
+  reached.
+- `top_rst_n_midjob` fails. With a register access being answered,
+  `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
+  falls, where every ready and valid output must be low.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
