@@ -8,6 +8,9 @@ BUILD ?= build
 SIM ?= verilator
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+# COVERAGE=1 instruments the test builds for line and branch coverage,
+# which costs about four times the compile time of the top level
+COVERAGE ?= 0
 
 TOP := smn_npu_top
 SWEEPS := default pe8_m8_d256 pe16_m16_d1024 pe8_m32_d512 pe32_m8_d2048
@@ -16,6 +19,9 @@ MACROS := fakeram7_2048x39 fakeregfile_64x64
 RTL_LIST := rtl/smn_npu.f
 MODEL_LIST := rtl/smn_models.f
 CHECKER_LIST := rtl/smn_checkers.f
+# units that are built and tested but not placed in the top level yet, read
+# by lint so that their bound checkers find their modules
+UNPLACED_LISTS := rtl/smn_softmax.f rtl/smn_layernorm.f
 WAIVERS := rtl/lint/verilator.vlt
 MODEL_FILES = $(filter %.v %.sv,$(shell sed 's://.*::' $(MODEL_LIST)))
 
@@ -29,7 +35,7 @@ SIM_COVERAGE_verilator := --coverage-line --coverage-user
 include tools/tools.mk
 
 VERILATE = $(SIM_VERILATE_$(SIM))
-SIM_COVERAGE = $(SIM_COVERAGE_$(SIM))
+SIM_COVERAGE = $(if $(filter 1,$(COVERAGE)),$(SIM_COVERAGE_$(SIM)))
 
 .PHONY: all lint test elab mutants clean FORCE
 all: lint test elab
@@ -45,7 +51,7 @@ lint: $(LINT_TARGETS) lint-lists lint-waivers
 $(addprefix lint-verilator-,$(SWEEPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@if $(VERILATOR) $(LINT_FLAGS) --Mdir $(BUILD)/lint/verilator_$* $(WAIVERS) \
-	    -f rtl/build_$*.f -f $(MODEL_LIST) -f $(CHECKER_LIST) \
+	    -f rtl/build_$*.f $(addprefix -f ,$(UNPLACED_LISTS)) -f $(MODEL_LIST) -f $(CHECKER_LIST) \
 	    > $(BUILD)/lint/verilator_$*.log 2>&1; then \
 	  echo "lint: verilator $* clean"; \
 	else \
@@ -56,7 +62,7 @@ $(addprefix lint-verilator-,$(SWEEPS)): lint-verilator-%:
 $(addprefix lint-slang-,$(SWEEPS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@if $(SLANG) -Werror --error-limit=100 \
-	    -f rtl/build_$*.f -f $(MODEL_LIST) -f $(CHECKER_LIST) \
+	    -f rtl/build_$*.f $(addprefix -f ,$(UNPLACED_LISTS)) -f $(MODEL_LIST) -f $(CHECKER_LIST) \
 	    > $(BUILD)/lint/slang_$*.log 2>&1; then \
 	  echo "lint: slang $* clean"; \
 	else \
