@@ -282,7 +282,8 @@ const RegisterValue kResetValues[] = {
     {kRegJobCycles, 0, "JOB_CYCLES"},     {kRegFaultCount, 0, "FAULT_COUNT"},
     {kRegFaultSel, 0, "FAULT_SEL"},       {kRegFaultInfo, 0, "FAULT_INFO"},
     {kRegFaultAddrLo, 0, "FAULT_ADDR_LO"}, {kRegFaultAddrHi, 0, "FAULT_ADDR_HI"},
-    {kRegFaultJob, 0, "FAULT_JOB"},
+    {kRegFaultJob, 0, "FAULT_JOB"},       {0x098, 0, "FAULT_ACK"},
+    {0x09c, 0, "FAULT_LOST"},             {0x0a0, 0, "FAULT_DROPPED"},
 };
 
 // two steps that keep reads and writes in flight together
@@ -553,6 +554,8 @@ void test_recovery(Env& env) {
         uint32_t word = placed.fields.x_addr + row * placed.fields.x_pitch + 8 * env.random().below(placed.gemm.k / 8);
         rams.flip_double(word);
         cause = env.now();
+        std::printf("double-bit error planted in X at 0x%05x, cycle %" PRIu64 "\n", word, cause);
+        std::fflush(stdout);
         env.mem.hold_rules.clear();
         env.mem.release_held();
         injection = {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word};
@@ -954,6 +957,58 @@ void test_fetch_retry(Env& env) {
   (void)last;
 }
 
+// Descriptor and mask reads that fail on every attempt: the job retires
+// FAILED with its record in its own slot, the head advances and its program
+// is never read.
+void test_fetch_fail(Env& env) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  gemm_job(env, layout, 0x2e000, {make_gemm(env, 16, 2 * unit, 2 * unit)});
+  Job desc_error = gemm_job(env, layout, 0x2e001, {make_gemm(env, 24, 2 * unit, unit)});
+  Job mask_error = gemm_job(env, layout, 0x2e002, {make_gemm(env, 16, unit, 2 * unit)});
+  gemm_job(env, layout, 0x2e003, {make_gemm(env, 16, 2 * unit, unit)});
+  uint64_t slot = env.slot_address(desc_error.slot);
+  env.mem.error_rules.push_back({false, slot, slot + 32, 0, -1, 2, -1});
+  env.mem.error_rules.push_back({false, mask_error.mask, mask_error.mask + 64, 0, -1, 2, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  env.wait_idle(800000);
+  env.mem.error_rules.clear();
+
+  if (!env.report().check(env.mem.errors.size() == 6, "%zu error responses given, expected 3 a job", env.mem.errors.size())) return;
+  std::vector<Expected> wanted;
+  for (unsigned attempt = 1; attempt <= 3; ++attempt) wanted.push_back({kEvRdSlverr, kUnitDma, env.mem.errors[0].address, false, static_cast<uint8_t>(attempt), 0});
+  for (unsigned attempt = 1; attempt <= 3; ++attempt) {
+    wanted.push_back({kEvRdSlverr, kUnitDma, env.mem.errors[3].address, false, static_cast<uint8_t>(attempt), mask_error.tag});
+  }
+  expect_entries(env, faults, wanted, "persistent SLVERR on a descriptor, then on a mask");
+  for (const Job* job : {&desc_error, &mask_error}) {
+    env.report().check(env.mem.beat_cycles(job->prog, job->prog_end()).empty(), "program of job 0x%x read", job->tag);
+  }
+  // the failed descriptor's tag was never read
+  uint64_t record = slot + kRecordOffset;
+  uint32_t tag = env.mem.memory.read32(record + 4);
+  env.report().check(tag == desc_error.tag || tag == 0, "record tag 0x%x of the job whose descriptor never arrived", tag);
+  env.model.dont_care.fill(record + 4, 1, 4);
+
+  env.run_model([&](unsigned s) {
+    JobScript script;
+    for (unsigned attempt = 0; attempt < 3; ++attempt) {
+      if (s == desc_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+      if (s == mask_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[3].address});
+    }
+    return script;
+  });
+  const uint8_t expected[] = {kStatusOk, kStatusFailed, kStatusFailed, kStatusOk};
+  for (size_t i = 0; i < env.results.size() && i < 4; ++i) env.report().check_eq(env.results[i].status, expected[i], "job status");
+  env.compare_memory();
+  check_counters(env);
+  env.check_quiet();
+  check_windows(env, kRecoveryBound);
+}
+
 // Single-bit errors planted in the scratchpad and the parameter store while
 // jobs run never change an output, and ECC_CORR counts at least those in
 // words that are read before they are written again.
@@ -1099,6 +1154,211 @@ void test_load_overlap(Env& env) {
   finish_checks(env);
 }
 
+constexpr uint32_t kRegFaultAck = 0x098;
+constexpr uint32_t kRegFaultLost = 0x09c;
+constexpr uint32_t kRegFaultDropped = 0x0a0;
+
+// reads the entries logged since acked and acknowledges them
+void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
+  uint32_t count = env.read(kRegFaultCount);
+  if (count == acked) return;
+  uint32_t first = count - acked > 16 ? count - 16 : acked;
+  for (uint32_t n = first; n != count; ++n) seen.push_back(env.read_fault(n));
+  env.write(kRegFaultAck, count);
+  acked = count;
+}
+
+// Double-bit errors in every word of one K chunk of an X row, which the
+// array reads at once, while the scrubber meets double-bit errors planted in
+// the free part of the parameter store. Each X word is logged once or counted
+// in FAULT_DROPPED, each parameter word is logged by the scrubber, and
+// software that acknowledges the log as it reads it loses nothing.
+void test_fault_accounting(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  std::vector<uint8_t> zeros(kParamBytes - kParamFree, 0);
+  uint64_t blank = layout.inputs.take(zeros.size());
+  env.poke(blank, zeros.data(), zeros.size());
+  uint32_t acked = env.read(kRegFaultCount);
+  env.write(kRegFaultAck, acked);
+  uint32_t lost = env.read(kRegFaultLost);
+  uint32_t dropped = env.read(kRegFaultDropped);
+  std::vector<FaultEntry> seen;
+
+  for (unsigned round = 0; round < 3 && env.running(); ++round) {
+    unsigned seq = 16 + env.random().below(32);
+    Job job = gemm_job(env, layout, 0x2c000 + round, {make_gemm(env, seq, 2 * unit, unit)});
+    const PlacedGemm& placed = job.gemms[0];
+    uint64_t x = instr_memory(job.program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    size_t first_seen = seen.size();
+    uint32_t dropped_before = env.read(kRegFaultDropped);
+    env.ring_doorbell();
+    run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+    env.idle(100);
+
+    std::set<uint32_t> x_words;
+    uint32_t row = placed.fields.x_addr + env.random().below(seq) * placed.fields.x_pitch;
+    for (unsigned byte = 0; byte < env.build.pe_mults; byte += 8) x_words.insert(row + byte);
+    std::set<uint32_t> param_words;
+    while (param_words.size() < 4) param_words.insert(kParamFree + 8 * env.random().below((kParamBytes - kParamFree) / 8));
+    for (uint32_t word : x_words) rams.flip_double(word);
+    for (uint32_t offset : param_words) rams.flip_double(kSpadParamBase + offset);
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+
+    auto scrubbed = [&](uint32_t offset) {
+      for (size_t i = first_seen; i < seen.size(); ++i) {
+        if (seen[i].code == kEvScrubDouble && (seen[i].address == offset || seen[i].address == kSpadParamBase + offset)) return true;
+      }
+      return false;
+    };
+    uint64_t start = env.now();
+    while (env.running() && env.now() - start < 300000) {
+      env.idle(64);
+      take_log(env, acked, seen);
+      bool all = true;
+      for (uint32_t offset : param_words) all = all && scrubbed(offset);
+      if (all && !(env.read(kRegStatus) & kStatusBusy) && env.read(kRegRingHead) == env.tail()) break;
+    }
+    take_log(env, acked, seen);
+
+    // the parameter words are replaced before the next round
+    queue_program(env, layout, 0x2c100 + round, 8, {instr_load_param(blank, kParamFree, static_cast<unsigned>(zeros.size())), instr_end()});
+    env.ring_doorbell();
+    env.wait_idle(200000);
+    env.idle(200);
+    take_log(env, acked, seen);
+
+    std::map<uint32_t, unsigned> x_logged;
+    const FaultEntry* first = nullptr;
+    for (size_t i = first_seen; i < seen.size(); ++i) {
+      const FaultEntry& entry = seen[i];
+      bool x_word = entry.code == kEvEccDouble && x_words.count(static_cast<uint32_t>(entry.address));
+      bool param_word = entry.code == kEvScrubDouble &&
+                        (param_words.count(static_cast<uint32_t>(entry.address)) ||
+                         (entry.address >= kSpadParamBase && param_words.count(static_cast<uint32_t>(entry.address - kSpadParamBase))));
+      if (!env.report().check(x_word || param_word, "round %u: entry none of the planted errors", round)) print_entry(entry);
+      if (x_word) {
+        ++x_logged[static_cast<uint32_t>(entry.address)];
+        env.report().check(entry.unit == kUnitArray && entry.attempt == 1 && entry.job == job.tag,
+                           "round %u: X error at 0x%" PRIx64 " logged by unit %u, attempt %u, job 0x%x", round, entry.address,
+                           entry.unit, entry.attempt, entry.job);
+      }
+      if (param_word) {
+        env.report().check(entry.unit == kUnitScrubber && entry.fault_class == 1, "round %u: scrubber entry unit %u class %u", round,
+                           entry.unit, entry.fault_class);
+      }
+      if (x_word && !entry.secondary && !first) first = &entry;
+    }
+    for (const auto& word : x_logged) {
+      env.report().check(word.second == 1, "round %u: X word 0x%x logged %u times", round, word.first, word.second);
+    }
+    uint32_t x_dropped = env.read(kRegFaultDropped) - dropped_before;
+    std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,
+                x_words.size(), x_logged.size(), x_dropped, param_words.size());
+    env.report().check_eq(x_logged.size() + x_dropped, x_words.size(), "X words logged or dropped");
+    for (uint32_t offset : param_words) env.report().check(scrubbed(offset), "round %u: parameter word 0x%x never logged", round, offset);
+    if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;
+
+    // The first fault of the record may be a scrubber entry that came first,
+    // so the record's fault fields are checked against the log here.
+    const FaultEntry* job_first = nullptr;
+    for (size_t i = first_seen; i < seen.size() && !job_first; ++i) {
+      if (seen[i].job == job.tag && !seen[i].secondary) job_first = &seen[i];
+    }
+    if (!job_first) return;
+    uint64_t record = env.slot_address(job.slot) + kRecordOffset;
+    uint32_t info = env.mem.memory.read32(record);
+    uint32_t want = 0x80000000u | kStatusOk | (1u << 8) | (static_cast<uint32_t>(job_first->code) << 16) |
+                    (static_cast<uint32_t>(job_first->unit) << 24) | (static_cast<uint32_t>(job_first->fault_class) << 28);
+    env.report().check_eq(info, want, "record word 0 of the job with the planted errors");
+    env.report().check_eq(env.mem.memory.read32(record + 0x10), static_cast<uint32_t>(job_first->address), "record fault address");
+    env.model.dont_care.fill(record, 1, 4);
+    env.model.dont_care.fill(record + 0x10, 1, 8);
+    uint32_t address = static_cast<uint32_t>(first->address);
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
+      return script;
+    });
+  }
+  uint32_t count = env.read(kRegFaultCount);
+  std::printf("%zu entries read, FAULT_COUNT %u, FAULT_LOST rose by %u, FAULT_DROPPED by %u\n", seen.size(), count,
+              env.read(kRegFaultLost) - lost, env.read(kRegFaultDropped) - dropped);
+  env.report().check_eq(env.read(kRegFaultLost) - lost, 0, "FAULT_LOST with every entry acknowledged in time");
+  env.report().check_eq(env.read(kRegFaultAck), acked, "FAULT_ACK reads back");
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  env.compare_memory();
+  env.check_quiet();
+}
+
+// The drain writes zero into a word whose double-bit error its attempt
+// reported, so a retry from a checkpoint after the word's LOAD meets a clean
+// word and succeeds with RETRY_LIMIT 1. The GEMM then reads zeros there.
+void test_error_rewrite(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  env.write(kRegRetryLimit, 1);
+  env.model.set_retry_limit(1);
+  unsigned unit = gemm_unit(env.build);
+  for (unsigned round = 0; round < 3 && env.running(); ++round) {
+    unsigned seq = 16 + env.random().below(32);
+    GemmCase c = make_gemm(env, seq, 2 * unit, (1 + env.random().below(2)) * unit);
+    std::vector<Instr> program;
+    PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c,
+                                   kSpadActBase + 0x20000 * round, program);
+    program.insert(program.begin() + 1, instr_boundary());
+    program.push_back(instr_end());
+    Job job = queue_program(env, layout, 0x2d000 + round, seq, program);
+    uint64_t x = instr_memory(program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+    env.idle(100);
+    unsigned row = env.random().below(seq);
+    unsigned column = 8 * env.random().below(c.k / 8);
+    uint32_t word = placed.fields.x_addr + row * placed.fields.x_pitch + column;
+    rams.flip_double(word);
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+    env.wait_idle(400000);
+    gemm_job(env, layout, 0x2d100 + round, {make_gemm(env, 16, 2 * unit, unit)});
+    env.ring_doorbell();
+    env.wait_idle(400000);
+
+    expect_entries(env, faults, {{kEvEccDouble, kUnitArray, word, false, 1, job.tag}}, "double-bit error in X behind a BOUNDARY");
+    // the model loads X with the rewritten word's zeros
+    uint64_t source = x + static_cast<uint64_t>(row) * placed.fields.x_pitch + column;
+    std::vector<uint8_t> cleared(8, 0);
+    env.model.memory.write(source, cleared.data(), cleared.size());
+    env.model.dont_care.fill(source, 1, 8);
+    size_t first = env.results.size();
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word});
+      return script;
+    });
+    if (env.results.size() == first + 2) {
+      env.report().check_eq(env.results[first].status, kStatusOk, "job retried after the rewrite");
+      env.report().check_eq(env.results[first].retries, 1, "retries");
+      env.report().check_eq(env.results[first + 1].status, kStatusOk, "job after it");
+    }
+  }
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
 }  // namespace
 
 void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
@@ -1113,8 +1373,11 @@ void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
   tests["fetch_watchdog"] = test_fetch_watchdog;
   tests["drain_events"] = test_drain_events;
   tests["fetch_retry"] = test_fetch_retry;
+  tests["fetch_fail"] = test_fetch_fail;
   tests["ecc_single_random"] = test_ecc_single_random;
   tests["load_overlap"] = test_load_overlap;
+  tests["fault_accounting"] = test_fault_accounting;
+  tests["error_rewrite"] = test_error_rewrite;
 }
 
 }  // namespace smn

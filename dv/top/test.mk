@@ -25,7 +25,7 @@ TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
 	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust
 FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recovery late_end late_boundary \
-	fetch_abort fetch_watchdog drain_events fetch_retry ecc_single_random load_overlap
+	fetch_abort fetch_watchdog drain_events fetch_retry fetch_fail ecc_single_random load_overlap fault_accounting error_rewrite
 TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
@@ -56,6 +56,10 @@ top_retry_exhaust_POST := $(GEMM_CHECK)
 SRAM_SCOPES := +sram_scopes=$(CURDIR)/dv/top/sram_scopes_default.txt
 $(foreach test,$(addprefix top_,$(TOP_CASES)) top_gemm_random_seed2,$(eval $(test)_ARGS += $(SRAM_SCOPES)))
 $(foreach case,$(FAULT_CASES),$(eval top_$(case)_ARGS += +case=$(case)))
+TESTS += top_recovery_seed11
+top_recovery_seed11_MODEL := top_default
+top_recovery_seed11_SEED := 11
+top_recovery_seed11_ARGS := +case=recovery $(SRAM_SCOPES)
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top

@@ -145,6 +145,17 @@ Each line is a failing test, a missed target or a feature not yet built.
 - `top_rst_n_midjob` fails. With a register access being answered,
   `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
   falls, where every ready and valid output must be low.
+- `top_error_rewrite` fails. The drain does not write zero into a word whose
+  double-bit error the attempt reported, so a retry from a checkpoint after
+  the word's LOAD meets the same error and the job retires `FAILED` with
+  `RETRY_LIMIT` 1. With seeds 3, 10 and 11 the scratchpad's `a_request_held`
+  assertion fires on port 1 when the error is found.
+- `top_recovery_seed11` fails. A double-bit error in a GEMM's X word (0x40378,
+  planted at cycle 30378) trips the scratchpad's `a_request_held` assertion
+  on port 1 at cycle 30480, before the fault is logged.
+- `top_fault_accounting` fails. Of four double-bit errors that the array
+  reads at once, one is logged and the others are neither logged nor counted,
+  and `FAULT_ACK`, `FAULT_LOST` and `FAULT_DROPPED` are not built.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
