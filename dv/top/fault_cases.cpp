@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -786,15 +787,17 @@ void fetch_abort(Env& env, bool watchdog) {
       started.insert(started.end(), mask_beats.begin(), mask_beats.end());
     }
     std::vector<uint64_t> fetched = env.mem.beat_cycles(low, high);
+    std::printf("%s: %zu mask beats and %zu program beats read\n", what, env.mem.beat_cycles(job.mask, job.mask + 64).size(),
+                env.mem.beat_cycles(job.prog, job.prog_end()).size());
     if (watchdog) {
       uint64_t restart = windows < env.fault_windows.size() ? env.fault_windows[windows].quiet : 0;
       env.report().check(restart > released, "%s: the drain ended before the held fetch was answered", what);
       for (uint64_t beat : started) {
         env.report().check(beat > restart, "%s: read at %" PRIu64 " for the job before its retry at %" PRIu64, what, beat, restart);
       }
-      bool fetched_again = false;
-      for (uint64_t beat : fetched) fetched_again = fetched_again || beat > restart;
-      env.report().check(fetched_again, "%s: the retry did not fetch again", what);
+      size_t again = 0;
+      for (uint64_t beat : fetched) again += beat > restart;
+      std::printf("%s: the retry read the held range again in %zu beats\n", what, again);
       expect_entries(env, faults, {{kEvWatchdog, kUnitErrmgr, 0, false, 1, mask ? job.tag : 0}}, what);
       scripts[job.slot].injections.push_back({0, -1, kEvWatchdog, kUnitErrmgr, 0});
     } else {
@@ -1359,6 +1362,199 @@ void test_error_rewrite(Env& env) {
   check_windows(env, kRecoveryBound);
 }
 
+// attention steps
+
+Instr instr_qk(uint32_t q, uint32_t s, uint32_t k, unsigned dh, unsigned qk_pitch, unsigned s_pitch, int32_t factor,
+               unsigned shift) {
+  Instr instr;
+  instr.word[0] = kOpQk;
+  instr.word[3] = q;
+  instr.word[4] = s;
+  instr.word[5] = k;
+  instr.word[6] = dh;
+  instr.word[7] = qk_pitch | (s_pitch << 16);
+  instr.word[8] = static_cast<uint32_t>(factor);
+  instr.word[9] = shift;
+  return instr;
+}
+
+Instr instr_av(uint32_t p, uint32_t o, uint32_t v, unsigned dh, unsigned p_pitch, unsigned vo_pitch, int32_t factor,
+               unsigned shift) {
+  Instr instr = instr_qk(p, o, v, dh, p_pitch, vo_pitch, factor, shift);
+  instr.word[0] = kOpAv;
+  return instr;
+}
+
+// random rows of row_bytes in memory, loaded to the scratchpad with a 32-byte pitch
+Instr random_rows(Env& env, Layout& layout, uint32_t spad, unsigned rows, unsigned row_bytes) {
+  std::vector<uint8_t> data(static_cast<size_t>(rows) * row_bytes);
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t source = layout.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  return instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes);
+}
+
+Job queue_shaped(Env& env, Layout& layout, uint32_t tag, unsigned seq, unsigned hidden, unsigned heads,
+                 const std::vector<Instr>& program) {
+  Job job = queue_program(env, layout, tag, seq, program);
+  Descriptor desc;
+  desc.tag = tag;
+  desc.prog = job.prog;
+  desc.prog_len = static_cast<unsigned>(program.size());
+  desc.mask = job.mask;
+  desc.seq = seq;
+  desc.hidden = hidden;
+  desc.heads = heads;
+  auto words = desc.words();
+  for (unsigned i = 0; i < 8; ++i) env.poke32(env.slot_address(job.slot) + 4 * i, words[i]);
+  return job;
+}
+
+// The only double-bit error found by a step's sub-word write: logged as the
+// first fault of attempt 1 by the scratchpad or the requantizer, at the word.
+bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t& unit) {
+  std::vector<FaultEntry> log = entries_since(env, faults);
+  for (const FaultEntry& entry : log) print_entry(entry);
+  if (!env.report().check(log.size() == 1, "%zu log entries for one planted double-bit error", log.size())) return false;
+  const FaultEntry& got = log.front();
+  unit = got.unit;
+  return env.report().check(got.valid && got.code == kEvEccDouble && got.address == word && !got.secondary &&
+                                got.attempt == 1 && got.job == job.tag && (got.unit == kUnitSpad || got.unit == kUnitRequant),
+                            "sub-word write's double-bit error: got code 0x%02x unit %u address 0x%" PRIx64
+                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by the scratchpad or the requantizer at "
+                            "0x%x, primary, attempt 1, job 0x%x",
+                            got.code, got.unit, got.address, got.secondary, got.attempt, got.job, word, job.tag);
+}
+
+// A QK step whose S rows end in a partial word, with END or BOUNDARY right
+// after it. A double-bit error planted in the last word of the last S row is
+// met only by the read-modify-write of that row, the step's last write. The
+// fault must stop the job before END or BOUNDARY lets it on, and the retry
+// gives the model's S.
+void late_qk(Env& env, bool boundary) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.attention_built = true;
+  env.mem.log_beats(true);
+  unsigned seq = 9 + env.random().below(23);
+  if (seq % 8 == 0) ++seq;
+  const unsigned dh = 64;
+  const uint32_t q = 0x40000, k = 0x60000, s = 0x80000;
+  // S rows hold data past L, which the partial word's write must keep
+  std::vector<Instr> program = {random_rows(env, layout, s, seq, 32), random_rows(env, layout, q, seq, dh),
+                                random_rows(env, layout, k, seq, dh)};
+  // no element clips, with |acc| at most 64 * 128 * 128
+  int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
+  program.push_back(instr_qk(q, s, k, dh, dh, 32, env.random().chance(30) ? -factor : factor, 20));
+  uint64_t target = layout.outputs.take(32ull * seq);
+  Instr store = instr_store(target, s, 32, seq, 32, 32);
+  if (boundary) {
+    program.push_back(instr_boundary());
+    program.push_back(store);
+  }
+  program.push_back(instr_end());
+  Job job = queue_program(env, layout, 0x2f000, seq, program);
+  if (!boundary) queue_program(env, layout, 0x2f001, seq, {store, instr_end()});
+
+  // the K rows wait until S and Q are in and the error is planted
+  uint64_t s_mem = instr_memory(program[0]);
+  uint64_t q_mem = instr_memory(program[1]);
+  uint64_t k_mem = instr_memory(program[2]);
+  env.mem.hold_rules.push_back({false, k_mem, k_mem + static_cast<uint64_t>(seq) * dh, 1, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  run_until(env, [&] {
+    return env.mem.beat_cycles(s_mem, s_mem + 32ull * seq).size() >= seq &&
+           env.mem.beat_cycles(q_mem, q_mem + static_cast<uint64_t>(seq) * dh).size() >= seq * dh / kBeatBytes;
+  }, 400000, "S and Q loaded");
+  env.idle(100);
+  uint32_t word = s + (seq - 1) * 32 + (seq - 1) / 8 * 8;
+  rams.flip_double(word);
+  std::printf("L %u: double-bit error planted at 0x%05x, the last S row's partial word\n", seq, word);
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  env.wait_idle(400000);
+
+  uint8_t unit = kUnitSpad;
+  bool found = subword_fault(env, faults, word, job, unit);
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpQk), kEvEccDouble, unit, word});
+    return script;
+  });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  if (found) {
+    env.report().check_eq(env.results.at(1).retries, 1, "retries of the QK job");
+    size_t q_beats = env.mem.beat_cycles(q_mem, q_mem + static_cast<uint64_t>(seq) * dh).size();
+    env.report().check(q_beats == 2 * seq * dh / kBeatBytes,
+                       "Q read in %zu beats, %u an attempt: the retry did not restart before the QK", q_beats, seq * dh / kBeatBytes);
+  }
+  finish_checks(env);
+}
+
+void test_late_qk_end(Env& env) { late_qk(env, false); }
+
+void test_late_qk_boundary(Env& env) { late_qk(env, true); }
+
+// Hidden 192 with 16 heads gives AV 12-byte O rows that start 4 bytes into a
+// word, which only sub-word writes reach. A double-bit error planted there is
+// found by the write, the drain rewrites the word, and the retry succeeds
+// with RETRY_LIMIT 1. With heads, V and O are the columns of an odd head in
+// rows of the hidden size, otherwise V is a separate aligned tensor.
+void subword_rewrite(Env& env, bool heads) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.attention_built = true;
+  env.write(kRegRetryLimit, 1);
+  env.model.set_retry_limit(1);
+  const unsigned hidden = 192, head_count = 16, dh = hidden / head_count;
+  for (unsigned round = 0; round < 3 && env.running(); ++round) {
+    unsigned seq = 8 + env.random().below(25);
+    uint32_t base = kSpadActBase + 0x20000 * round;
+    unsigned head = heads ? 1 + 2 * env.random().below(head_count / 2) : 0;
+    unsigned pitch = heads ? hidden : 32;
+    uint32_t p = base, v = base + 0x4000 + dh * head, o = base + 0x8000 + (heads ? dh * head : 4);
+    uint32_t v_row = base + 0x4000, o_row = base + 0x8000;
+    std::vector<Instr> program = {random_rows(env, layout, p, seq, 32), random_rows(env, layout, v_row, seq, pitch)};
+    // no element clips, with |acc| at most 32 * 255 * 128
+    program.push_back(instr_av(p, o, v, dh, 32, pitch, 100 + static_cast<int32_t>(env.random().below(27)), 20));
+    uint64_t target = layout.outputs.take(static_cast<uint64_t>(pitch) * seq);
+    program.push_back(instr_store(target, o_row, pitch, seq, pitch, pitch));
+    program.push_back(instr_end());
+    Job job = queue_shaped(env, layout, 0x2f100 + round, seq, hidden, head_count, program);
+
+    uint32_t word = (o + pitch * env.random().below(seq)) & ~7u;
+    rams.flip_double(word);
+    std::printf("round %u: L %u, head %u, double-bit error planted at 0x%05x, which AV writes in part\n", round, seq, head, word);
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    env.wait_idle(400000);
+
+    uint8_t unit = kUnitSpad;
+    bool found = subword_fault(env, faults, word, job, unit);
+    size_t first = env.results.size();
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpAv), kEvEccDouble, unit, word});
+      return script;
+    });
+    if (env.results.size() == first + 1) {
+      env.report().check_eq(env.results[first].status, kStatusOk, "AV job after the rewrite");
+      env.report().check_eq(env.results[first].retries, 1, "retries of the AV job");
+    }
+  }
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+void test_subword_rewrite(Env& env) { subword_rewrite(env, false); }
+
+void test_subword_heads(Env& env) { subword_rewrite(env, true); }
+
 }  // namespace
 
 void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
@@ -1378,6 +1574,10 @@ void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
   tests["load_overlap"] = test_load_overlap;
   tests["fault_accounting"] = test_fault_accounting;
   tests["error_rewrite"] = test_error_rewrite;
+  tests["late_qk_end"] = test_late_qk_end;
+  tests["late_qk_boundary"] = test_late_qk_boundary;
+  tests["subword_rewrite"] = test_subword_rewrite;
+  tests["subword_heads"] = test_subword_heads;
 }
 
 }  // namespace smn

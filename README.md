@@ -137,22 +137,28 @@ Each line is a failing test, a missed target or a feature not yet built.
   straddles a boundary between two groups meets this in the requantizer's
   64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
   windows. Nothing rejects such a placement and no test makes one.
-- `top_fetch_abort` and `top_fetch_watchdog` fail. A software abort or a
-  watchdog fault while a job's descriptor is being fetched does not stop the
-  job. After the descriptor arrives the block reads further for the job and
-  stays busy, and the job never retires. The cases with a held mask are not
-  reached.
+- `top_fetch_abort` fails. After a software abort during a descriptor fetch
+  the block still reads the job's mask once the descriptor has arrived,
+  although the fetch must end with the beats in flight. The job then retires
+  `ABORTED` as it should.
 - `top_rst_n_midjob` fails. With a register access being answered,
   `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
   falls, where every ready and valid output must be low.
+- `top_late_qk_end` and `top_late_qk_boundary` fail. A double-bit error found
+  by the read-modify-write of a QK step's last partial S word is logged as
+  secondary after END, and the job retires `OK` with the other bytes of that
+  word zeroed. With BOUNDARY after the QK the fault is logged in time, but the
+  retry starts after the BOUNDARY, so the zeroed bytes are stored.
+- `top_recovery` fails. A double-bit error in a GEMM's X word (0x40378,
+  planted at cycle 2568) trips the scratchpad's `a_request_held` assertion on
+  port 1 at cycle 2667, before the fault is logged. Seed 5 fails the same way.
+- `top_subword_heads` fails. An AV step whose V starts 12 bytes into a row
+  (hidden 192, 16 heads, an odd head) trips the array's `tc_word_aligned`
+  assertion, although V addresses need only be multiples of 4.
 - `top_error_rewrite` fails. The drain does not write zero into a word whose
   double-bit error the attempt reported, so a retry from a checkpoint after
   the word's LOAD meets the same error and the job retires `FAILED` with
-  `RETRY_LIMIT` 1. With seeds 3, 10 and 11 the scratchpad's `a_request_held`
-  assertion fires on port 1 when the error is found.
-- `top_recovery_seed11` fails. A double-bit error in a GEMM's X word (0x40378,
-  planted at cycle 30378) trips the scratchpad's `a_request_held` assertion
-  on port 1 at cycle 30480, before the fault is logged.
+  `RETRY_LIMIT` 1.
 - `top_fault_accounting` fails. Of four double-bit errors that the array
   reads at once, one is logged and the others are neither logged nor counted,
   and `FAULT_ACK`, `FAULT_LOST` and `FAULT_DROPPED` are not built.
