@@ -1,5 +1,3 @@
-#include "fault_cases.h"
-
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
@@ -7,6 +5,7 @@
 #include <map>
 #include <set>
 
+#include "smn_cases.h"
 #include "smn_fault_env.h"
 
 namespace smn {
@@ -1436,7 +1435,6 @@ void late_qk(Env& env, bool boundary) {
   Layout layout;
   SpadRams rams(env);
   if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
-  env.model.attention_built = true;
   env.mem.log_beats(true);
   unsigned seq = 9 + env.random().below(23);
   if (seq % 8 == 0) ++seq;
@@ -1508,7 +1506,6 @@ void subword_rewrite(Env& env, bool heads) {
   Layout layout;
   SpadRams rams(env);
   if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
-  env.model.attention_built = true;
   env.write(kRegRetryLimit, 1);
   env.model.set_retry_limit(1);
   const unsigned hidden = 192, head_count = 16, dh = hidden / head_count;
@@ -1557,27 +1554,25 @@ void test_subword_heads(Env& env) { subword_rewrite(env, true); }
 
 }  // namespace
 
-void add_fault_cases(std::map<std::string, std::function<void(Env&)>>& tests) {
-  tests["ecc_prefetch"] = test_ecc_prefetch;
-  tests["slverr_drain"] = test_slverr_drain;
-  tests["rst_n_midjob"] = test_rst_n_traffic;
-  tests["engine_reset_midjob"] = test_engine_reset_traffic;
-  tests["recovery"] = test_recovery;
-  tests["late_end"] = test_late_end;
-  tests["late_boundary"] = test_late_boundary;
-  tests["fetch_abort"] = test_fetch_abort;
-  tests["fetch_watchdog"] = test_fetch_watchdog;
-  tests["drain_events"] = test_drain_events;
-  tests["fetch_retry"] = test_fetch_retry;
-  tests["fetch_fail"] = test_fetch_fail;
-  tests["ecc_single_random"] = test_ecc_single_random;
-  tests["load_overlap"] = test_load_overlap;
-  tests["fault_accounting"] = test_fault_accounting;
-  tests["error_rewrite"] = test_error_rewrite;
-  tests["late_qk_end"] = test_late_qk_end;
-  tests["late_qk_boundary"] = test_late_qk_boundary;
-  tests["subword_rewrite"] = test_subword_rewrite;
-  tests["subword_heads"] = test_subword_heads;
-}
+const CaseEntry kEccPrefetch("ecc_prefetch", test_ecc_prefetch);
+const CaseEntry kSlverrDrain("slverr_drain", test_slverr_drain);
+const CaseEntry kRstNMidjob("rst_n_midjob", test_rst_n_traffic);
+const CaseEntry kEngineResetMidjob("engine_reset_midjob", test_engine_reset_traffic);
+const CaseEntry kRecovery("recovery", test_recovery);
+const CaseEntry kLateEnd("late_end", test_late_end);
+const CaseEntry kLateBoundary("late_boundary", test_late_boundary);
+const CaseEntry kFetchAbort("fetch_abort", test_fetch_abort);
+const CaseEntry kFetchWatchdog("fetch_watchdog", test_fetch_watchdog);
+const CaseEntry kDrainEvents("drain_events", test_drain_events);
+const CaseEntry kFetchRetry("fetch_retry", test_fetch_retry);
+const CaseEntry kFetchFail("fetch_fail", test_fetch_fail);
+const CaseEntry kEccSingleRandom("ecc_single_random", test_ecc_single_random);
+const CaseEntry kLoadOverlap("load_overlap", test_load_overlap);
+const CaseEntry kFaultAccounting("fault_accounting", test_fault_accounting);
+const CaseEntry kErrorRewrite("error_rewrite", test_error_rewrite);
+const CaseEntry kLateQkEnd("late_qk_end", test_late_qk_end);
+const CaseEntry kLateQkBoundary("late_qk_boundary", test_late_qk_boundary);
+const CaseEntry kSubwordRewrite("subword_rewrite", test_subword_rewrite);
+const CaseEntry kSubwordHeads("subword_heads", test_subword_heads);
 
 }  // namespace smn

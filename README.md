@@ -101,20 +101,40 @@ been run yet.
 Each line is a failing test, a missed target or a feature not yet built.
 
 - Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`. QK and AV run, and no
-  top-level test checks them against the model yet.
+  instructions are rejected with `NOT_BUILT`. QK and AV run and match the
+  model in `top_qk_av_random`, `top_d256_qk_av_random` and
+  `top_av_unsigned`.
+- Some QK and AV steps that run across a group boundary of the default
+  build, which is legal there, stop the simulation on a checker.
+  `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
+  1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
+  with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
+  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` and `+step=3`
+  meets the same two cases, the second as `tc_word_aligned` of the array
+  checker. K from 0x9FC00 (`+step=2`), Q, S, V and O across the boundary
+  match the model.
+- The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
+  and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
+  `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
+  `top_softmax_accuracy`, `top_attn_cycles`,
+  `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
+  `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
+  `top_rows_chunked` on the default build, `top_d256_attn_random`,
+  `top_d256_attn_nofit`, `top_d256_attn_heads36`, `top_d256_attn_heads4`,
+  `top_d256_layernorm_random`, `top_d256_layer_random` and
+  `top_d256_rows_chunked` on the smallest build, and
+  `top_pe16_m16_d1024_layer_random`, `top_pe8_m32_d512_layer_random` and
+  `top_pe32_m8_d2048_layer_random` on the other builds.
+  `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
+  `NOT_BUILT`.
 - The target layer cannot be run, because attention and layer norm are not
   built. Its six GEMMs with their loads and stores take 61,217 cycles, which
   leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
-  the DMA takes one load command at a time, and the last bank of each GEMM
-  drains in about 150 cycles instead of the planned 85.
-- `top_gemm_random_seed2` fails. Its generator draws a GEMM whose weight
-  sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
-  which design and model both reject with `NO_FIT`, while the test expects the
-  job to pass. The generator must cap the blocks per sub-stage.
+  and the last bank of each GEMM drains in about 150 cycles instead of the
+  planned 85.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
