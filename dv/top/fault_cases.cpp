@@ -526,6 +526,8 @@ void test_recovery(Env& env) {
   env.mem.log_beats(true);
   unsigned unit = gemm_unit(env.build);
   const unsigned placements = static_cast<unsigned>(plusarg_u64(env.context(), "placements", 4));
+  // +kinds=MASK picks the fault kinds by bit, in the order of names below
+  const unsigned kinds = static_cast<unsigned>(plusarg_u64(env.context(), "kinds", 0xf));
   const char* names[] = {"ECC_DOUBLE", "CRC_MISMATCH", "RD_SLVERR", "WR_SLVERR"};
   uint64_t worst_log[4] = {};
   uint64_t worst_quiet[4] = {};
@@ -533,6 +535,7 @@ void test_recovery(Env& env) {
 
   for (unsigned round = 0; round < placements && env.running(); ++round) {
     for (unsigned kind = 0; kind < 4 && env.running(); ++kind) {
+      if (!(kinds & (1u << kind))) continue;
       unsigned seq = 16 + env.random().below(49);
       Job job = gemm_job(env, layout, tag++, {make_gemm(env, seq, (2 + env.random().below(3)) * unit, (1 + env.random().below(3)) * unit)});
       const PlacedGemm& placed = job.gemms[0];
@@ -1277,25 +1280,33 @@ void test_fault_accounting(Env& env) {
     if (!job_first) return;
     uint64_t record = env.slot_address(job.slot) + kRecordOffset;
     uint32_t info = env.mem.memory.read32(record);
-    uint32_t want = 0x80000000u | kStatusOk | (1u << 8) | (static_cast<uint32_t>(job_first->code) << 16) |
+    // a dropped fault leaves the rewrite incomplete, so the job fails without a retry
+    bool retried = x_dropped == 0;
+    uint32_t want = 0x80000000u | (retried ? kStatusOk | (1u << 8) : kStatusFailed) | (static_cast<uint32_t>(job_first->code) << 16) |
                     (static_cast<uint32_t>(job_first->unit) << 24) | (static_cast<uint32_t>(job_first->fault_class) << 28);
     env.report().check_eq(info, want, "record word 0 of the job with the planted errors");
     env.report().check_eq(env.mem.memory.read32(record + 0x10), static_cast<uint32_t>(job_first->address), "record fault address");
     env.model.dont_care.fill(record, 1, 4);
     env.model.dont_care.fill(record + 0x10, 1, 8);
     uint32_t address = static_cast<uint32_t>(first->address);
+    if (!retried) env.model.set_retry_limit(0);
+    size_t results = env.results.size();
     env.run_model([&](unsigned slot) {
       JobScript script;
       if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
       return script;
     });
+    env.model.set_retry_limit(2);
+    if (env.results.size() == results + 2) {
+      env.report().check_eq(env.results[results].status, retried ? kStatusOk : kStatusFailed, "job with the planted errors");
+      env.report().check_eq(env.results[results + 1].status, kStatusOk, "parameter store job");
+    }
   }
   uint32_t count = env.read(kRegFaultCount);
   std::printf("%zu entries read, FAULT_COUNT %u, FAULT_LOST rose by %u, FAULT_DROPPED by %u\n", seen.size(), count,
               env.read(kRegFaultLost) - lost, env.read(kRegFaultDropped) - dropped);
   env.report().check_eq(env.read(kRegFaultLost) - lost, 0, "FAULT_LOST with every entry acknowledged in time");
   env.report().check_eq(env.read(kRegFaultAck), acked, "FAULT_ACK reads back");
-  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
   env.compare_memory();
   env.check_quiet();
 }

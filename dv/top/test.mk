@@ -57,10 +57,9 @@ top_retry_exhaust_POST := $(GEMM_CHECK)
 SRAM_SCOPES := +sram_scopes=$(CURDIR)/dv/top/sram_scopes_default.txt
 $(foreach test,$(addprefix top_,$(TOP_CASES)) top_gemm_random_seed2,$(eval $(test)_ARGS += $(SRAM_SCOPES)))
 $(foreach case,$(FAULT_CASES),$(eval top_$(case)_ARGS += +case=$(case)))
-TESTS += top_recovery_seed11
-top_recovery_seed11_MODEL := top_default
-top_recovery_seed11_SEED := 11
-top_recovery_seed11_ARGS := +case=recovery $(SRAM_SCOPES)
+TESTS += top_recovery_ecc
+top_recovery_ecc_MODEL := top_default
+top_recovery_ecc_ARGS := +case=recovery +kinds=1 +placements=64 $(SRAM_SCOPES)
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top
