@@ -727,7 +727,9 @@ Read errors on a descriptor, mask or program fetch are class 2 like any other
 read error, and the retry fetches again. A read error on the descriptor or the
 mask is a fault of the job in the slot being fetched. Its retry fetches the
 descriptor and the mask of that slot again, and at the retry limit the job
-retires ``FAILED`` with its record in that slot and the head advances. A job's
+retires ``FAILED`` with its record in that slot and the head advances. The
+tag of a job whose descriptor never arrived without an error is zero in its
+record, ``LAST_TAG`` and the fault log. A job's
 program starts at instruction 0 only once its descriptor and mask have been
 accepted, so the program of an earlier job never runs again. A read error on
 the program fetch is retried from the checkpoint like any other fault.
@@ -765,7 +767,10 @@ last of those.
 For class 2 and higher the write gate closes in the cycle after the fault
 reaches the error manager: no write address of the faulted attempt is issued
 from then on, while write bursts whose address was already issued complete
-with their data. The error manager then aborts the engine. The command
+with their data. On ``m_axi_aw`` the last such address is presented at the
+latest in the cycle in which the gate closes, and an address already
+presented keeps ``awvalid`` until ``awready``. The error manager then aborts
+the engine. The command
 processor stops dispatching, the command queue ends a descriptor or mask
 fetch once its beats in flight have arrived, every unit discards its work,
 and the DMA accepts and drops outstanding read data and collects the write
@@ -827,10 +832,10 @@ overwrites the oldest unacknowledged entry and is counted in ``FAULT_LOST``
 as well (see Registers). Corrected errors and saturations are class 0. They
 are counted in ``ECC_CORR`` and ``SAT_TOTAL`` and never logged.
 
-The scratchpad alone may count a fault instead of reporting it. When it finds
-more double-bit errors at once than it can hold as events, and it already
-holds an ``ECC_DOUBLE`` event of the same attempt, it counts the rest in
-``FAULT_DROPPED``. A dropped fault is not logged, never becomes a first fault
+The accumulator alone may count a fault instead of reporting it, because it
+cannot stall the array. It holds two ``PSUM_PARITY`` events, and a parity
+fault that it finds while both are held is counted in ``FAULT_DROPPED``. A
+dropped fault is not logged, never becomes a first fault
 and makes the attempt's error rewrite incomplete. A drop while an attempt
 runs fails that attempt like a class 2 fault. The faults of class 1 or higher
 reported since ``rst_n`` are therefore ``FAULT_COUNT + FAULT_DROPPED``, of

@@ -29,9 +29,11 @@ module smn_accum #(
     input  wire                         release_valid,
     input  wire                         release_bank,
     output wire                         ev_valid,
+    input  wire                         ev_ready,
     output wire [      `SMN_CODE_W-1:0] ev_code,
     output wire [      `SMN_UNIT_W-1:0] ev_unit,
-    output wire [      `SMN_AXI_AW-1:0] ev_addr
+    output wire [      `SMN_AXI_AW-1:0] ev_addr,
+    output wire [                  1:0] ev_dropped
 );
 
   localparam ACC_W = `SMN_ACC_W;
@@ -106,18 +108,24 @@ module smn_accum #(
     in_data_reg  <= ac_data;
   end
 
-  wire              fill_rd_en = in_valid_reg && !in_first_reg;
+  wire                fill_rd_en = in_valid_reg && !in_first_reg;
 
   // hold stage, partial sums of the bank come back from its RAM
   // the RAM word is registered before the add because the macro output has
   // little time left in the cycle
-  reg               hold_valid_reg;
-  reg               hold_read_reg;
-  reg               hold_bank_reg;
-  reg  [ ROW_W-1:0] hold_row_reg;
-  reg               hold_first_reg;
-  reg               hold_end_reg;
-  reg  [PSUM_W-1:0] hold_data_reg;
+  reg                 hold_valid_reg;
+  reg                 hold_read_reg;
+  reg                 hold_bank_reg;
+  reg  [   ROW_W-1:0] hold_row_reg;
+  reg                 hold_end_reg;
+  reg  [  PSUM_W-1:0] hold_data_reg;
+
+  // the old sums are taken from the bank that was read, and as zero for a
+  // first row
+  // every column has its own copy of the selects, which synthesis must keep
+  // apart, so the add stage needs no choice and no select drives the row
+  (* keep *)
+  reg  [2*NUM_PE-1:0] hold_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,22 +138,27 @@ module smn_accum #(
   end
 
   always @(posedge clk) begin
-    hold_bank_reg  <= in_bank_reg;
-    hold_row_reg   <= in_row_reg;
-    hold_first_reg <= in_first_reg;
-    hold_end_reg   <= in_end_reg;
-    hold_data_reg  <= in_data_reg;
+    hold_bank_reg <= in_bank_reg;
+    hold_row_reg  <= in_row_reg;
+    hold_end_reg  <= in_end_reg;
+    hold_data_reg <= in_data_reg;
+    hold_take_reg <= {{NUM_PE{fill_rd_en && in_bank_reg}}, {NUM_PE{fill_rd_en && !in_bank_reg}}};
   end
 
-  wire [RAM_W-1:0] ram_rd_data[0:1];
-  wire [RAM_W-1:0] fill_old = ram_rd_data[hold_bank_reg];
+  wire [ RAM_W-1:0] ram_rd_data[0:1];
   wire [PSUM_W-1:0] fill_data;
   wire [NUM_PE-1:0] fill_bad;
 
   generate
     for (col = 0; col < NUM_PE; col = col + 1) begin : g_check
-      assign fill_data[col*ACC_W+:ACC_W] = fill_old[col*CELL_W+:ACC_W];
-      assign fill_bad[col] = hold_read_reg && (^fill_old[col*CELL_W+:CELL_W]);
+      wire [CELL_W-1:0] cell0 = ram_rd_data[0][col*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] cell1 = ram_rd_data[1][col*CELL_W+:CELL_W];
+      wire              take0 = hold_take_reg[col];
+      wire              take1 = hold_take_reg[NUM_PE+col];
+      wire [CELL_W-1:0] old_cell = (cell0 & {CELL_W{take0}}) | (cell1 & {CELL_W{take1}});
+
+      assign fill_data[col*ACC_W+:ACC_W] = old_cell[ACC_W-1:0];
+      assign fill_bad[col] = hold_read_reg && (^old_cell);
     end
   endgenerate
 
@@ -153,7 +166,6 @@ module smn_accum #(
   reg              add_valid_reg;
   reg              add_bank_reg;
   reg [ ROW_W-1:0] add_row_reg;
-  reg              add_first_reg;
   reg              add_end_reg;
   reg [PSUM_W-1:0] add_data_reg;
   reg [PSUM_W-1:0] add_old_reg;
@@ -170,12 +182,11 @@ module smn_accum #(
   end
 
   always @(posedge clk) begin
-    add_bank_reg  <= hold_bank_reg;
-    add_row_reg   <= hold_row_reg;
-    add_first_reg <= hold_first_reg;
-    add_end_reg   <= hold_end_reg;
-    add_data_reg  <= hold_data_reg;
-    add_old_reg   <= fill_data;
+    add_bank_reg <= hold_bank_reg;
+    add_row_reg  <= hold_row_reg;
+    add_end_reg  <= hold_end_reg;
+    add_data_reg <= hold_data_reg;
+    add_old_reg  <= fill_data;
   end
 
   wire [RAM_W-1:0] fill_sum;
@@ -184,7 +195,7 @@ module smn_accum #(
     for (col = 0; col < NUM_PE; col = col + 1) begin : g_add
       wire [ACC_W-1:0] old_value = add_old_reg[col*ACC_W+:ACC_W];
       wire [ACC_W-1:0] new_value = add_data_reg[col*ACC_W+:ACC_W];
-      wire [ACC_W-1:0] sum = add_first_reg ? new_value : old_value + new_value;
+      wire [ACC_W-1:0] sum = old_value + new_value;
 
       assign fill_sum[col*CELL_W+:CELL_W] = {^sum, sum};
     end
@@ -338,9 +349,9 @@ module smn_accum #(
   endgenerate
 
   // parity events
-  // the fill read is reported ahead of the drain read, a second fault found in
-  // the same cycle waits one cycle, and a third is dropped because the job is
-  // already lost
+  // the fill read is reported ahead of the drain read and a second fault
+  // waits in the held register; a fault that finds both registers full is
+  // counted on ev_dropped, which fails the attempt like a reported fault
   wire                 fill_fault = |fill_bad_reg;
   wire                 drain_fault = |drain_bad_reg;
   wire [EV_ADDR_W-1:0] fill_addr = {add_bank_reg, add_row_reg, first_column(fill_bad_reg)};
@@ -350,30 +361,44 @@ module smn_accum #(
   reg  [EV_ADDR_W-1:0] ev_addr_reg;
   reg                  held_valid_reg;
   reg  [EV_ADDR_W-1:0] held_addr_reg;
+  reg  [          1:0] dropped_reg;
+
+  wire                 ev_free = !ev_valid_reg || ev_ready;
+  wire [          1:0] found = {1'b0, fill_fault} + {1'b0, drain_fault};
+  wire [          1:0] room = {1'b0, ev_free} + {1'b0, !held_valid_reg || ev_free};
+  wire [          1:0] backlog = {1'b0, held_valid_reg && ev_free};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_valid_reg   <= 1'b0;
       held_valid_reg <= 1'b0;
+      dropped_reg    <= 2'd0;
     end else begin
-      ev_valid_reg   <= held_valid_reg || fill_fault || drain_fault;
-      held_valid_reg <= held_valid_reg ? (fill_fault || drain_fault) : (fill_fault && drain_fault);
+      dropped_reg <= (found + backlog > room) ? found + backlog - room : 2'd0;
+      if (ev_free) begin
+        ev_valid_reg   <= held_valid_reg || fill_fault || drain_fault;
+        held_valid_reg <= held_valid_reg ? (fill_fault || drain_fault) : (fill_fault && drain_fault);
+      end else if (!held_valid_reg) begin
+        held_valid_reg <= fill_fault || drain_fault;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (held_valid_reg) begin
-      ev_addr_reg <= held_addr_reg;
-    end else if (fill_fault) begin
-      ev_addr_reg <= fill_addr;
-    end else begin
-      ev_addr_reg <= drain_addr;
+    if (ev_free) begin
+      if (held_valid_reg) begin
+        ev_addr_reg <= held_addr_reg;
+      end else if (fill_fault) begin
+        ev_addr_reg <= fill_addr;
+      end else begin
+        ev_addr_reg <= drain_addr;
+      end
     end
 
-    if (held_valid_reg && fill_fault) begin
+    if (ev_free && held_valid_reg && fill_fault) begin
       held_addr_reg <= fill_addr;
-    end else begin
-      held_addr_reg <= drain_addr;
+    end else if (ev_free || !held_valid_reg) begin
+      held_addr_reg <= (!ev_free && fill_fault) ? fill_addr : drain_addr;
     end
   end
 
@@ -382,8 +407,10 @@ module smn_accum #(
   assign ev_code = `SMN_EV_PSUM_PARITY;
   assign ev_unit = `SMN_UNIT_ACCUM;
   assign ev_addr = {{(`SMN_AXI_AW - EV_ADDR_W) {1'b0}}, ev_addr_reg};
+  assign ev_dropped = dropped_reg;
 
   assign idle = !sweep_active_reg && !in_valid_reg && !hold_valid_reg && !add_valid_reg && !wb_valid_reg &&
-                !drain_valid_reg && !out_valid_reg && !held_valid_reg && !ev_valid_reg;
+                !drain_valid_reg && !out_valid_reg && !held_valid_reg && !ev_valid_reg &&
+                (dropped_reg == 2'd0);
 
 endmodule
