@@ -65,6 +65,50 @@ Acceleration of Fully Quantized BERT for Efficient Natural Language
 Processing", section III-B). The stationary tile is double-buffered, so tiles
 change without a bubble.
 
+Attention, softmax and layer norm
+---------------------------------
+
+QK and AV run on the same array in 8x8 mode, one head per step. For QK the
+stationary tile holds the keys of ``NUM_PE`` tokens and the stream carries
+one query row per cycle, so each pass writes ``NUM_PE`` scores of up to 64
+query rows. For AV the stationary tile holds ``PE_MULTS/2`` keys of ``NUM_PE``
+value columns and the stream carries the unsigned probability rows. A head is
+a column offset into the Q, K, V and output rows, a multiple of 4 bytes. The
+stream and the tile loader read 32-byte or 64-byte windows from the 8-byte
+boundary below it and shift by 4 bytes where needed, and an output slice
+narrower than a word is written by the scratchpad's read-modify-write. Keys at
+or past the sequence length and lanes past the head size are zero in both
+operands.
+
+The softmax unit takes one step of rows at a time. Each row passes three
+stages, each with its own row buffer: the row maximum over the valid keys,
+the exponential lookup and the 17-bit sum, and the normalization by a
+pipelined reciprocal followed by the probability write. A 64-key row retires
+every 4 cycles with a free port, faster than QK produces the next head.
+
+The layer-norm unit follows the three-stage pipeline of "Hardware
+Acceleration of Fully Quantized BERT for Efficient Natural Language
+Processing" (section III-B). Stage one reads a row into the row buffer and
+forms its sum and sum of squares. Stage two forms the variance term exactly
+and its inverse square root one result bit per pipeline stage. Stage three
+applies the centred value, the inverse square root, gamma, the rounding
+shift and beta in 32 lanes. Its scratchpad port moves 64 bytes a cycle, so a
+row of 256 or more elements keeps 32 elements a cycle.
+
+Errors and recovery
+-------------------
+
+Every unit holds a fault as an event until the error manager takes it. The
+manager logs one fault a cycle, closes the write gate of a faulted attempt,
+aborts the engine and waits until every unit is idle, no AXI transaction is
+outstanding and no unit holds an event. It then rewrites every word whose
+double-bit error the attempt reported, so a word that the layer reaches only
+by sub-word writes cannot fault again, and restarts the job from its last
+BOUNDARY or retires it. A step completes only after the scratchpad has
+acknowledged its last write, so a fault found by a read-modify-write is an
+event of that step and never passes BOUNDARY or END. A read error on a
+descriptor is retried by fetching the same ring slot again.
+
 Budget of the target layer
 --------------------------
 
