@@ -7,6 +7,7 @@
 #include <string>
 
 #include "Vsmn_npu_top.h"
+#include "smn_cases.h"
 #include "smn_dump.h"
 #include "smn_env.h"
 
@@ -144,6 +145,9 @@ void check_fault_windows(Env& env) {
 GemmCase shaped_gemm(Env& env, unsigned seq, unsigned k, unsigned n, bool gelu, bool residual) {
   GemmCase c = random_gemm(env.random(), seq, k, n, gelu, residual);
   c.blocks_per_stage = 1 + env.random().below(4);
+  // a sub-stage must fit one weight half of the build
+  unsigned fit = static_cast<unsigned>(64ull * env.build.spad_depth / weight_payload_bytes(env.build, k));
+  c.blocks_per_stage = std::max(1u, std::min(c.blocks_per_stage, fit));
   // +stage_blocks=N fixes the sub-stage size, to tell weight staging from the rest
   unsigned forced = static_cast<unsigned>(plusarg_u64(env.context(), "stage_blocks", 0));
   if (forced) c.blocks_per_stage = forced;
@@ -532,6 +536,27 @@ void test_nofit(Env& env) {
   wide.blocks_per_stage = 1;
   gemm_job(env, layout, 0xa002, {wide});
   gemm_job(env, layout, 0xa003, {shaped_gemm(env, 16, unit, unit, false, false)});
+
+  // two blocks per sub-stage where one block fits a weight half and two do not
+  uint64_t half = 64ull * env.build.spad_depth;
+  unsigned pair_k = unit;
+  while (2ull * weight_payload_bytes(env.build, pair_k) <= half) pair_k += unit;
+  GemmCase pair = shaped_gemm(env, 8, pair_k, 2 * env.build.num_pe < 32 ? 32 : 2 * env.build.num_pe, false, false);
+  pair.blocks_per_stage = 2;
+  Job pair_job = gemm_job(env, layout, 0xa004, {pair});
+  // more blocks per sub-stage than the GEMM has: its largest sub-stage holds all its blocks and fits
+  unsigned few_n = std::max(32u, env.build.num_pe);
+  unsigned few_blocks = few_n / env.build.num_pe;
+  unsigned few_k = unit;
+  while ((few_blocks + 1ull) * weight_payload_bytes(env.build, few_k) <= half) few_k += unit;
+  env.report().check(few_blocks * weight_payload_bytes(env.build, few_k) <= half, "%u blocks of K %u fit a weight half",
+                     few_blocks, few_k);
+  GemmCase single = shaped_gemm(env, 8, few_k, few_n, false, false);
+  single.blocks_per_stage = few_blocks + 1;
+  gemm_job(env, layout, 0xa005, {single});
+  std::printf("sub-stage cases: K %u, one block %u bytes, weight half %" PRIu64 " bytes\n", pair_k,
+              weight_payload_bytes(env.build, pair_k), half);
+
   env.ring_doorbell();
   env.wait_idle(1500000);
   env.run_model();
@@ -545,6 +570,12 @@ void test_nofit(Env& env) {
   env.report().check_eq(env.results.at(2).status, fits ? kStatusOk : kStatusRejected, "block against the weight half");
   if (!fits) env.report().check_eq(env.results.at(2).first.code, kEvNoFit, "block larger than a weight half");
   env.report().check_eq(env.results.at(3).status, kStatusOk, "job after the rejected ones");
+  env.report().check(pair.n / env.build.num_pe >= 2, "the sub-stage case has %u blocks", pair.n / env.build.num_pe);
+  env.report().check_eq(env.results.at(4).status, kStatusRejected, "two blocks per sub-stage past a weight half");
+  env.report().check_eq(env.results.at(4).first.code, kEvNoFit, "sub-stage larger than a weight half");
+  env.report().check_eq(env.results.at(4).first.address, pair_job.prog + kInstrBytes * index_of(pair_job, kOpGemm),
+                        "NO_FIT at the GEMM");
+  env.report().check_eq(env.results.at(5).status, kStatusOk, "sub-stage size above the blocks of the GEMM");
   finish_checks(env);
 }
 
@@ -652,7 +683,7 @@ void test_malformed(Env& env) {
     reserved.word[9] |= 0x40;
     bad_instrs.push_back(reserved);
   }
-  // attention steps, well formed
+  // attention and row steps, well formed
   Instr qk;
   qk.word[0] = kOpQk;
   qk.word[3] = 0x40000;
@@ -676,10 +707,26 @@ void test_malformed(Env& env) {
   layernorm.word[6] = 0x300;
   layernorm.word[7] = 64 | (64u << 16);
   layernorm.word[9] = 33;
-  bad_instrs.push_back(qk);
-  bad_instrs.push_back(av);
+  // QK and AV break one rule each; SOFTMAX and LAYERNORM are well formed
+  // and not built, and break a rule where BAD_INSTR comes first
+  auto with = [](Instr instr, unsigned word, uint32_t value) {
+    instr.word[word] = value;
+    return instr;
+  };
+  bad_instrs.push_back(with(qk, 6, 32));
+  bad_instrs.push_back(with(qk, 11, 17));
+  bad_instrs.push_back(with(qk, 4, 0x40000 + 15 * 64 + 32));
+  bad_instrs.push_back(with(qk, 3, 0x40002));
+  bad_instrs.push_back(with(av, 7, 8 | (64u << 16)));
+  bad_instrs.push_back(with(av, 4, 0x60000 + 64));
+  bad_instrs.push_back(with(av, 10, 1));
   bad_instrs.push_back(softmax);
   bad_instrs.push_back(layernorm);
+  bad_instrs.push_back(with(softmax, 4, 0x40020));
+  bad_instrs.push_back(with(layernorm, 6, 0x3fe0));
+  GemmFields rows_past = gemm;
+  rows_past.rows = 17;
+  bad_instrs.push_back(instr_gemm(rows_past));
 
   for (const Instr& instr : bad_instrs) {
     // a good step ahead of the bad one
@@ -1296,7 +1343,7 @@ int main(int argc, char** argv) {
   Report report(context.get(), "top");
   Env env(context.get(), dut.get(), &report);
 
-  static const std::map<std::string, std::function<void(Env&)>> tests = {
+  static std::map<std::string, std::function<void(Env&)>> tests = {
       {"gemm_random", test_gemm_random},   {"gemm_boundary", test_gemm_boundary}, {"store_load", test_store_load},
       {"late_slverr", test_late_slverr},   {"reset_random", test_reset_random},   {"reset_traffic", test_reset_traffic},
       {"ecc_double", test_ecc_double},     {"ecc_single", test_ecc_single},       {"crc_mismatch", test_crc_mismatch},
@@ -1306,6 +1353,8 @@ int main(int argc, char** argv) {
       {"perf_layer_shared", test_perf_layer_shared}, {"abort", test_abort},             {"watchdog", test_watchdog},
       {"coalescing", test_coalescing},     {"record_err", test_record_err},       {"retry_exhaust", test_retry_exhaust},
   };
+
+  tests.insert(case_table().begin(), case_table().end());
 
   // test names carry a prefix of the build, such as top_ or top_d256_
   std::string name = report.name();

@@ -84,6 +84,7 @@ builds are listed in `rtl/build_*.f`.
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
+| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 167, 15, 5 and 4 cycles to the log entry, port quiet 11, 166, 227 and 47 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` (the units are not built) |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
@@ -99,13 +100,33 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- QK, AV, SOFTMAX and LAYERNORM run at the top level, and no top-level test
-  checks them against the model yet.
-- `top_malformed` and `top_d256_malformed` fail. They queue well-formed QK,
-  AV, SOFTMAX and LAYERNORM steps and expect them to be rejected as not
-  built, and the model holds one switch for all four steps, which is off. The
-  test must expect these jobs to run, and the model must know that every step
-  is built.
+- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
+  instructions are rejected with `NOT_BUILT`. QK and AV run and match the
+  model in `top_qk_av_random`, `top_d256_qk_av_random` and
+  `top_av_unsigned`.
+- Some QK and AV steps that run across a group boundary of the default
+  build, which is legal there, stop the simulation on a checker.
+  `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
+  1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
+  with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
+  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` and `+step=3`
+  meets the same two cases, the second as `tc_word_aligned` of the array
+  checker. K from 0x9FC00 (`+step=2`), Q, S, V and O across the boundary
+  match the model.
+- The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
+  and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
+  `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
+  `top_softmax_accuracy`, `top_attn_cycles`,
+  `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
+  `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
+  `top_rows_chunked` on the default build, `top_d256_attn_random`,
+  `top_d256_attn_nofit`, `top_d256_attn_heads36`, `top_d256_attn_heads4`,
+  `top_d256_layernorm_random`, `top_d256_layer_random` and
+  `top_d256_rows_chunked` on the smallest build, and
+  `top_pe16_m16_d1024_layer_random`, `top_pe8_m32_d512_layer_random` and
+  `top_pe32_m8_d2048_layer_random` on the other builds.
+  `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
+  `NOT_BUILT`.
 - The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
   from the 8-byte boundary below each row's address, so it reads up to 60
   bytes past the head. When a head ends near the end of the last row of a
@@ -120,12 +141,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
-  the DMA takes one load command at a time, and the last bank of each GEMM
-  drains in about 150 cycles instead of the planned 85.
-- `top_gemm_random_seed2` fails. Its generator draws a GEMM whose weight
-  sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
-  which design and model both reject with `NO_FIT`, while the test expects the
-  job to pass. The generator must cap the blocks per sub-stage.
+  and the last bank of each GEMM drains in about 150 cycles instead of the
+  planned 85.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
@@ -136,19 +153,48 @@ Each line is a failing test, a missed target or a feature not yet built.
   requantizer reports the pass done.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
-- The error manager's event queue holds four bundles. Two units raising
-  events every cycle for more than about five cycles would overflow it. An
-  assertion watches for it, and no case that does it is known.
-- The command queue has no abort input. The error manager holds the abort
-  back while a descriptor is being fetched, so a job-fatal event from another
-  unit during that fetch would let the job start under abort (an assertion
-  watches for it).
+- Only the command queue holds its events until the error manager takes
+  them. The command processor, DMA, scratchpad and accumulator still raise
+  one-cycle events, so two of them raising events every cycle for more than
+  about five cycles would fill the manager's queue, and an event it refused
+  then would be lost. The top-level checker flags a refused event that its
+  unit does not hold, and no case that does it is known.
+- The scratchpad has no `idle` output, no dropped-event count and no error
+  rewrite port yet. The error manager's inputs for them are tied at the top,
+  so a drain does not wait for the scratchpad's own pipeline and the words of
+  a double-bit error are not rewritten before the retry.
 - A scratchpad request window that crosses a group boundary wraps to row 0
   of the same group instead of row 0 of the next group, so its bytes past
   the boundary are read or written in the wrong place. A tensor row that
   straddles a boundary between two groups meets this in the requantizer's
   64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
   windows. Nothing rejects such a placement and no test makes one.
+- `top_fetch_abort` fails. After a software abort during a descriptor fetch
+  the block still reads the job's mask once the descriptor has arrived,
+  although the fetch must end with the beats in flight. The job then retires
+  `ABORTED` as it should.
+- `top_rst_n_midjob` fails. With a register access being answered,
+  `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
+  falls, where every ready and valid output must be low.
+- `top_late_qk_end` and `top_late_qk_boundary` fail. A double-bit error found
+  by the read-modify-write of a QK step's last partial S word is logged as
+  secondary after END, and the job retires `OK` with the other bytes of that
+  word zeroed. With BOUNDARY after the QK the fault is logged in time, but the
+  retry starts after the BOUNDARY, so the zeroed bytes are stored.
+- `top_recovery_ecc` fails. Of 64 double-bit errors planted one by one in
+  GEMMs' X words, the one at 0x40060 (cycle 58463) trips the scratchpad's
+  `a_request_held` assertion on port 1 at cycle 58555, before the fault is
+  logged. `top_recovery` meets the same with seeds 3, 7 and 8.
+- `top_subword_heads` fails. An AV step whose V starts 12 bytes into a row
+  (hidden 192, 16 heads, an odd head) trips the array's `tc_word_aligned`
+  assertion, although V addresses need only be multiples of 4.
+- `top_error_rewrite` fails. The drain does not write zero into a word whose
+  double-bit error the attempt reported, so a retry from a checkpoint after
+  the word's LOAD meets the same error and the job retires `FAILED` with
+  `RETRY_LIMIT` 1.
+- `top_fault_accounting` fails. Of four double-bit errors that the array
+  reads at once, one is logged and the others are neither logged nor counted,
+  and `FAULT_ACK`, `FAULT_LOST` and `FAULT_DROPPED` are not built.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
