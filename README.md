@@ -80,7 +80,7 @@ builds are listed in `rtl/build_*.f`.
 |---|---|---|---|
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,217 (66,207 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,216 (66,123 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -127,9 +127,17 @@ Each line is a failing test, a missed target or a feature not yet built.
   `top_pe32_m8_d2048_layer_random` on the other builds.
   `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
   `NOT_BUILT`.
-- The target layer cannot be run, because attention and layer norm are not
-  built. Its six GEMMs with their loads and stores take 61,217 cycles, which
-  leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
+- The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
+  from the 8-byte boundary below each row's address, so it reads up to 60
+  bytes past the head. When a head ends near the end of the last row of a
+  group, the window wraps into a row that a smaller build does not have,
+  which an assertion of the scratchpad reports, and in every build a
+  double-bit error in those extra bytes raises a fault that the step does not
+  depend on. The command processor passes such steps, since the
+  specification allows them.
+- The target layer has not been run at the top level yet. Its six GEMMs
+  with their loads and stores take 61,216 cycles, which leaves 2,784 of the
+  64,000 for attention (about 4,400 by the budget) and
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
