@@ -19,9 +19,6 @@ MACROS := fakeram7_2048x39 fakeregfile_64x64
 RTL_LIST := rtl/smn_npu.f
 MODEL_LIST := rtl/smn_models.f
 CHECKER_LIST := rtl/smn_checkers.f
-# units that are built and tested but not placed in the top level yet, read
-# by lint so that their bound checkers find their modules
-UNPLACED_LISTS :=
 WAIVERS := rtl/lint/verilator.vlt
 MODEL_FILES = $(filter %.v %.sv,$(shell sed 's://.*::' $(MODEL_LIST)))
 
@@ -51,7 +48,7 @@ lint: $(LINT_TARGETS) lint-lists lint-waivers
 $(addprefix lint-verilator-,$(SWEEPS)): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
 	@if $(VERILATOR) $(LINT_FLAGS) --Mdir $(BUILD)/lint/verilator_$* $(WAIVERS) \
-	    -f rtl/build_$*.f $(addprefix -f ,$(UNPLACED_LISTS)) -f $(MODEL_LIST) -f $(CHECKER_LIST) \
+	    -f rtl/build_$*.f -f $(MODEL_LIST) -f $(CHECKER_LIST) \
 	    > $(BUILD)/lint/verilator_$*.log 2>&1; then \
 	  echo "lint: verilator $* clean"; \
 	else \
@@ -62,7 +59,7 @@ $(addprefix lint-verilator-,$(SWEEPS)): lint-verilator-%:
 $(addprefix lint-slang-,$(SWEEPS)): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	@if $(SLANG) -Werror --error-limit=100 \
-	    -f rtl/build_$*.f $(addprefix -f ,$(UNPLACED_LISTS)) -f $(MODEL_LIST) -f $(CHECKER_LIST) \
+	    -f rtl/build_$*.f -f $(MODEL_LIST) -f $(CHECKER_LIST) \
 	    > $(BUILD)/lint/slang_$*.log 2>&1; then \
 	  echo "lint: slang $* clean"; \
 	else \

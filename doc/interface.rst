@@ -759,7 +759,7 @@ reaches the error manager in the cycle in which it is taken. The error
 manager takes every fault presented to it in one cycle, and it logs one
 fault per cycle in the order they were taken. Faults taken in the same cycle
 are logged in the order of their sources: command queue, command processor,
-DMA, scratchpad, accumulator, softmax, layer norm and the watchdog. A fault
+DMA, scratchpad, accumulator and the watchdog. A fault
 of class 1 or higher is logged in the cycle after it is taken when no
 earlier fault is waiting to be logged, and otherwise in the cycle after the
 last of those.

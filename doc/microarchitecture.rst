@@ -114,7 +114,8 @@ drain cannot end ahead of an event of the attempt it drains. The class of an
 event is bits [6:4] of its code.
 
 The error manager has one event input per source. Events taken in the same
-cycle are logged in source order.
+cycle are logged in source order. The softmax and layer-norm units have no
+source of their own, because the scratchpad reports their faults.
 
 ======  ==================  ===================================================
 source  unit                events
@@ -126,9 +127,7 @@ source  unit                events
 3       scratchpad          ``ECC_DOUBLE`` with the requester's unit,
                             ``SCRUB_DOUBLE``
 4       accumulator         ``PSUM_PARITY``
-5       softmax             none, tied off
-6       layer norm          none, tied off
-7       watchdog            ``WATCHDOG``, inside the error manager
+5       watchdog            ``WATCHDOG``, inside the error manager
 ======  ==================  ===================================================
 
 ``ev_ready`` is the same for every source and depends only on registers of

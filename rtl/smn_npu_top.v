@@ -67,7 +67,7 @@ module smn_npu_top #(
 );
 
   localparam PSUM_W = NUM_PE * `SMN_ACC_W;
-  localparam NUM_EV = 7;
+  localparam NUM_EV = 5;
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam DW = `SMN_AXI_DW;
@@ -79,8 +79,6 @@ module smn_npu_top #(
   localparam EV_DMA = 2;
   localparam EV_SPAD = 3;
   localparam EV_ACCUM = 4;
-  localparam EV_SOFTMAX = 5;
-  localparam EV_LAYERNORM = 6;
 
   // resets and engine control
   wire                          engine_rst_n;
@@ -381,15 +379,6 @@ module smn_npu_top #(
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
 
-  // softmax and layer norm report through the scratchpad, so their sources stay idle
-  assign ev_valid[EV_SOFTMAX]                           = 1'b0;
-  assign ev_code[EV_SOFTMAX*`SMN_CODE_W+:`SMN_CODE_W]   = `SMN_EV_NONE;
-  assign ev_unit[EV_SOFTMAX*`SMN_UNIT_W+:`SMN_UNIT_W]   = `SMN_UNIT_SOFTMAX;
-  assign ev_addr[EV_SOFTMAX*AW+:AW]                     = {AW{1'b0}};
-  assign ev_valid[EV_LAYERNORM]                         = 1'b0;
-  assign ev_code[EV_LAYERNORM*`SMN_CODE_W+:`SMN_CODE_W] = `SMN_EV_NONE;
-  assign ev_unit[EV_LAYERNORM*`SMN_UNIT_W+:`SMN_UNIT_W] = `SMN_UNIT_LAYERNORM;
-  assign ev_addr[EV_LAYERNORM*AW+:AW]                   = {AW{1'b0}};
 
   // the scratchpad stalls a port whose events are not taken, so only the
   // accumulator, which cannot stall the array, ever counts a fault instead
