@@ -51,6 +51,7 @@ module smn_cmdproc #(
     output wire [               15:0] st_rows,
     output wire [               31:0] st_mem_stride,
     output wire [   `SMN_SPAD_AW-1:0] st_spad_stride,
+    input  wire                       st_read_done,
     input  wire                       st_done,
     output wire                       wt_valid,
     input  wire                       wt_ready,
@@ -140,11 +141,14 @@ module smn_cmdproc #(
   localparam [3:0] KIND_SOFTMAX = 4'd8;
   localparam [3:0] KIND_LAYERNORM = 4'd9;
 
-  localparam [2:0] CLASS_LD = 3'd0;
-  localparam [2:0] CLASS_ST = 3'd1;
-  localparam [2:0] CLASS_TILE = 3'd2;
-  localparam [2:0] CLASS_SX = 3'd3;
-  localparam [2:0] CLASS_LN = 3'd4;
+  localparam WINDOW = 8;
+  localparam PORTS = 6;
+  localparam [2:0] PORT_LD = 3'd0;
+  localparam [2:0] PORT_ST = 3'd1;
+  localparam [2:0] PORT_TILE = 3'd2;
+  localparam [2:0] PORT_SX = 3'd3;
+  localparam [2:0] PORT_LN = 3'd4;
+  localparam [2:0] PORT_FENCE = 3'd5;
 
   // the softmax unit takes the mask from the command queue, and the feed-forward
   // width is carried by each GEMM
@@ -243,9 +247,13 @@ module smn_cmdproc #(
   wire [24:0] wt_push_sub_step;
   wire wtload_idle;
 
-  // scoreboard
-  wire sb_go;
+  // window
+  wire sb_room;
+  wire [2:0] enter_slot;
   wire sb_empty;
+  wire [PORTS-1:0] port_start;
+  wire [PORTS-1:0] head_go;
+  wire [3*PORTS-1:0] head_slot;
   wire half_load;
   wire half_load_half;
   wire [7:0] half_load_blocks;
@@ -270,22 +278,132 @@ module smn_cmdproc #(
   wire tile_done;
   wire tile_idle;
 
-  // dispatch in program order
-  // a job-final event stops dispatch, except of a command already offered,
-  // which stays valid until it is taken or the abort comes
-  reg offered_reg;
-  wire dispatch_ok = step_valid && run_reg && (!halted_reg || offered_reg) && !abort;
-  wire is_ld = (step_kind == KIND_LOAD) || (step_kind == KIND_PARAM);
-  wire is_st = step_kind == KIND_STORE;
-  wire is_tile = (step_kind == KIND_GEMM) || (step_kind == KIND_QK) || (step_kind == KIND_AV);
-  wire is_sx = step_kind == KIND_SOFTMAX;
-  wire is_ln = step_kind == KIND_LAYERNORM;
-  wire is_barrier = (step_kind == KIND_BOUNDARY) || (step_kind == KIND_END);
-  wire drained = sb_empty && tile_idle && wtload_idle && halves_idle;
+  // window entry, in program order
+  reg [2:0] step_port;
+  always @(*) begin
+    case (step_kind)
+      KIND_LOAD, KIND_PARAM: step_port = PORT_LD;
+      KIND_STORE: step_port = PORT_ST;
+      KIND_GEMM, KIND_QK, KIND_AV: step_port = PORT_TILE;
+      KIND_SOFTMAX: step_port = PORT_SX;
+      KIND_LAYERNORM: step_port = PORT_LN;
+      KIND_BOUNDARY, KIND_END: step_port = PORT_FENCE;
+      default: step_port = PORT_FENCE;
+    endcase
+  end
+
+  wire enter = step_valid && sb_room && run_reg && !abort;
+  assign step_ready = enter;
+
+  // step fields, one record per window entry
+  localparam XFER_W = AW + SAW + 16 + 16 + 32 + SAW;
+  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 16 + 16 + 6 + 14 + 14;
+  localparam GEMM_W = `SMN_MODE_W + SAW + 16 + 10 + 10 + 11 + 11 + 8 + 2 * PAY_W + 32 + 6 + 8 + 1 + 1;
+  localparam FENCE_W = LEN_W + 1;
+
+  reg [XFER_W-1:0] xfer_reg[0:WINDOW-1];
+  reg [ROW_W-1:0] row_reg[0:WINDOW-1];
+  reg [GEMM_W-1:0] gemm_reg[0:WINDOW-1];
+  reg [FENCE_W-1:0] fence_reg[0:WINDOW-1];
+
+  wire enter_xfer = enter && (step_port == PORT_LD || step_port == PORT_ST);
+  wire enter_row = enter && (step_port == PORT_TILE || step_port == PORT_SX || step_port == PORT_LN);
+
+  always @(posedge clk) begin
+    if (enter_xfer) begin
+      xfer_reg[enter_slot] <= {
+        step_mem_addr, step_spad_addr, step_row_bytes, step_rows, step_mem_stride, step_spad_stride
+      };
+    end
+    if (enter_row) begin
+      row_reg[enter_slot] <= {
+        step_rows[`SMN_SEQ_W-1:0],
+        step_x_addr,
+        step_y_addr,
+        step_x_pitch,
+        step_y_pitch,
+        step_shift,
+        step_gamma,
+        step_beta
+      };
+    end
+    if (enter && (step_port == PORT_TILE)) begin
+      gemm_reg[enter_slot] <= {
+        step_mode,
+        step_r_addr,
+        step_w_pitch,
+        step_k_chunks,
+        step_blocks,
+        step_k_total,
+        step_n_total,
+        step_sub_blocks,
+        step_payload,
+        step_bias_offset,
+        step_factor,
+        step_res_shift,
+        step_res_scale,
+        step_gelu,
+        step_residual
+      };
+    end
+    if (enter && (step_port == PORT_FENCE)) begin
+      fence_reg[enter_slot] <= {step_kind == KIND_END, step_index};
+    end
+  end
+
+  wire [2:0] ld_slot = head_slot[3*PORT_LD+:3];
+  wire [2:0] st_slot = head_slot[3*PORT_ST+:3];
+  wire [2:0] tile_slot = head_slot[3*PORT_TILE+:3];
+  wire [2:0] sx_slot = head_slot[3*PORT_SX+:3];
+  wire [2:0] ln_slot = head_slot[3*PORT_LN+:3];
+  wire [2:0] fence_slot = head_slot[3*PORT_FENCE+:3];
+
+  // array step
+  wire [`SMN_SEQ_W-1:0] tile_rows;
+  wire [SAW-1:0] tile_x_addr;
+  wire [SAW-1:0] tile_y_addr;
+  wire [15:0] tile_x_pitch;
+  wire [15:0] tile_y_pitch;
+  wire [5:0] tile_shift;
+  wire [`SMN_MODE_W-1:0] tile_mode;
+  wire [SAW-1:0] tile_r_addr;
+  wire [15:0] tile_w_pitch;
+  wire [9:0] tile_k_chunks;
+  wire [9:0] tile_blocks;
+  wire [10:0] tile_k_total;
+  wire [10:0] tile_n_total;
+  wire [7:0] tile_sub_blocks;
+  wire [PAY_W-1:0] tile_payload;
+  wire [PAY_W-1:0] tile_bias_offset;
+  wire [31:0] tile_factor;
+  wire [5:0] tile_res_shift;
+  wire [7:0] tile_res_scale;
+  wire tile_gelu;
+  wire tile_residual;
+  // gamma and beta belong to layer norm
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [27:0] tile_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {tile_rows, tile_x_addr, tile_y_addr, tile_x_pitch, tile_y_pitch, tile_shift, tile_norm} =
+      row_reg[tile_slot];
+  assign {tile_mode, tile_r_addr, tile_w_pitch, tile_k_chunks, tile_blocks, tile_k_total, tile_n_total,
+          tile_sub_blocks, tile_payload, tile_bias_offset, tile_factor, tile_res_shift, tile_res_scale,
+          tile_gelu, tile_residual} = gemm_reg[tile_slot];
+
+  wire [FENCE_W-1:0] fence_rec = fence_reg[fence_slot];
+
+  // a job-final event stops every port, except one whose command was already
+  // offered, which stays valid until it is taken or the abort comes
+  reg [3:0] offered_reg;
+  wire start_ok = run_reg && !abort;
+  wire fence_end = fence_rec[LEN_W];
+  wire [LEN_W-1:0] fence_index = fence_rec[LEN_W-1:0];
+
   // a job whose program fetch failed waits at END for its abort, so a
   // retry always finds the job still running
-  wire step_fire_barrier = dispatch_ok && is_barrier && drained
-                         && ((step_kind != KIND_END) || (fetch_idle && !fetch_error));
+  wire fence_fire = start_ok && !halted_reg && head_go[PORT_FENCE] && tile_idle
+                  && (!fence_end || (fetch_idle && !fetch_error && wtload_idle && halves_idle));
 
   // job control
   reg abort_seen_reg;
@@ -350,73 +468,55 @@ module smn_cmdproc #(
         loaded_reg <= 1'b0;
       end
 
-      if (step_fire_barrier) begin
-        if (step_kind == KIND_END) begin
+      if (fence_fire) begin
+        if (fence_end) begin
           job_end_reg <= 1'b1;
           run_reg     <= 1'b0;
         end else begin
-          checkpoint_reg <= step_index + 1'b1;
+          checkpoint_reg <= fence_index + 1'b1;
         end
       end
     end
   end
 
-  assign ld_valid   = dispatch_ok && is_ld && sb_go;
-  assign st_valid   = dispatch_ok && is_st && sb_go;
-  assign tile_valid = dispatch_ok && is_tile && sb_go;
-  assign sx_valid   = dispatch_ok && is_sx && sb_go;
-  assign ln_valid   = dispatch_ok && is_ln && sb_go;
+  assign ld_valid   = start_ok && (!halted_reg || offered_reg[0]) && head_go[PORT_LD];
+  assign st_valid   = start_ok && (!halted_reg || offered_reg[1]) && head_go[PORT_ST];
+  assign tile_valid = start_ok && !halted_reg && head_go[PORT_TILE];
+  assign sx_valid   = start_ok && (!halted_reg || offered_reg[2]) && head_go[PORT_SX];
+  assign ln_valid   = start_ok && (!halted_reg || offered_reg[3]) && head_go[PORT_LN];
 
   wire ld_fire = ld_valid && ld_ready;
   wire st_fire = st_valid && st_ready;
   wire tile_fire = tile_valid && tile_ready;
   wire sx_fire = sx_valid && sx_ready;
   wire ln_fire = ln_valid && ln_ready;
-  wire alloc = ld_fire || st_fire || tile_fire || sx_fire || ln_fire;
-  wire offered = (ld_valid && !ld_ready) || (st_valid && !st_ready) || (sx_valid && !sx_ready)
-               || (ln_valid && !ln_ready);
+  assign port_start = {fence_fire, ln_fire, sx_fire, tile_fire, st_fire, ld_fire};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      offered_reg <= 1'b0;
+    if (!rst_n || abort) begin
+      offered_reg <= 4'd0;
     end else begin
-      offered_reg <= offered && !abort;
+      offered_reg <= {ln_valid && !ln_ready, sx_valid && !sx_ready, st_valid && !st_ready,
+                      ld_valid && !ld_ready};
     end
   end
-  wire [2:0] alloc_class = ld_fire ? CLASS_LD : st_fire ? CLASS_ST : tile_fire ? CLASS_TILE
-                         : sx_fire ? CLASS_SX : CLASS_LN;
 
-  assign step_ready = alloc || step_fire_barrier;
-
-  assign ld_mem_addr = step_mem_addr;
-  assign ld_spad_addr = step_spad_addr;
-  assign ld_row_bytes = step_row_bytes;
-  assign ld_rows = step_rows;
-  assign ld_mem_stride = step_mem_stride;
-  assign ld_spad_stride = step_spad_stride;
-  assign st_mem_addr = step_mem_addr;
-  assign st_spad_addr = step_spad_addr;
-  assign st_row_bytes = step_row_bytes;
-  assign st_rows = step_rows;
-  assign st_mem_stride = step_mem_stride;
-  assign st_spad_stride = step_spad_stride;
+  assign {ld_mem_addr, ld_spad_addr, ld_row_bytes, ld_rows, ld_mem_stride, ld_spad_stride} =
+      xfer_reg[ld_slot];
+  assign {st_mem_addr, st_spad_addr, st_row_bytes, st_rows, st_mem_stride, st_spad_stride} =
+      xfer_reg[st_slot];
 
   // row steps
-  assign sx_src_addr = step_x_addr;
-  assign sx_dst_addr = step_y_addr;
-  assign sx_src_pitch = step_x_pitch;
-  assign sx_dst_pitch = step_y_pitch;
-  assign sx_rows = step_rows[`SMN_SEQ_W-1:0];
+  // softmax takes no shift, gamma or beta
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [33:0] sx_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {sx_rows, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_norm} = row_reg[sx_slot];
   assign sx_keys = seq_len_reg;
-  assign ln_src_addr = step_x_addr;
-  assign ln_dst_addr = step_y_addr;
-  assign ln_src_pitch = step_x_pitch;
-  assign ln_dst_pitch = step_y_pitch;
-  assign ln_rows = step_rows[`SMN_SEQ_W-1:0];
+  assign {ln_rows, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch, ln_shift, ln_gamma, ln_beta} =
+      row_reg[ln_slot];
   assign ln_hidden = hidden_reg;
-  assign ln_gamma = step_gamma;
-  assign ln_beta = step_beta;
-  assign ln_shift = step_shift;
 
   smn_cmdproc_fetch u_fetch (
       .clk         (clk),
@@ -554,8 +654,8 @@ module smn_cmdproc #(
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (flush),
-      .cand_valid       (step_valid && !is_barrier),
-      .cand_take        (step_ready),
+      .enter            (enter),
+      .enter_port       (step_port),
       .cand_rd0_en      (step_rd0_en),
       .cand_rd0_lo      (step_rd0_lo),
       .cand_rd0_hi      (step_rd0_hi),
@@ -569,15 +669,18 @@ module smn_cmdproc #(
       .cand_mem_write   (step_mem_write),
       .cand_mem_lo      (step_mem_lo),
       .cand_mem_hi      (step_mem_hi),
-      .alloc            (alloc),
-      .alloc_class      (alloc_class),
+      .room             (sb_room),
+      .enter_slot       (enter_slot),
+      .empty            (sb_empty),
+      .start            (port_start),
+      .head_go          (head_go),
+      .head_slot        (head_slot),
       .ld_done          (ld_done && run_reg),
+      .st_read_done     (st_read_done && run_reg),
       .st_done          (st_done && run_reg),
-      .gemm_done        (tile_done),
+      .tile_done        (tile_done),
       .sx_done          (sx_done && run_reg),
       .ln_done          (ln_done && run_reg),
-      .go               (sb_go),
-      .empty            (sb_empty),
       .half_load        (half_load),
       .half_load_half   (half_load_half),
       .half_load_blocks (half_load_blocks),
@@ -609,27 +712,27 @@ module smn_cmdproc #(
       .clear            (flush),
       .step_valid       (tile_valid),
       .step_ready       (tile_ready),
-      .step_mode        (step_mode),
-      .step_rows        (step_rows[`SMN_SEQ_W-1:0]),
-      .step_x_addr      (step_x_addr),
-      .step_y_addr      (step_y_addr),
-      .step_r_addr      (step_r_addr),
-      .step_x_pitch     (step_x_pitch),
-      .step_y_pitch     (step_y_pitch),
-      .step_w_pitch     (step_w_pitch),
-      .step_k_chunks    (step_k_chunks),
-      .step_blocks      (step_blocks),
-      .step_k_total     (step_k_total),
-      .step_n_total     (step_n_total),
-      .step_sub_blocks  (step_sub_blocks),
-      .step_payload     (step_payload),
-      .step_bias_offset (step_bias_offset),
-      .step_factor      (step_factor),
-      .step_shift       (step_shift),
-      .step_res_shift   (step_res_shift),
-      .step_res_scale   (step_res_scale),
-      .step_gelu        (step_gelu),
-      .step_residual    (step_residual),
+      .step_mode        (tile_mode),
+      .step_rows        (tile_rows),
+      .step_x_addr      (tile_x_addr),
+      .step_y_addr      (tile_y_addr),
+      .step_r_addr      (tile_r_addr),
+      .step_x_pitch     (tile_x_pitch),
+      .step_y_pitch     (tile_y_pitch),
+      .step_w_pitch     (tile_w_pitch),
+      .step_k_chunks    (tile_k_chunks),
+      .step_blocks      (tile_blocks),
+      .step_k_total     (tile_k_total),
+      .step_n_total     (tile_n_total),
+      .step_sub_blocks  (tile_sub_blocks),
+      .step_payload     (tile_payload),
+      .step_bias_offset (tile_bias_offset),
+      .step_factor      (tile_factor),
+      .step_shift       (tile_shift),
+      .step_res_shift   (tile_res_shift),
+      .step_res_scale   (tile_res_scale),
+      .step_gelu        (tile_gelu),
+      .step_residual    (tile_residual),
       .half_ready       (half_ready),
       .half_ok0         (half_ok0),
       .half_ok1         (half_ok1),

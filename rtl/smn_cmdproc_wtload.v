@@ -30,15 +30,16 @@ module smn_cmdproc_wtload (
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam PAY_W = `SMN_DIM_W + 5;
-  localparam DEPTH = 2;
+  localparam DEPTH = 8;
+  localparam PTR_W = 3;
   localparam REC_W = AW + 16 + 10 + 8 + PAY_W + 25;
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
 
   // queued gemm records
   reg  [REC_W-1:0] queue_reg                                      [0:DEPTH-1];
-  reg              queue_head_reg;
-  reg              queue_tail_reg;
-  reg  [      1:0] queue_count_reg;
+  reg  [PTR_W-1:0] queue_head_reg;
+  reg  [PTR_W-1:0] queue_tail_reg;
+  reg  [  PTR_W:0] queue_count_reg;
 
   // sub-stage walk of the active record
   reg              active_reg;
@@ -53,7 +54,7 @@ module smn_cmdproc_wtload (
   reg              half_reg;
 
   wire [REC_W-1:0] head_rec = queue_reg[queue_head_reg];
-  wire             pop = !active_reg && (queue_count_reg != 2'd0);
+  wire             pop = !active_reg && (queue_count_reg != {(PTR_W + 1) {1'b0}});
   wire             fire = wt_valid && wt_ready;
   wire [      9:0] left_next = left_reg - {2'd0, this_reg};
 
@@ -76,19 +77,19 @@ module smn_cmdproc_wtload (
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      queue_head_reg  <= 1'b0;
-      queue_tail_reg  <= 1'b0;
-      queue_count_reg <= 2'd0;
+      queue_head_reg  <= {PTR_W{1'b0}};
+      queue_tail_reg  <= {PTR_W{1'b0}};
+      queue_count_reg <= {(PTR_W + 1) {1'b0}};
       active_reg      <= 1'b0;
       half_reg        <= 1'b0;
     end else begin
       if (push) begin
-        queue_tail_reg <= !queue_tail_reg;
+        queue_tail_reg <= queue_tail_reg + 1'b1;
       end
       if (pop) begin
-        queue_head_reg <= !queue_head_reg;
+        queue_head_reg <= queue_head_reg + 1'b1;
       end
-      queue_count_reg <= queue_count_reg + (push ? 2'd1 : 2'd0) - (pop ? 2'd1 : 2'd0);
+      queue_count_reg <= queue_count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
 
       if (pop) begin
         active_reg  <= 1'b1;
@@ -113,7 +114,7 @@ module smn_cmdproc_wtload (
     end
   end
 
-  assign room             = queue_count_reg != DEPTH[1:0];
+  assign room             = queue_count_reg != DEPTH[PTR_W:0];
   assign wt_valid         = active_reg && half_empty[half_reg];
   assign wt_mem_addr      = addr_reg;
   assign wt_spad_addr     = half_reg ? HALF1_BASE : {SAW{1'b0}};
@@ -124,6 +125,6 @@ module smn_cmdproc_wtload (
   assign half_load        = fire;
   assign half_load_half   = half_reg;
   assign half_load_blocks = this_reg;
-  assign idle             = !active_reg && (queue_count_reg == 2'd0);
+  assign idle             = !active_reg && (queue_count_reg == {(PTR_W + 1) {1'b0}});
 
 endmodule

@@ -2,8 +2,8 @@ module smn_scoreboard (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        clear,
-    input  wire        cand_valid,
-    input  wire        cand_take,
+    input  wire        enter,
+    input  wire [ 2:0] enter_port,
     input  wire        cand_rd0_en,
     input  wire [15:0] cand_rd0_lo,
     input  wire [15:0] cand_rd0_hi,
@@ -17,15 +17,18 @@ module smn_scoreboard (
     input  wire        cand_mem_write,
     input  wire [35:0] cand_mem_lo,
     input  wire [35:0] cand_mem_hi,
-    input  wire        alloc,
-    input  wire [ 2:0] alloc_class,
+    output wire        room,
+    output wire [ 2:0] enter_slot,
+    output wire        empty,
+    input  wire [ 5:0] start,
+    output wire [ 5:0] head_go,
+    output wire [17:0] head_slot,
     input  wire        ld_done,
+    input  wire        st_read_done,
     input  wire        st_done,
-    input  wire        gemm_done,
+    input  wire        tile_done,
     input  wire        sx_done,
     input  wire        ln_done,
-    output wire        go,
-    output wire        empty,
     input  wire        half_load,
     input  wire        half_load_half,
     input  wire [ 7:0] half_load_blocks,
@@ -50,31 +53,49 @@ module smn_scoreboard (
 
   localparam ENTRIES = 8;
   localparam ID_W = 3;
-  localparam CLASSES = 5;
+  localparam PTR_W = ID_W + 1;
+  localparam PORTS = 6;
+
+  localparam [2:0] PORT_LD = 3'd0;
+  localparam [2:0] PORT_ST = 3'd1;
+  localparam [2:0] PORT_TILE = 3'd2;
+  localparam [2:0] PORT_SX = 3'd3;
+  localparam [2:0] PORT_LN = 3'd4;
+  localparam [2:0] PORT_FENCE = 3'd5;
 
   localparam HALF_EMPTY = 2'd0;
   localparam HALF_LOADING = 2'd1;
   localparam HALF_DRAINING = 2'd2;
 
-  // range table
-  reg [ENTRIES-1:0] valid_reg;
-  reg [ENTRIES-1:0] rd0_en_reg;
-  reg [ENTRIES-1:0] rd1_en_reg;
-  reg [ENTRIES-1:0] wr_en_reg;
-  reg [ENTRIES-1:0] mem_en_reg;
-  reg [ENTRIES-1:0] mem_write_reg;
-  reg [       15:0] rd0_lo_reg      [0:ENTRIES-1];
-  reg [       15:0] rd0_hi_reg      [0:ENTRIES-1];
-  reg [       15:0] rd1_lo_reg      [0:ENTRIES-1];
-  reg [       15:0] rd1_hi_reg      [0:ENTRIES-1];
-  reg [       15:0] wr_lo_reg       [0:ENTRIES-1];
-  reg [       15:0] wr_hi_reg       [0:ENTRIES-1];
-  reg [       35:0] mem_lo_reg      [0:ENTRIES-1];
-  reg [       35:0] mem_hi_reg      [0:ENTRIES-1];
+  // window entries
+  reg  [ENTRIES-1:0] valid_reg;
+  reg  [ENTRIES-1:0] released_reg;
+  reg  [ENTRIES-1:0] fence_reg;
+  reg  [ENTRIES-1:0] rd0_en_reg;
+  reg  [ENTRIES-1:0] rd1_en_reg;
+  reg  [ENTRIES-1:0] wr_en_reg;
+  reg  [ENTRIES-1:0] mem_en_reg;
+  reg  [ENTRIES-1:0] mem_write_reg;
+  reg  [       15:0] rd0_lo_reg         [0:ENTRIES-1];
+  reg  [       15:0] rd0_hi_reg         [0:ENTRIES-1];
+  reg  [       15:0] rd1_lo_reg         [0:ENTRIES-1];
+  reg  [       15:0] rd1_hi_reg         [0:ENTRIES-1];
+  reg  [       15:0] wr_lo_reg          [0:ENTRIES-1];
+  reg  [       15:0] wr_hi_reg          [0:ENTRIES-1];
+  reg  [       35:0] mem_lo_reg         [0:ENTRIES-1];
+  reg  [       35:0] mem_hi_reg         [0:ENTRIES-1];
 
-  reg               conflict_reg;
-  reg               free_reg;
-  reg               check_valid_reg;
+  // older entries each entry waits for: while their scratchpad ranges are
+  // held, or until they complete
+  reg  [ENTRIES-1:0] wait_range_reg     [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] wait_done_reg      [0:ENTRIES-1];
+
+  // step order of each port: entered, started, read (stores) and done
+  reg  [   ID_W-1:0] order_reg          [0:PORTS*ENTRIES-1];
+  reg  [  PTR_W-1:0] tail_reg           [0:PORTS-1];
+  reg  [  PTR_W-1:0] start_ptr_reg      [0:PORTS-1];
+  reg  [  PTR_W-1:0] done_ptr_reg       [0:PORTS-1];
+  reg  [  PTR_W-1:0] read_ptr_reg;
 
   // ranges are half-open, so touching ranges do not conflict
   function automatic spad_overlap;
@@ -97,13 +118,23 @@ module smn_scoreboard (
     end
   endfunction
 
-  // every entry is compared at once
-  reg     [ENTRIES-1:0] hit;
-  reg                   read_after_write;
-  reg                   write_after_read;
-  reg                   write_after_write;
-  reg                   memory_order;
-  integer               e;
+  function automatic [ENTRIES-1:0] one_hot;
+    input take;
+    input [ID_W-1:0] id;
+    begin
+      one_hot = take ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << id) : {ENTRIES{1'b0}};
+    end
+  endfunction
+
+  // the new step against every entry, all of which are older
+  wire               cand_fence = enter_port == PORT_FENCE;
+  reg  [ENTRIES-1:0] range_hit;
+  reg  [ENTRIES-1:0] done_hit;
+  reg                read_after_write;
+  reg                write_after_read;
+  reg                write_after_write;
+  reg                memory_order;
+  integer            e;
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       read_after_write = wr_en_reg[e] &&
@@ -116,18 +147,11 @@ module smn_scoreboard (
           spad_overlap(cand_wr_lo, cand_wr_hi, wr_lo_reg[e], wr_hi_reg[e]);
       memory_order = cand_mem_en && mem_en_reg[e] && (cand_mem_write || mem_write_reg[e])
                    && mem_overlap(cand_mem_lo, cand_mem_hi, mem_lo_reg[e], mem_hi_reg[e]);
-      hit[e] = valid_reg[e]
-             && (read_after_write || write_after_read || write_after_write || memory_order);
+      range_hit[e] = valid_reg[e] && !released_reg[e]
+                   && (read_after_write || write_after_read || write_after_write);
+      done_hit[e] = valid_reg[e] && (memory_order || fence_reg[e] || cand_fence);
     end
   end
-
-  function automatic [ENTRIES-1:0] retire_mask;
-    input done;
-    input [ID_W-1:0] id;
-    begin
-      retire_mask = done ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << id) : {ENTRIES{1'b0}};
-    end
-  endfunction
 
   // lowest free entry
   reg [ID_W-1:0] free_id;
@@ -140,76 +164,95 @@ module smn_scoreboard (
     end
   end
 
-  // completion order per class: load, store, tile, softmax, layer norm
-  reg [ID_W-1:0] order_reg[0:CLASSES*ENTRIES-1];
-  reg [ID_W-1:0] head_reg[0:CLASSES-1];
-  reg [ID_W-1:0] tail_reg[0:CLASSES-1];
-  wire [CLASSES-1:0] class_done = {ln_done, sx_done, gemm_done, st_done, ld_done};
-
-  // the check is registered, so a new candidate waits one cycle for it.
-  // Entries that retire in this cycle are left out of it, so a step held
-  // back by one is dispatched in the cycle after that completion.
-  reg [ID_W-1:0] retire_id[0:CLASSES-1];
-  reg [ENTRIES-1:0] retiring;
-  integer c;
+  // an entry waits while any entry it depends on still holds it back
+  wire [ENTRIES-1:0] holds_range = valid_reg & ~released_reg;
+  reg  [ENTRIES-1:0] blocked;
   always @(*) begin
-    retiring = {ENTRIES{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      retire_id[c] = order_reg[{c[2:0], head_reg[c]}];
-      retiring     = retiring | retire_mask(class_done[c], retire_id[c]);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      blocked[e] = |(wait_range_reg[e] & holds_range) || |(wait_done_reg[e] & valid_reg);
     end
   end
-  wire [ENTRIES-1:0] staying = valid_reg & ~retiring;
 
+  // port heads and completions
+  wire [PORTS-1:0] port_done = {1'b0, ln_done, sx_done, tile_done, st_done, ld_done};
+  reg  [ID_W-1:0] start_id[0:PORTS-1];
+  reg  [ID_W-1:0] done_id[0:PORTS-1];
+  reg  [PORTS-1:0] waiting;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < PORTS; p = p + 1) begin
+      start_id[p] = order_reg[{p[2:0], start_ptr_reg[p][ID_W-1:0]}];
+      done_id[p]  = order_reg[{p[2:0], done_ptr_reg[p][ID_W-1:0]}];
+      waiting[p]  = tail_reg[p] != start_ptr_reg[p];
+    end
+  end
+
+  // a fence completes as it starts
+  reg [ENTRIES-1:0] retiring;
+  integer r;
+  always @(*) begin
+    retiring = one_hot(start[PORT_FENCE], start_id[PORT_FENCE]);
+    for (r = 0; r < PORTS; r = r + 1) begin
+      retiring = retiring | one_hot(port_done[r], done_id[r]);
+    end
+  end
+  wire [ID_W-1:0] read_id = order_reg[{PORT_ST, read_ptr_reg[ID_W-1:0]}];
+
+  genvar g;
+  generate
+    for (g = 0; g < PORTS; g = g + 1) begin : g_head
+      assign head_go[g] = waiting[g] && !blocked[start_id[g]];
+      assign head_slot[ID_W*g+:ID_W] = start_id[g];
+    end
+  endgenerate
+
+  // allocate, release and retire
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      check_valid_reg <= 1'b0;
-      conflict_reg    <= 1'b1;
-      free_reg        <= 1'b0;
-    end else begin
-      check_valid_reg <= cand_valid && !cand_take;
-      conflict_reg    <= |(hit & ~retiring);
-      free_reg        <= !(&staying);
-    end
-  end
-
-  assign go = check_valid_reg && !conflict_reg && free_reg;
-  assign empty = valid_reg == {ENTRIES{1'b0}};
-
-  // allocate and retire
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      valid_reg <= {ENTRIES{1'b0}};
-      for (c = 0; c < CLASSES; c = c + 1) begin
-        head_reg[c] <= {ID_W{1'b0}};
-        tail_reg[c] <= {ID_W{1'b0}};
+      valid_reg    <= {ENTRIES{1'b0}};
+      read_ptr_reg <= {PTR_W{1'b0}};
+      for (p = 0; p < PORTS; p = p + 1) begin
+        tail_reg[p]      <= {PTR_W{1'b0}};
+        start_ptr_reg[p] <= {PTR_W{1'b0}};
+        done_ptr_reg[p]  <= {PTR_W{1'b0}};
       end
     end else begin
-      for (c = 0; c < CLASSES; c = c + 1) begin
-        if (class_done[c]) begin
-          valid_reg[retire_id[c]] <= 1'b0;
-          head_reg[c]             <= head_reg[c] + 1'b1;
+      valid_reg <= (valid_reg & ~retiring) | one_hot(enter, free_id);
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (enter && (enter_port == p[2:0])) begin
+          tail_reg[p] <= tail_reg[p] + 1'b1;
+        end
+        if (start[p]) begin
+          start_ptr_reg[p] <= start_ptr_reg[p] + 1'b1;
+        end
+        if (port_done[p]) begin
+          done_ptr_reg[p] <= done_ptr_reg[p] + 1'b1;
         end
       end
-      if (alloc) begin
-        valid_reg[free_id] <= 1'b1;
-        for (c = 0; c < CLASSES; c = c + 1) begin
-          if (alloc_class == c[2:0]) begin
-            tail_reg[c] <= tail_reg[c] + 1'b1;
-          end
-        end
+      if (st_read_done) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
       end
     end
   end
 
+  // a store's scratchpad range is free once its last beat has been read
   always @(posedge clk) begin
-    if (alloc) begin
-      order_reg[{alloc_class, tail_reg[alloc_class]}] <= free_id;
+    if (!rst_n) begin
+      released_reg <= {ENTRIES{1'b0}};
+    end else begin
+      released_reg <= (released_reg | one_hot(st_read_done, read_id)) & ~one_hot(enter, free_id);
     end
   end
 
   always @(posedge clk) begin
-    if (alloc) begin
+    if (enter) begin
+      order_reg[{enter_port, tail_reg[enter_port][ID_W-1:0]}] <= free_id;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enter) begin
+      fence_reg[free_id]     <= cand_fence;
       rd0_en_reg[free_id]    <= cand_rd0_en;
       rd1_en_reg[free_id]    <= cand_rd1_en;
       wr_en_reg[free_id]     <= cand_wr_en;
@@ -225,6 +268,28 @@ module smn_scoreboard (
       mem_hi_reg[free_id]    <= cand_mem_hi;
     end
   end
+
+  // a reused entry is younger than every waiting step, so its column is
+  // cleared as its row is written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        wait_range_reg[e] <= {ENTRIES{1'b0}};
+        wait_done_reg[e]  <= {ENTRIES{1'b0}};
+      end
+    end else if (enter) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        wait_range_reg[e][free_id] <= 1'b0;
+        wait_done_reg[e][free_id]  <= 1'b0;
+      end
+      wait_range_reg[free_id] <= range_hit;
+      wait_done_reg[free_id]  <= done_hit;
+    end
+  end
+
+  assign room = !(&valid_reg);
+  assign enter_slot = free_id;
+  assign empty = valid_reg == {ENTRIES{1'b0}};
 
   // weight halves
   reg     [1:0] half_state_reg [0:1];

@@ -227,14 +227,14 @@ class Harness {
   size_t seen_loads_ = 0, seen_stores_ = 0, seen_weights_ = 0, seen_tiles_ = 0, seen_contexts_ = 0;
   size_t seen_softmax_ = 0, seen_layernorm_ = 0;
   size_t done_contexts_ = 0;
-  std::vector<bool> started_, complete_;
+  std::vector<bool> started_, complete_, read_done_;
   std::deque<int> load_steps_, store_steps_;
 
   // stand-ins
   std::deque<FetchReq> fetch_;
   unsigned fetch_beat_ = 0;
   uint64_t fetch_outstanding_ = 0;
-  std::deque<Timed> load_done_, store_done_, block_ok_, pass_done_, softmax_done_, layernorm_done_;
+  std::deque<Timed> load_done_, store_read_, store_done_, block_ok_, pass_done_, softmax_done_, layernorm_done_;
   std::deque<int> block_half_;
   uint64_t wt_free_at_ = 0;
   uint64_t last_completion_ = 0;
@@ -266,6 +266,7 @@ class Harness {
     dut_->ld_ready = 0;
     dut_->ld_done = 0;
     dut_->st_ready = 0;
+    dut_->st_read_done = 0;
     dut_->st_done = 0;
     dut_->wt_ready = 0;
     dut_->wt_block_ok = 0;
@@ -291,6 +292,7 @@ class Harness {
       fetch_outstanding_ = 0;
     }
     load_done_.clear();
+    store_read_.clear();
     store_done_.clear();
     block_ok_.clear();
     block_half_.clear();
@@ -318,6 +320,7 @@ class Harness {
     done_contexts_ = 0;
     started_.assign(program_.size() + 1, false);
     complete_.assign(program_.size() + 1, false);
+    read_done_.assign(program_.size() + 1, false);
   }
 
   bool is_work(const Step& s) const {
@@ -345,17 +348,37 @@ class Harness {
         break;
       }
     }
+    // steps of one port start in program order, and a step starts only
+    // from the window, which holds at most eight entered steps not completed
+    int waiting_older = 0;
+    for (int i = plan_.first; i < index; ++i) {
+      const Step& older = plan_.steps[i];
+      bool done = is_work(older) ? complete_[i] : fence_passed(i);
+      if (!done) ++waiting_older;
+      if (is_work(older) && ref::port_of(older.kind) == ref::port_of(s.kind) && !started_[i])
+        report_->fail("%s of instruction %d started ahead of instruction %d of its own port", what, index, i);
+    }
+    if (waiting_older >= ref::kWindow)
+      report_->fail("%s of instruction %d started behind %d steps not completed, more than the window holds",
+                    what, index, waiting_older);
     for (int i = plan_.first; i < index; ++i) {
       const Step& older = plan_.steps[i];
       if (!is_work(older) || complete_[i]) continue;
       if (i < barrier) {
         report_->fail("%s of instruction %d started before instruction %d ahead of its BOUNDARY completed",
                       what, index, i);
-      } else if (ref::steps_conflict(older, s)) {
+      } else if (ref::steps_conflict(older, s, read_done_[i])) {
         report_->fail("%s of instruction %d started while conflicting instruction %d is in flight", what,
                       index, i);
       }
     }
+  }
+
+  // a BOUNDARY has passed at the earliest once every step ahead of it has completed
+  bool fence_passed(int index) const {
+    for (int i = plan_.first; i < index; ++i)
+      if (is_work(plan_.steps[i]) && !complete_[i]) return false;
+    return true;
   }
 
   void complete_step(int index) {
@@ -396,6 +419,7 @@ class Harness {
     dut_->st_ready = !aborting_ && ready_draw();
     dut_->wt_ready = !aborting_ && ready_draw();
     dut_->ld_done = !load_done_.empty() && load_done_.front().due <= now;
+    dut_->st_read_done = !store_read_.empty() && store_read_.front().due <= now;
     dut_->st_done = !store_done_.empty() && store_done_.front().due <= now;
     dut_->wt_block_ok = !block_ok_.empty() && block_ok_.front().due <= now;
     dut_->wt_done = dut_->wt_block_ok && block_ok_.front().tag;
@@ -495,9 +519,19 @@ class Harness {
         report_->check(got == want, "store %zu: got mem 0x%" PRIx64 " spad 0x%x, expected mem 0x%" PRIx64 " spad 0x%x",
                        seen_stores_ - 1, got.xfer.mem, got.xfer.spad, want.xfer.mem, want.xfer.spad);
         check_start(want.step, "store");
-        uint64_t due = std::max(now + between(timing.xfer_latency_min, timing.xfer_latency_max),
+        // the last beat leaves the scratchpad well before the last write response
+        uint64_t read = std::max(now + between(2, timing.xfer_latency_min + 8),
+                                 store_read_.empty() ? 0 : store_read_.back().due + 1);
+        uint64_t due = std::max(read + between(timing.xfer_latency_min, timing.xfer_latency_max),
                                 store_done_.empty() ? 0 : store_done_.back().due + 1);
+        store_read_.push_back({read, want.step});
         store_done_.push_back({due, want.step});
+      }
+    }
+    if (dut_->st_read_done) {
+      if (report_->check(!store_read_.empty(), "st_read_done with no store")) {
+        read_done_[store_read_.front().tag] = true;
+        store_read_.pop_front();
       }
     }
     if (dut_->st_done) {

@@ -422,17 +422,40 @@ inline Step decode(const Instr& in, int index, const Shape& shape) {
   return s;
 }
 
-inline bool steps_conflict(const Step& older, const Step& newer) {
+inline bool range_conflict(const Step& older, const Step& newer) {
   if (overlaps(newer.rd0, older.wr) || overlaps(newer.rd1, older.wr) || overlaps(newer.rd2, older.wr))
     return true;
-  if (overlaps(newer.wr, older.wr) || overlaps(newer.wr, older.rd0) || overlaps(newer.wr, older.rd1) ||
-      overlaps(newer.wr, older.rd2))
-    return true;
-  if (older.mem.en && newer.mem.en && (older.mem_write || newer.mem_write) &&
-      overlaps(older.mem, newer.mem))
-    return true;
-  return false;
+  return overlaps(newer.wr, older.wr) || overlaps(newer.wr, older.rd0) || overlaps(newer.wr, older.rd1) ||
+         overlaps(newer.wr, older.rd2);
 }
+
+inline bool memory_conflict(const Step& older, const Step& newer) {
+  return older.mem.en && newer.mem.en && (older.mem_write || newer.mem_write) && overlaps(older.mem, newer.mem);
+}
+
+// a STORE whose last beat has left the scratchpad holds only its memory range
+inline bool steps_conflict(const Step& older, const Step& newer, bool older_read_done = false) {
+  return (!older_read_done && range_conflict(older, newer)) || memory_conflict(older, newer);
+}
+
+// the port that starts a step; steps of one port start in program order
+enum class Port { kLoad, kStore, kArray, kSoftmax, kLayernorm, kFence };
+
+inline Port port_of(Kind kind) {
+  switch (kind) {
+    case Kind::kLoad:
+    case Kind::kParam: return Port::kLoad;
+    case Kind::kStore: return Port::kStore;
+    case Kind::kGemm:
+    case Kind::kQk:
+    case Kind::kAv: return Port::kArray;
+    case Kind::kSoftmax: return Port::kSoftmax;
+    case Kind::kLayernorm: return Port::kLayernorm;
+    default: return Port::kFence;
+  }
+}
+
+constexpr int kWindow = 8;
 
 // expected port traffic of one attempt, from its first instruction on
 // the biases are read only in 8x4 mode and the K or V pitch only in the 8x8 modes

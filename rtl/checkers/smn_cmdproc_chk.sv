@@ -15,7 +15,7 @@ module smn_cmdproc_chk #(
     input wire [  `SMN_AXI_AW-1:0] ev_addr,
     input wire                     err_valid,
     input wire                     ev_held,
-    input wire                     offered,
+    input wire [              3:0] offered,
     input wire                     pf_req_valid,
     input wire                     pf_req_ready,
     input wire [  `SMN_AXI_AW-1:0] pf_req_addr,
@@ -77,7 +77,31 @@ module smn_cmdproc_chk #(
     input wire [              7:0] sb_retiring,
     input wire [              1:0] half_empty,
     input wire [              1:0] half_ready,
-    input wire [              1:0] bank_busy
+    input wire [              1:0] bank_busy,
+    input wire                     enter,
+    input wire [              2:0] enter_slot,
+    input wire [              2:0] enter_port,
+    input wire                     rd0_en,
+    input wire [             15:0] rd0_lo,
+    input wire [             15:0] rd0_hi,
+    input wire                     rd1_en,
+    input wire [             15:0] rd1_lo,
+    input wire [             15:0] rd1_hi,
+    input wire                     wr_en,
+    input wire [             15:0] wr_lo,
+    input wire [             15:0] wr_hi,
+    input wire                     mem_en,
+    input wire                     mem_write,
+    input wire [             35:0] mem_lo,
+    input wire [             35:0] mem_hi,
+    input wire [              5:0] port_start,
+    input wire [             17:0] head_slot,
+    input wire                     ld_done,
+    input wire                     st_read_done,
+    input wire                     st_done,
+    input wire                     tile_done,
+    input wire                     sx_done,
+    input wire                     ln_done
 );
 
   localparam PAGE_BEATS = 128;
@@ -194,7 +218,8 @@ module smn_cmdproc_chk #(
 
   a_halted_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-    halted && !offered |-> !ld_valid && !st_valid && !sx_valid && !ln_valid)
+    halted |-> (!ld_valid || offered[0]) && (!st_valid || offered[1]) && (!sx_valid || offered[2])
+               && (!ln_valid || offered[3]) && !port_start[2] && !port_start[5])
   else $error("step dispatched after a job-final event");
 
   a_idle_quiet :
@@ -203,6 +228,169 @@ module smn_cmdproc_chk #(
              && !sx_valid && !ln_valid && !ev_valid
              && (pf_outstanding == 7'd0))
   else $error("idle while a request is pending");
+
+
+  // window order, tracked apart from the scoreboard: every entry records the
+  // entries that were in the window when it entered, and a start must find
+  // none of them still holding a range that conflicts with its own
+  localparam ENTRIES = 8;
+  localparam PORTS = 6;
+  localparam [2:0] PORT_FENCE = 3'd5;
+
+  logic [ENTRIES-1:0] live;
+  logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] started;
+  logic [ENTRIES-1:0] older [ENTRIES];
+  logic [        2:0] port_of [ENTRIES];
+  logic [ENTRIES-1:0] e_rd0_en;
+  logic [ENTRIES-1:0] e_rd1_en;
+  logic [ENTRIES-1:0] e_wr_en;
+  logic [ENTRIES-1:0] e_mem_en;
+  logic [ENTRIES-1:0] e_mem_write;
+  logic [       15:0] e_rd0_lo [ENTRIES];
+  logic [       15:0] e_rd0_hi [ENTRIES];
+  logic [       15:0] e_rd1_lo [ENTRIES];
+  logic [       15:0] e_rd1_hi [ENTRIES];
+  logic [       15:0] e_wr_lo [ENTRIES];
+  logic [       15:0] e_wr_hi [ENTRIES];
+  logic [       35:0] e_mem_lo [ENTRIES];
+  logic [       35:0] e_mem_hi [ENTRIES];
+
+  // started steps of each port in start order, popped by that port's done
+  logic [2:0] flight [PORTS][ENTRIES];
+  logic [3:0] flight_wr [PORTS];
+  logic [3:0] flight_rd [PORTS];
+  logic [3:0] read_rd;
+
+  function automatic logic overlap16(logic [15:0] a_lo, logic [15:0] a_hi, logic [15:0] b_lo,
+                                     logic [15:0] b_hi);
+    return (a_lo < b_hi) && (b_lo < a_hi);
+  endfunction
+
+  function automatic logic overlap36(logic [35:0] a_lo, logic [35:0] a_hi, logic [35:0] b_lo,
+                                     logic [35:0] b_hi);
+    return (a_lo < b_hi) && (b_lo < a_hi);
+  endfunction
+
+  // older entry o against newer entry n
+  function automatic logic range_conflict(int o, int n);
+    logic raw, war, waw;
+    raw = e_wr_en[o] && ((e_rd0_en[n] && overlap16(e_rd0_lo[n], e_rd0_hi[n], e_wr_lo[o], e_wr_hi[o]))
+                      || (e_rd1_en[n] && overlap16(e_rd1_lo[n], e_rd1_hi[n], e_wr_lo[o], e_wr_hi[o])));
+    war = e_wr_en[n] && ((e_rd0_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd0_lo[o], e_rd0_hi[o]))
+                      || (e_rd1_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd1_lo[o], e_rd1_hi[o])));
+    waw = e_wr_en[n] && e_wr_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_wr_lo[o], e_wr_hi[o]);
+    return raw || war || waw;
+  endfunction
+
+  function automatic logic memory_conflict(int o, int n);
+    return e_mem_en[o] && e_mem_en[n] && (e_mem_write[o] || e_mem_write[n])
+        && overlap36(e_mem_lo[n], e_mem_hi[n], e_mem_lo[o], e_mem_hi[o]);
+  endfunction
+
+  wire [PORTS-1:0] port_done = {1'b0, ln_done, sx_done, tile_done, st_done, ld_done};
+
+  logic [ENTRIES-1:0] finishing;
+  logic [ENTRIES-1:0] reading;
+  always_comb begin
+    finishing = '0;
+    reading   = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_done[p]) finishing[flight[p][flight_rd[p][2:0]]] = 1'b1;
+    end
+    if (port_start[PORT_FENCE]) finishing[head_slot[3*PORT_FENCE+:3]] = 1'b1;
+    if (st_read_done) reading[flight[1][read_rd[2:0]]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      live    <= '0;
+      held    <= '0;
+      started <= '0;
+      read_rd <= '0;
+      for (int p = 0; p < PORTS; p++) begin
+        flight_wr[p] <= '0;
+        flight_rd[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_start[p]) begin
+          flight[p][flight_wr[p][2:0]] <= head_slot[3*p+:3];
+          flight_wr[p] <= flight_wr[p] + 4'd1;
+        end
+        if (port_done[p]) flight_rd[p] <= flight_rd[p] + 4'd1;
+      end
+      if (st_read_done) read_rd <= read_rd + 4'd1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_start[p]) started[head_slot[3*p+:3]] <= 1'b1;
+      end
+      live <= live & ~finishing;
+      held <= held & ~finishing & ~reading;
+      if (enter) begin
+        live[enter_slot]    <= 1'b1;
+        held[enter_slot]    <= 1'b1;
+        started[enter_slot] <= 1'b0;
+        for (int e = 0; e < ENTRIES; e++) older[e][enter_slot] <= 1'b0;
+        older[enter_slot]       <= live;
+        port_of[enter_slot]     <= enter_port;
+        e_rd0_en[enter_slot]    <= rd0_en;
+        e_rd1_en[enter_slot]    <= rd1_en;
+        e_wr_en[enter_slot]     <= wr_en;
+        e_mem_en[enter_slot]    <= mem_en;
+        e_mem_write[enter_slot] <= mem_write;
+        e_rd0_lo[enter_slot]    <= rd0_lo;
+        e_rd0_hi[enter_slot]    <= rd0_hi;
+        e_rd1_lo[enter_slot]    <= rd1_lo;
+        e_rd1_hi[enter_slot]    <= rd1_hi;
+        e_wr_lo[enter_slot]     <= wr_lo;
+        e_wr_hi[enter_slot]     <= wr_hi;
+        e_mem_lo[enter_slot]    <= mem_lo;
+        e_mem_hi[enter_slot]    <= mem_hi;
+      end
+    end
+  end
+
+  // a start that an older step should have held back, or that passes an
+  // older step of its own port
+  logic start_conflict;
+  logic start_out_of_order;
+  logic start_unknown;
+  always_comb begin
+    start_conflict = 1'b0;
+    start_out_of_order = 1'b0;
+    start_unknown = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_start[p]) begin
+        automatic int n = int'(head_slot[3*p+:3]);
+        if (!live[n] || started[n] || port_of[n] != p[2:0]) start_unknown = 1'b1;
+        for (int o = 0; o < ENTRIES; o++) begin
+          if (older[n][o] && live[o]) begin
+            if (p == int'(PORT_FENCE) || port_of[o] == PORT_FENCE || memory_conflict(o, n)
+                || (held[o] && range_conflict(o, n))) begin
+              start_conflict = 1'b1;
+            end
+            if (port_of[o] == p[2:0] && !started[o]) start_out_of_order = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_start_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) !start_conflict)
+  else $error("step started while an older step in the window conflicts with it");
+
+  a_start_order :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) !start_out_of_order)
+  else $error("step started ahead of an older step of its own port");
+
+  a_start_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) !start_unknown)
+  else $error("step started that is not waiting in the window");
+
+  a_window_live :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) live == sb_valid)
+  else $error("scoreboard window differs from the steps entered and not completed");
 
 endmodule
 
@@ -283,5 +471,29 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .sb_retiring   (u_scoreboard.retiring),
     .half_empty    (half_empty),
     .half_ready    (half_ready),
-    .bank_busy     (bank_busy)
+    .bank_busy     (bank_busy),
+    .enter         (enter),
+    .enter_slot    (enter_slot),
+    .enter_port    (step_port),
+    .rd0_en        (step_rd0_en),
+    .rd0_lo        (step_rd0_lo),
+    .rd0_hi        (step_rd0_hi),
+    .rd1_en        (step_rd1_en),
+    .rd1_lo        (step_rd1_lo),
+    .rd1_hi        (step_rd1_hi),
+    .wr_en         (step_wr_en),
+    .wr_lo         (step_wr_lo),
+    .wr_hi         (step_wr_hi),
+    .mem_en        (step_mem_en),
+    .mem_write     (step_mem_write),
+    .mem_lo        (step_mem_lo),
+    .mem_hi        (step_mem_hi),
+    .port_start    (port_start),
+    .head_slot     (head_slot),
+    .ld_done       (u_scoreboard.ld_done),
+    .st_read_done  (u_scoreboard.st_read_done),
+    .st_done       (u_scoreboard.st_done),
+    .tile_done     (u_scoreboard.tile_done),
+    .sx_done       (u_scoreboard.sx_done),
+    .ln_done       (u_scoreboard.ln_done)
 );
