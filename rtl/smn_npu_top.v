@@ -625,6 +625,7 @@ module smn_npu_top #(
       .st_rows         (st_rows),
       .st_mem_stride   (st_mem_stride),
       .st_spad_stride  (st_spad_stride),
+      .st_read_done    (dma_st_read_done),
       .st_done         (st_done),
       .wt_valid        (wt_valid),
       .wt_ready        (wt_ready),

@@ -174,7 +174,16 @@ module smn_scoreboard (
   end
 
   // port heads and completions
-  wire [PORTS-1:0] port_done = {1'b0, ln_done, sx_done, tile_done, st_done, ld_done};
+  reg [PORTS-1:0] port_done;
+  always @(*) begin
+    port_done             = {PORTS{1'b0}};
+    port_done[PORT_LD]    = ld_done;
+    port_done[PORT_ST]    = st_done;
+    port_done[PORT_TILE]  = tile_done;
+    port_done[PORT_SX]    = sx_done;
+    port_done[PORT_LN]    = ln_done;
+  end
+
   reg  [ID_W-1:0] start_id[0:PORTS-1];
   reg  [ID_W-1:0] done_id[0:PORTS-1];
   reg  [PORTS-1:0] waiting;

@@ -273,7 +273,7 @@ module smn_cmdproc_chk #(
   endfunction
 
   // older entry o against newer entry n
-  function automatic logic range_conflict(int o, int n);
+  function automatic logic range_conflict(logic [2:0] o, logic [2:0] n);
     logic raw, war, waw;
     raw = e_wr_en[o] && ((e_rd0_en[n] && overlap16(e_rd0_lo[n], e_rd0_hi[n], e_wr_lo[o], e_wr_hi[o]))
                       || (e_rd1_en[n] && overlap16(e_rd1_lo[n], e_rd1_hi[n], e_wr_lo[o], e_wr_hi[o])));
@@ -283,7 +283,7 @@ module smn_cmdproc_chk #(
     return raw || war || waw;
   endfunction
 
-  function automatic logic memory_conflict(int o, int n);
+  function automatic logic memory_conflict(logic [2:0] o, logic [2:0] n);
     return e_mem_en[o] && e_mem_en[n] && (e_mem_write[o] || e_mem_write[n])
         && overlap36(e_mem_lo[n], e_mem_hi[n], e_mem_lo[o], e_mem_hi[o]);
   endfunction
@@ -361,12 +361,12 @@ module smn_cmdproc_chk #(
     start_unknown = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       if (port_start[p]) begin
-        automatic int n = int'(head_slot[3*p+:3]);
+        automatic logic [2:0] n = head_slot[3*p+:3];
         if (!live[n] || started[n] || port_of[n] != p[2:0]) start_unknown = 1'b1;
         for (int o = 0; o < ENTRIES; o++) begin
           if (older[n][o] && live[o]) begin
-            if (p == int'(PORT_FENCE) || port_of[o] == PORT_FENCE || memory_conflict(o, n)
-                || (held[o] && range_conflict(o, n))) begin
+            if (p == int'(PORT_FENCE) || port_of[o] == PORT_FENCE || memory_conflict(3'(o), n)
+                || (held[o] && range_conflict(3'(o), n))) begin
               start_conflict = 1'b1;
             end
             if (port_of[o] == p[2:0] && !started[o]) start_out_of_order = 1'b1;

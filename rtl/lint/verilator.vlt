@@ -8,4 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dmaw_wack*"  // t
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*erw_req_ready*"  // the error manager does not rewrite words yet, so its port is tied off
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*spad_idle*"  // the error manager's drain does not wait for the scratchpad yet
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*rqw_wack*"  // the requantizer does not wait for its write acknowledgements yet
-lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dma_st_read_done*"  // the command processor still frees a store's scratchpad range at st_done, so the earlier release is not used yet
