@@ -222,6 +222,93 @@ has retired, waits until the DMA is idle and no source holds an event before
 ``engine_rst_n`` falls, because the units that hold events are in the engine
 reset domain.
 
+Step window
+-----------
+
+The command processor decodes the program in order and places every decoded
+step in a window of eight entries, whether or not the unit that runs it can
+take it yet. An entry holds the step's scratchpad ranges (two read ranges
+and one write range) and, for LOAD and STORE, its memory range. A step is
+compared with every entry in the window as it enters, and since all of them
+are older, it records each one that it conflicts with.
+
+=========================  ==============================================
+conflict                   older entry and entering step
+=========================  ==============================================
+read after write           a read range of the step meets the entry's
+                           write range
+write after read           the step's write range meets a read range of
+                           the entry
+write after write          the two write ranges meet
+memory order               LOAD or STORE memory ranges meet and at least
+                           one of the two is a STORE
+fence                      either of the two is BOUNDARY or END
+=========================  ==============================================
+
+Steps are started through the port of the unit that runs them. Each port
+starts its oldest step that has not started as soon as no entry recorded by
+that step still holds it back. Steps of one port therefore start in program
+order, and a waiting step holds back only the later steps of its own port.
+The oldest step in the window has recorded no entry that is still present,
+so it never waits on the scoreboard and a window full of waiting steps
+cannot deadlock.
+
+==========  ======================  =========================================
+port        steps                   taken by
+==========  ======================  =========================================
+``ld``      LOAD, LOAD_PARAM        DMA ``ld`` command port
+``st``      STORE                   DMA ``st`` command port
+array       GEMM, QK, AV            tile sequencer, one step at a time
+``sx``      SOFTMAX                 softmax unit
+``ln``      LAYERNORM               layer-norm unit
+fence       BOUNDARY, END           the command processor itself
+==========  ======================  =========================================
+
+An entry holds back the steps that recorded it for a range conflict until
+its scratchpad ranges are released, and for memory order or a fence until
+it completes. It is freed when its step completes.
+
+=====================  ==========================  ========================
+step                   scratchpad ranges released  step completed
+=====================  ==========================  ========================
+LOAD, LOAD_PARAM       ``ld_done``                 ``ld_done``
+STORE                  ``st_read_done``            ``st_done``
+GEMM, QK, AV           last ``pass_done``          last ``pass_done``
+SOFTMAX, LAYERNORM     ``sx_done``, ``ln_done``    ``sx_done``, ``ln_done``
+=====================  ==========================  ========================
+
+A step that waits on an entry starts in the cycle after that entry releases
+or completes, and consecutive steps of one port are offered in consecutive
+cycles, so the DMA's command queues receive back-to-back LOADs and STOREs.
+
+BOUNDARY and END take an entry as well. A fence records every entry in the
+window and every later step records the fence, so a fence passes once every
+earlier step has completed, write responses included, and no later step
+starts before it has passed. BOUNDARY then makes the next instruction the
+checkpoint. END also waits until no program fetch is outstanding and then
+pulses ``job_end``.
+
+A job-final event from decode stops every port. A command already valid on
+a DMA or row-step port stays valid until it is taken or the abort comes. An
+abort, a restart and ``job_start`` empty the window.
+
+Weight prefetch
+---------------
+
+The weight prefetch runs ahead of the window. Decode hands the weight record
+of every GEMM (address, tag, blocks, blocks per sub-stage) to the prefetch
+as the GEMM leaves decode, and the prefetch queues up to eight records, one
+for each step that the window and decode can hold. It walks the records in
+program order and issues one sub-stage at a time on the ``wt`` port into the
+two weight halves in turn. It is held back only by a half that is not empty
+yet, never by a step that waits in the window, because a job never writes
+the memory that holds its weights. The tile sequencer takes the sub-stages
+from the halves in the same order and starts on each block as soon as its
+``wt_block_ok`` has arrived.
+
+An abort, a restart and ``job_start`` empty the queue and both halves, so the
+GEMMs from the checkpoint on load their weights again.
+
 Tile commands
 -------------
 

@@ -4,6 +4,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -84,6 +85,15 @@ class Harness {
   uint64_t softmax_taken = 0, layernorm_taken = 0;
   // cycles from the last load or pass completion to each store command
   std::vector<uint64_t> store_waits;
+  // completion latency of chosen steps, by instruction index
+  std::map<int, unsigned> slow;
+  // weight commands taken over every attempt
+  uint64_t weights_taken = 0;
+  // cycles of each step of the last attempt, -1 where it did not happen
+  struct StepTimes {
+    int64_t start = -1, read = -1, done = -1, weights = -1;
+  };
+  const std::vector<StepTimes>& times() const { return times_; }
 
   void reset(unsigned cycles) {
     dut_->rst_n = 0;
@@ -106,6 +116,7 @@ class Harness {
     int error_beat = -1;         // program beat answered with an error
     int reset_after = -1;        // cycles into the attempt
     bool abort_at_end = false;   // a fault meets job_end, so the error manager drains and retries
+    unsigned abort_on_weights = 0;  // abort the first attempt once this many weight commands were taken
   };
 
   // runs a job to its end, an event followed by an abort, or a reset
@@ -137,6 +148,7 @@ class Harness {
 
     uint64_t attempt_start = bench_.cycle();
     int abort_after = setup.abort_after;
+    unsigned abort_on_weights = setup.abort_on_weights;
     bool end_abort = setup.abort_at_end;
     for (;;) {
       if (!bench_.running()) return Outcome::kTimeout;
@@ -164,6 +176,10 @@ class Harness {
       }
       bool fault = event_seen_ || (error_used_ && bench_.cycle() >= error_cycle_ + 12);
       bool timed_abort = abort_after >= 0 && bench_.cycle() - attempt_start >= static_cast<uint64_t>(abort_after);
+      if (abort_on_weights && seen_weights_ >= abort_on_weights) {
+        timed_abort = true;
+        abort_on_weights = 0;
+      }
       if (fault || timed_abort) {
         if (event_seen_) check_event();
         // the error manager pulses job_restart in the cycle the abort falls
@@ -175,6 +191,7 @@ class Harness {
         restart();
         attempt_start = bench_.cycle();
         abort_after = -1;
+        abort_on_weights = 0;
         continue;
       }
       cycle();
@@ -228,6 +245,7 @@ class Harness {
   size_t seen_softmax_ = 0, seen_layernorm_ = 0;
   size_t done_contexts_ = 0;
   std::vector<bool> started_, complete_, read_done_;
+  std::vector<StepTimes> times_;
   std::deque<int> load_steps_, store_steps_;
 
   // stand-ins
@@ -321,6 +339,12 @@ class Harness {
     started_.assign(program_.size() + 1, false);
     complete_.assign(program_.size() + 1, false);
     read_done_.assign(program_.size() + 1, false);
+    times_.assign(program_.size() + 1, StepTimes());
+  }
+
+  unsigned latency_of(int step) {
+    auto it = slow.find(step);
+    return it != slow.end() ? it->second : between(timing.xfer_latency_min, timing.xfer_latency_max);
   }
 
   bool is_work(const Step& s) const {
@@ -334,6 +358,7 @@ class Harness {
     if (index < 0) return;
     if (started_[index]) return;
     started_[index] = true;
+    times_[index].start = static_cast<int64_t>(bench_.cycle());
     const Step& s = plan_.steps[index];
     if (error_instr_ >= 0 && index >= error_instr_) {
       report_->fail("%s of instruction %d started after its fetch failed", what, index);
@@ -382,6 +407,7 @@ class Harness {
   }
 
   void complete_step(int index) {
+    if (index >= 0 && !complete_[index]) times_[index].done = static_cast<int64_t>(bench_.cycle());
     if (index >= 0) complete_[index] = true;
   }
 
@@ -502,8 +528,7 @@ class Harness {
                        seen_loads_ - 1, got.xfer.mem, got.xfer.spad, want.xfer.mem, want.xfer.spad);
         check_start(want.step, "load");
         load_steps_.push_back(want.step);
-        uint64_t due = std::max(now + between(timing.xfer_latency_min, timing.xfer_latency_max),
-                                load_done_.empty() ? 0 : load_done_.back().due + 1);
+        uint64_t due = std::max(now + latency_of(want.step), load_done_.empty() ? 0 : load_done_.back().due + 1);
         load_done_.push_back({due, want.step});
       }
     }
@@ -522,8 +547,7 @@ class Harness {
         // the last beat leaves the scratchpad well before the last write response
         uint64_t read = std::max(now + between(2, timing.xfer_latency_min + 8),
                                  store_read_.empty() ? 0 : store_read_.back().due + 1);
-        uint64_t due = std::max(read + between(timing.xfer_latency_min, timing.xfer_latency_max),
-                                store_done_.empty() ? 0 : store_done_.back().due + 1);
+        uint64_t due = std::max(read + latency_of(want.step), store_done_.empty() ? 0 : store_done_.back().due + 1);
         store_read_.push_back({read, want.step});
         store_done_.push_back({due, want.step});
       }
@@ -531,6 +555,7 @@ class Harness {
     if (dut_->st_read_done) {
       if (report_->check(!store_read_.empty(), "st_read_done with no store")) {
         read_done_[store_read_.front().tag] = true;
+        times_[store_read_.front().tag].read = static_cast<int64_t>(now);
         store_read_.pop_front();
       }
     }
@@ -545,6 +570,8 @@ class Harness {
                          dut_->wt_tag, dut_->wt_first_block};
       if (report_->check(seen_weights_ < plan_.weights.size(), "unexpected weight command")) {
         const ref::WeightCmd& want = plan_.weights[seen_weights_++];
+        ++weights_taken;
+        if (times_[want.step].weights < 0) times_[want.step].weights = static_cast<int64_t>(now);
         report_->check(got == want,
                        "weight %zu: got mem 0x%" PRIx64 " spad 0x%x blocks %u first %u, expected mem 0x%" PRIx64
                        " spad 0x%x blocks %u first %u",
@@ -690,7 +717,7 @@ class Harness {
                        seen_softmax_ - 1, got.src, got.src_pitch, got.dst, got.dst_pitch, got.rows, got.size,
                        want.src, want.src_pitch, want.dst, want.dst_pitch, want.rows, want.size);
         check_start(want.step, "softmax");
-        softmax_done_.push_back({now + between(timing.xfer_latency_min, timing.xfer_latency_max), want.step});
+        softmax_done_.push_back({now + latency_of(want.step), want.step});
       }
     }
     if (dut_->sx_done) {
@@ -710,7 +737,7 @@ class Harness {
                        got.gamma, got.beta, got.shift, want.src, want.src_pitch, want.dst, want.dst_pitch,
                        want.rows, want.size, want.gamma, want.beta, want.shift);
         check_start(want.step, "layer norm");
-        layernorm_done_.push_back({now + between(timing.xfer_latency_min, timing.xfer_latency_max), want.step});
+        layernorm_done_.push_back({now + latency_of(want.step), want.step});
       }
     }
     if (dut_->ln_done) {
@@ -1765,6 +1792,166 @@ void test_dispatch(Harness& h, smn::Report& r) {
   }
 }
 
+// a GEMM of K and N of two tiles each over all L rows, in one sub-stage
+ref::GemmArgs window_gemm(uint32_t x, uint32_t y, unsigned index) {
+  ref::GemmArgs g;
+  g.k = 2 * ref::kPeMults;
+  g.n = 2 * ref::kNumPe;
+  g.x_pitch = std::max<uint32_t>(g.k, 64);
+  g.y_pitch = std::max<uint32_t>(g.n, 64);
+  g.x = x;
+  g.y = y;
+  g.weights = 0x2004000000ull + 0x100000ull * index;
+  g.tag = 0x40 + index;
+  g.sub_blocks = 2;
+  g.factor = 0x10000;
+  g.shift = 16;
+  return g;
+}
+
+// the steps' cycles of one scheduling case, with the case named in every check
+struct Sched {
+  Harness& h;
+  smn::Report& r;
+  const char* name;
+  int64_t start(int i) const { return h.times().at(i).start; }
+  int64_t done(int i) const { return h.times().at(i).done; }
+  int64_t read(int i) const { return h.times().at(i).read; }
+  int64_t weights(int i) const { return h.times().at(i).weights; }
+  void before(const char* what, int64_t a, int64_t b) {
+    r.check(a >= 0 && b >= 0 && a < b, "%s: %s (%" PRId64 " before %" PRId64 ")", name, what, a, b);
+  }
+};
+
+Harness::Outcome run_case(Harness& h, const std::vector<Instr>& program, std::map<int, unsigned> slow,
+                          unsigned abort_on_weights = 0) {
+  Harness::JobSetup job;
+  job.seq_len = 16;
+  job.hidden = 256;
+  job.heads = 4;
+  job.prog_addr = 0x610000000ull;
+  job.program = program;
+  job.abort_on_weights = abort_on_weights;
+  h.slow = slow;
+  Harness::Outcome outcome = h.run_job(job, abort_on_weights != 0);
+  h.slow.clear();
+  h.idle_cycles(4);
+  return outcome;
+}
+
+// the start rules of the window, each case with fixed latencies and one or
+// two slow steps whose wait shows at the ports
+void test_window(Harness& h, smn::Report& r) {
+  h.timing.fixed = true;
+  h.timing.pf_latency_min = h.timing.pf_latency_max = 20;
+  h.timing.wt_latency_min = h.timing.wt_latency_max = 40;
+  h.timing.xfer_latency_min = h.timing.xfer_latency_max = 60;
+  const uint32_t g2 = 0x40000, g3 = 0x60000, g4 = 0x80000, g5 = 0xa0000, g6 = 0xc0000, g7 = 0xe0000;
+  const unsigned slow = 400;
+  auto mem = [](unsigned i) { return 0x1000600000ull + 0x10000ull * i; };
+  auto load = [&](unsigned m, uint32_t spad) { return ref::make_load(mem(m), spad, 64, 16, 64, 64); };
+  auto store = [&](uint32_t spad, unsigned m) { return ref::make_store(mem(m), spad, 64, 16, 64, 64); };
+  auto row = [](uint32_t src, uint32_t dst, uint32_t pitch) {
+    ref::RowArgs a;
+    a.src = src;
+    a.dst = dst;
+    a.src_pitch = a.dst_pitch = pitch;
+    a.gamma = 0x200;
+    a.beta = 0x300;
+    a.shift = 8;
+    return a;
+  };
+  const Instr end = ref::make_plain(ref::kOpEnd);
+
+  // steps of other ports start past a waiting one, each port in order
+  {
+    Sched c{h, r, "ports"};
+    std::vector<Instr> p = {load(0, g2),
+                            ref::make_softmax(row(g3, g4, 32)),
+                            ref::make_gemm(window_gemm(g2, g5, 0)),
+                            load(1, g6),
+                            store(g5, 2),
+                            ref::make_layernorm(row(g6, g7, 256)),
+                            end};
+    r.check(run_case(h, p, {{0, slow}}) == Harness::Outcome::kEnd, "ports: job did not end");
+    c.before("an independent SOFTMAX starts while the LOAD ahead of it runs", c.start(1), c.done(0));
+    c.before("a GEMM reading the LOAD's rows waits for it", c.done(0), c.start(2));
+    c.before("the next LOAD is handed to the DMA while the first runs", c.start(3), c.done(0));
+    c.before("a LAYERNORM on the second LOAD's rows starts ahead of the waiting GEMM", c.start(5), c.start(2));
+    c.before("a STORE of the GEMM's output waits for the GEMM", c.done(2), c.start(4));
+  }
+
+  // a STORE waiting on a GEMM lets the next chunk's LOAD and weights pass,
+  // and the chunk's GEMM reuses the spill buffer once the STORE has read it
+  {
+    Sched c{h, r, "spill"};
+    std::vector<Instr> p = {load(0, g2),
+                            ref::make_gemm(window_gemm(g2, g3, 1)),
+                            store(g3, 1),
+                            load(2, g4),
+                            ref::make_gemm(window_gemm(g4, g3, 2)),
+                            store(g3, 1),
+                            load(1, g5),
+                            load(4, g6),
+                            store(g7, 4),
+                            end};
+    r.check(run_case(h, p, {{2, slow}, {7, slow}}) == Harness::Outcome::kEnd, "spill: job did not end");
+    c.before("the next chunk's LOAD starts while the STORE waits on the GEMM", c.start(3), c.start(2));
+    c.before("the next GEMM's weights load while the STORE waits", c.weights(4), c.start(2));
+    c.before("the spill buffer is written only after the STORE has read it", c.read(2) - 1, c.start(4));
+    c.before("the spill buffer is reused before the STORE's write responses", c.start(4), c.done(2));
+    c.before("a STORE to the same memory waits for the first one's responses", c.done(2), c.start(5));
+    c.before("a LOAD of stored memory waits for the STORE's responses", c.done(5), c.start(6));
+    c.before("a STORE over memory that a LOAD reads waits for the LOAD", c.done(7), c.start(8));
+  }
+
+  // a BOUNDARY holds every later step until the steps ahead of it have
+  // completed, write responses included, while the weight prefetch runs on
+  {
+    Sched c{h, r, "fence"};
+    std::vector<Instr> p = {store(g2, 0), ref::make_plain(ref::kOpBoundary), load(5, g3),
+                            ref::make_gemm(window_gemm(g3, g4, 3)), end};
+    r.check(run_case(h, p, {{0, slow}}) == Harness::Outcome::kEnd, "fence: job did not end");
+    c.before("a LOAD behind the BOUNDARY waits for the STORE's responses", c.done(0), c.start(2));
+    c.before("the LOAD behind the BOUNDARY starts in the cycles after it passes", c.start(2), c.done(0) + 4);
+    c.before("the weights of a GEMM behind the BOUNDARY load ahead of it", c.weights(3), c.done(0));
+  }
+
+  // eight steps fill the window, so a ninth independent one waits for the
+  // first to complete, and a seventh STORE behind the LOAD leaves it room
+  for (unsigned stores : {7u, 6u}) {
+    Sched c{h, r, stores == 7 ? "full window" : "window with room"};
+    std::vector<Instr> p = {load(0, g2)};
+    for (unsigned i = 0; i < stores; ++i) p.push_back(store(g2, 10 + i));
+    p.push_back(load(1, g3));
+    p.push_back(end);
+    int last = static_cast<int>(stores) + 1;
+    r.check(run_case(h, p, {{0, slow}}) == Harness::Outcome::kEnd, "%s: job did not end", c.name);
+    if (stores == 7)
+      c.before("the independent LOAD waits for room in the window", c.done(0), c.start(last));
+    else
+      c.before("the independent LOAD starts from the window's last entry", c.start(last), c.done(0));
+  }
+
+  // the weight prefetch runs ahead of GEMMs that wait on their input
+  {
+    Sched c{h, r, "prefetch"};
+    std::vector<Instr> p = {load(0, g2), ref::make_gemm(window_gemm(g2, g3, 4)),
+                            ref::make_gemm(window_gemm(g3, g4, 5)), end};
+    r.check(run_case(h, p, {{0, slow}}) == Harness::Outcome::kEnd, "prefetch: job did not end");
+    c.before("the first GEMM's weights load while it waits", c.weights(1), c.done(0));
+    c.before("the second GEMM's weights load while both wait", c.weights(2), c.done(0));
+
+    // an abort drops both prefetched halves, and the retry loads them again
+    uint64_t taken = h.weights_taken;
+    unsigned restarts = h.restarts;
+    r.check(run_case(h, p, {{0, slow}}, 2) == Harness::Outcome::kEnd, "prefetch abort: job did not end");
+    r.check(h.restarts == restarts + 1, "prefetch abort: the job was not restarted");
+    r.check(h.weights_taken - taken == 4, "prefetch abort: %" PRIu64 " weight commands, expected 2 and 2 again",
+            h.weights_taken - taken);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1799,6 +1986,8 @@ int main(int argc, char** argv) {
     test_perf(h, report);
   } else if (mode == "dispatch") {
     test_dispatch(h, report);
+  } else if (mode == "window") {
+    test_window(h, report);
   } else {
     report.fail("unknown mode %s", mode.c_str());
   }

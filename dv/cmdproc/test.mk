@@ -24,7 +24,7 @@ cmdproc_wide_FLAGS := -GNUM_PE=8 -GPE_MULTS=32 -GSPAD_DEPTH=512 -GHAS_SOFTMAX=1 
 TESTS += cmdproc_directed cmdproc_random cmdproc_faults cmdproc_abort cmdproc_reset \
 	cmdproc_errors cmdproc_perf cmdproc_dispatch cmdproc_end_abort cmdproc_small_random \
 	cmdproc_small_faults cmdproc_small_abort cmdproc_small_errors cmdproc_wide_random cmdproc_wide_errors \
-	cmdproc_start_abort
+	cmdproc_start_abort cmdproc_window
 
 cmdproc_directed_MODEL := cmdproc
 cmdproc_directed_ARGS := +mode=directed
@@ -45,6 +45,8 @@ cmdproc_perf_MODEL := cmdproc
 cmdproc_perf_ARGS := +mode=perf
 cmdproc_dispatch_MODEL := cmdproc
 cmdproc_dispatch_ARGS := +mode=dispatch
+cmdproc_window_MODEL := cmdproc
+cmdproc_window_ARGS := +mode=window
 cmdproc_end_abort_MODEL := cmdproc
 cmdproc_end_abort_ARGS := +mode=end_abort +jobs=10
 cmdproc_end_abort_SEED := 19
