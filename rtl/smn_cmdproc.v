@@ -496,8 +496,9 @@ module smn_cmdproc #(
     if (!rst_n || abort) begin
       offered_reg <= 4'd0;
     end else begin
-      offered_reg <= {ln_valid && !ln_ready, sx_valid && !sx_ready, st_valid && !st_ready,
-                      ld_valid && !ld_ready};
+      offered_reg <= {
+        ln_valid && !ln_ready, sx_valid && !sx_ready, st_valid && !st_ready, ld_valid && !ld_ready
+      };
     end
   end
 

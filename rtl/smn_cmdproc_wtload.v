@@ -36,7 +36,7 @@ module smn_cmdproc_wtload (
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
 
   // queued gemm records
-  reg  [REC_W-1:0] queue_reg                                      [0:DEPTH-1];
+  reg  [REC_W-1:0] queue_reg                                                      [0:DEPTH-1];
   reg  [PTR_W-1:0] queue_head_reg;
   reg  [PTR_W-1:0] queue_tail_reg;
   reg  [  PTR_W:0] queue_count_reg;

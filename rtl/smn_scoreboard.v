@@ -68,34 +68,34 @@ module smn_scoreboard (
   localparam HALF_DRAINING = 2'd2;
 
   // window entries
-  reg  [ENTRIES-1:0] valid_reg;
-  reg  [ENTRIES-1:0] released_reg;
-  reg  [ENTRIES-1:0] fence_reg;
-  reg  [ENTRIES-1:0] rd0_en_reg;
-  reg  [ENTRIES-1:0] rd1_en_reg;
-  reg  [ENTRIES-1:0] wr_en_reg;
-  reg  [ENTRIES-1:0] mem_en_reg;
-  reg  [ENTRIES-1:0] mem_write_reg;
-  reg  [       15:0] rd0_lo_reg         [0:ENTRIES-1];
-  reg  [       15:0] rd0_hi_reg         [0:ENTRIES-1];
-  reg  [       15:0] rd1_lo_reg         [0:ENTRIES-1];
-  reg  [       15:0] rd1_hi_reg         [0:ENTRIES-1];
-  reg  [       15:0] wr_lo_reg          [0:ENTRIES-1];
-  reg  [       15:0] wr_hi_reg          [0:ENTRIES-1];
-  reg  [       35:0] mem_lo_reg         [0:ENTRIES-1];
-  reg  [       35:0] mem_hi_reg         [0:ENTRIES-1];
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] released_reg;
+  reg [ENTRIES-1:0] fence_reg;
+  reg [ENTRIES-1:0] rd0_en_reg;
+  reg [ENTRIES-1:0] rd1_en_reg;
+  reg [ENTRIES-1:0] wr_en_reg;
+  reg [ENTRIES-1:0] mem_en_reg;
+  reg [ENTRIES-1:0] mem_write_reg;
+  reg [       15:0] rd0_lo_reg    [      0:ENTRIES-1];
+  reg [       15:0] rd0_hi_reg    [      0:ENTRIES-1];
+  reg [       15:0] rd1_lo_reg    [      0:ENTRIES-1];
+  reg [       15:0] rd1_hi_reg    [      0:ENTRIES-1];
+  reg [       15:0] wr_lo_reg     [      0:ENTRIES-1];
+  reg [       15:0] wr_hi_reg     [      0:ENTRIES-1];
+  reg [       35:0] mem_lo_reg    [      0:ENTRIES-1];
+  reg [       35:0] mem_hi_reg    [      0:ENTRIES-1];
 
   // older entries each entry waits for: while their scratchpad ranges are
   // held, or until they complete
-  reg  [ENTRIES-1:0] wait_range_reg     [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] wait_done_reg      [0:ENTRIES-1];
+  reg [ENTRIES-1:0] wait_range_reg[      0:ENTRIES-1];
+  reg [ENTRIES-1:0] wait_done_reg [      0:ENTRIES-1];
 
   // step order of each port: entered, started, read (stores) and done
-  reg  [   ID_W-1:0] order_reg          [0:PORTS*ENTRIES-1];
-  reg  [  PTR_W-1:0] tail_reg           [0:PORTS-1];
-  reg  [  PTR_W-1:0] start_ptr_reg      [0:PORTS-1];
-  reg  [  PTR_W-1:0] done_ptr_reg       [0:PORTS-1];
-  reg  [  PTR_W-1:0] read_ptr_reg;
+  reg [   ID_W-1:0] order_reg     [0:PORTS*ENTRIES-1];
+  reg [  PTR_W-1:0] tail_reg      [        0:PORTS-1];
+  reg [  PTR_W-1:0] start_ptr_reg [        0:PORTS-1];
+  reg [  PTR_W-1:0] done_ptr_reg  [        0:PORTS-1];
+  reg [  PTR_W-1:0] read_ptr_reg;
 
   // ranges are half-open, so touching ranges do not conflict
   function automatic spad_overlap;
@@ -127,14 +127,14 @@ module smn_scoreboard (
   endfunction
 
   // the new step against every entry, all of which are older
-  wire               cand_fence = enter_port == PORT_FENCE;
-  reg  [ENTRIES-1:0] range_hit;
-  reg  [ENTRIES-1:0] done_hit;
-  reg                read_after_write;
-  reg                write_after_read;
-  reg                write_after_write;
-  reg                memory_order;
-  integer            e;
+  wire                  cand_fence = enter_port == PORT_FENCE;
+  reg     [ENTRIES-1:0] range_hit;
+  reg     [ENTRIES-1:0] done_hit;
+  reg                   read_after_write;
+  reg                   write_after_read;
+  reg                   write_after_write;
+  reg                   memory_order;
+  integer               e;
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       read_after_write = wr_en_reg[e] &&
@@ -176,17 +176,17 @@ module smn_scoreboard (
   // port heads and completions
   reg [PORTS-1:0] port_done;
   always @(*) begin
-    port_done             = {PORTS{1'b0}};
-    port_done[PORT_LD]    = ld_done;
-    port_done[PORT_ST]    = st_done;
-    port_done[PORT_TILE]  = tile_done;
-    port_done[PORT_SX]    = sx_done;
-    port_done[PORT_LN]    = ln_done;
+    port_done            = {PORTS{1'b0}};
+    port_done[PORT_LD]   = ld_done;
+    port_done[PORT_ST]   = st_done;
+    port_done[PORT_TILE] = tile_done;
+    port_done[PORT_SX]   = sx_done;
+    port_done[PORT_LN]   = ln_done;
   end
 
-  reg  [ID_W-1:0] start_id[0:PORTS-1];
-  reg  [ID_W-1:0] done_id[0:PORTS-1];
-  reg  [PORTS-1:0] waiting;
+  reg [ID_W-1:0] start_id[0:PORTS-1];
+  reg [ID_W-1:0] done_id[0:PORTS-1];
+  reg [PORTS-1:0] waiting;
   integer p;
   always @(*) begin
     for (p = 0; p < PORTS; p = p + 1) begin

@@ -240,27 +240,27 @@ module smn_cmdproc_chk #(
   logic [ENTRIES-1:0] live;
   logic [ENTRIES-1:0] held;
   logic [ENTRIES-1:0] started;
-  logic [ENTRIES-1:0] older [ENTRIES];
-  logic [        2:0] port_of [ENTRIES];
+  logic [ENTRIES-1:0] older       [ENTRIES];
+  logic [        2:0] port_of     [ENTRIES];
   logic [ENTRIES-1:0] e_rd0_en;
   logic [ENTRIES-1:0] e_rd1_en;
   logic [ENTRIES-1:0] e_wr_en;
   logic [ENTRIES-1:0] e_mem_en;
   logic [ENTRIES-1:0] e_mem_write;
-  logic [       15:0] e_rd0_lo [ENTRIES];
-  logic [       15:0] e_rd0_hi [ENTRIES];
-  logic [       15:0] e_rd1_lo [ENTRIES];
-  logic [       15:0] e_rd1_hi [ENTRIES];
-  logic [       15:0] e_wr_lo [ENTRIES];
-  logic [       15:0] e_wr_hi [ENTRIES];
-  logic [       35:0] e_mem_lo [ENTRIES];
-  logic [       35:0] e_mem_hi [ENTRIES];
+  logic [       15:0] e_rd0_lo    [ENTRIES];
+  logic [       15:0] e_rd0_hi    [ENTRIES];
+  logic [       15:0] e_rd1_lo    [ENTRIES];
+  logic [       15:0] e_rd1_hi    [ENTRIES];
+  logic [       15:0] e_wr_lo     [ENTRIES];
+  logic [       15:0] e_wr_hi     [ENTRIES];
+  logic [       35:0] e_mem_lo    [ENTRIES];
+  logic [       35:0] e_mem_hi    [ENTRIES];
 
   // started steps of each port in start order, popped by that port's done
-  logic [2:0] flight [PORTS][ENTRIES];
-  logic [3:0] flight_wr [PORTS];
-  logic [3:0] flight_rd [PORTS];
-  logic [3:0] read_rd;
+  logic [        2:0] flight      [  PORTS] [ENTRIES];
+  logic [        3:0] flight_wr   [  PORTS];
+  logic [        3:0] flight_rd   [  PORTS];
+  logic [        3:0] read_rd;
 
   function automatic logic overlap16(logic [15:0] a_lo, logic [15:0] a_hi, logic [15:0] b_lo,
                                      logic [15:0] b_hi);
@@ -275,20 +275,22 @@ module smn_cmdproc_chk #(
   // older entry o against newer entry n
   function automatic logic range_conflict(logic [2:0] o, logic [2:0] n);
     logic raw, war, waw;
-    raw = e_wr_en[o] && ((e_rd0_en[n] && overlap16(e_rd0_lo[n], e_rd0_hi[n], e_wr_lo[o], e_wr_hi[o]))
-                      || (e_rd1_en[n] && overlap16(e_rd1_lo[n], e_rd1_hi[n], e_wr_lo[o], e_wr_hi[o])));
-    war = e_wr_en[n] && ((e_rd0_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd0_lo[o], e_rd0_hi[o]))
-                      || (e_rd1_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd1_lo[o], e_rd1_hi[o])));
+    raw = e_wr_en[o] &&
+        ((e_rd0_en[n] && overlap16(e_rd0_lo[n], e_rd0_hi[n], e_wr_lo[o], e_wr_hi[o])) ||
+         (e_rd1_en[n] && overlap16(e_rd1_lo[n], e_rd1_hi[n], e_wr_lo[o], e_wr_hi[o])));
+    war = e_wr_en[n] &&
+        ((e_rd0_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd0_lo[o], e_rd0_hi[o])) ||
+         (e_rd1_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_rd1_lo[o], e_rd1_hi[o])));
     waw = e_wr_en[n] && e_wr_en[o] && overlap16(e_wr_lo[n], e_wr_hi[n], e_wr_lo[o], e_wr_hi[o]);
     return raw || war || waw;
   endfunction
 
   function automatic logic memory_conflict(logic [2:0] o, logic [2:0] n);
-    return e_mem_en[o] && e_mem_en[n] && (e_mem_write[o] || e_mem_write[n])
-        && overlap36(e_mem_lo[n], e_mem_hi[n], e_mem_lo[o], e_mem_hi[o]);
+    return e_mem_en[o] && e_mem_en[n] && (e_mem_write[o] || e_mem_write[n]) &&
+        overlap36(e_mem_lo[n], e_mem_hi[n], e_mem_lo[o], e_mem_hi[o]);
   endfunction
 
-  wire [PORTS-1:0] port_done = {1'b0, ln_done, sx_done, tile_done, st_done, ld_done};
+  wire  [  PORTS-1:0] port_done = {1'b0, ln_done, sx_done, tile_done, st_done, ld_done};
 
   logic [ENTRIES-1:0] finishing;
   logic [ENTRIES-1:0] reading;
@@ -365,8 +367,11 @@ module smn_cmdproc_chk #(
         if (!live[n] || started[n] || port_of[n] != p[2:0]) start_unknown = 1'b1;
         for (int o = 0; o < ENTRIES; o++) begin
           if (older[n][o] && live[o]) begin
-            if (p == int'(PORT_FENCE) || port_of[o] == PORT_FENCE || memory_conflict(3'(o), n)
-                || (held[o] && range_conflict(3'(o), n))) begin
+            if (p == int'(PORT_FENCE) || port_of[o] == PORT_FENCE || memory_conflict(
+                    3'(o), n
+                ) || (held[o] && range_conflict(
+                    3'(o), n
+                ))) begin
               start_conflict = 1'b1;
             end
             if (port_of[o] == p[2:0] && !started[o]) start_out_of_order = 1'b1;
