@@ -1881,6 +1881,23 @@ void test_window(Harness& h, smn::Report& r) {
     c.before("a STORE of the GEMM's output waits for the GEMM", c.done(2), c.start(4));
   }
 
+  // a LOAD over rows that a waiting SOFTMAX reads, and a LAYERNORM over
+  // rows that it writes, wait for it, while an independent GEMM passes all three
+  {
+    Sched c{h, r, "conflicts"};
+    std::vector<Instr> p = {load(0, g2),
+                            ref::make_softmax(row(g2, g4, 32)),
+                            load(1, g2),
+                            ref::make_layernorm(row(g5, g4, 256)),
+                            ref::make_gemm(window_gemm(g6, g7, 6)),
+                            end};
+    r.check(run_case(h, p, {{0, slow}}) == Harness::Outcome::kEnd, "conflicts: job did not end");
+    c.before("a SOFTMAX reading the LOAD's rows waits for it", c.done(0), c.start(1));
+    c.before("a LOAD over the waiting SOFTMAX's source waits for the SOFTMAX", c.done(1), c.start(2));
+    c.before("a LAYERNORM over the SOFTMAX's output waits for the SOFTMAX", c.done(1), c.start(3));
+    c.before("an independent GEMM starts while the three wait", c.start(4), c.done(0));
+  }
+
   // a STORE waiting on a GEMM lets the next chunk's LOAD and weights pass,
   // and the chunk's GEMM reuses the spill buffer once the STORE has read it
   {
