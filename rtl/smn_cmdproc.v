@@ -297,13 +297,15 @@ module smn_cmdproc #(
 
   // step fields, one record per window entry
   localparam XFER_W = AW + SAW + 16 + 16 + 32 + SAW;
-  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 16 + 16 + 6 + 14 + 14;
-  localparam GEMM_W = `SMN_MODE_W + SAW + 16 + 10 + 10 + 11 + 11 + 8 + 2 * PAY_W + 32 + 6 + 8 + 1 + 1;
+  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 16 + 16;
+  localparam GEMM_W = `SMN_MODE_W + SAW + 16 + 10 + 10 + 11 + 11 + 8 + 2 * PAY_W + 32 + 6 + 6 + 8 + 1 + 1;
+  localparam NORM_W = 6 + 14 + 14;
   localparam FENCE_W = LEN_W + 1;
 
   reg [XFER_W-1:0] xfer_reg[0:WINDOW-1];
   reg [ROW_W-1:0] row_reg[0:WINDOW-1];
   reg [GEMM_W-1:0] gemm_reg[0:WINDOW-1];
+  reg [NORM_W-1:0] norm_reg[0:WINDOW-1];
   reg [FENCE_W-1:0] fence_reg[0:WINDOW-1];
 
   wire enter_xfer = enter && (step_port == PORT_LD || step_port == PORT_ST);
@@ -317,14 +319,7 @@ module smn_cmdproc #(
     end
     if (enter_row) begin
       row_reg[enter_slot] <= {
-        step_rows[`SMN_SEQ_W-1:0],
-        step_x_addr,
-        step_y_addr,
-        step_x_pitch,
-        step_y_pitch,
-        step_shift,
-        step_gamma,
-        step_beta
+        step_rows[`SMN_SEQ_W-1:0], step_x_addr, step_y_addr, step_x_pitch, step_y_pitch
       };
     end
     if (enter && (step_port == PORT_TILE)) begin
@@ -340,11 +335,15 @@ module smn_cmdproc #(
         step_payload,
         step_bias_offset,
         step_factor,
+        step_shift,
         step_res_shift,
         step_res_scale,
         step_gelu,
         step_residual
       };
+    end
+    if (enter && (step_port == PORT_LN)) begin
+      norm_reg[enter_slot] <= {step_shift, step_gamma, step_beta};
     end
     if (enter && (step_port == PORT_FENCE)) begin
       fence_reg[enter_slot] <= {step_kind == KIND_END, step_index};
@@ -380,21 +379,16 @@ module smn_cmdproc #(
   wire [7:0] tile_res_scale;
   wire tile_gelu;
   wire tile_residual;
-  // gamma and beta belong to layer norm
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [27:0] tile_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign {tile_rows, tile_x_addr, tile_y_addr, tile_x_pitch, tile_y_pitch, tile_shift, tile_norm} =
-      row_reg[tile_slot];
+  assign {tile_rows, tile_x_addr, tile_y_addr, tile_x_pitch, tile_y_pitch} = row_reg[tile_slot];
   assign {tile_mode, tile_r_addr, tile_w_pitch, tile_k_chunks, tile_blocks, tile_k_total, tile_n_total,
-          tile_sub_blocks, tile_payload, tile_bias_offset, tile_factor, tile_res_shift, tile_res_scale,
-          tile_gelu, tile_residual} = gemm_reg[tile_slot];
+          tile_sub_blocks, tile_payload, tile_bias_offset, tile_factor, tile_shift, tile_res_shift,
+          tile_res_scale, tile_gelu, tile_residual} = gemm_reg[tile_slot];
 
   wire [FENCE_W-1:0] fence_rec = fence_reg[fence_slot];
 
-  // a job-final event stops every port, except one whose command was already
-  // offered, which stays valid until it is taken or the abort comes
+  // a job-final event stops every port, except a DMA or row-step port whose
+  // command was already offered, which stays valid until taken or aborted
   reg [3:0] offered_reg;
   wire start_ok = run_reg && !abort;
   wire fence_end = fence_rec[LEN_W];
@@ -508,15 +502,10 @@ module smn_cmdproc #(
       xfer_reg[st_slot];
 
   // row steps
-  // softmax takes no shift, gamma or beta
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [33:0] sx_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign {sx_rows, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_norm} = row_reg[sx_slot];
+  assign {sx_rows, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch} = row_reg[sx_slot];
   assign sx_keys = seq_len_reg;
-  assign {ln_rows, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch, ln_shift, ln_gamma, ln_beta} =
-      row_reg[ln_slot];
+  assign {ln_rows, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch} = row_reg[ln_slot];
+  assign {ln_shift, ln_gamma, ln_beta} = norm_reg[ln_slot];
   assign ln_hidden = hidden_reg;
 
   smn_cmdproc_fetch u_fetch (

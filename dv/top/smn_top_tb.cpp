@@ -1286,6 +1286,8 @@ void test_ring_control(Env& env) {
   finish_checks(env);
 }
 
+#include "sched_cases.cpp"
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1305,6 +1307,7 @@ int main(int argc, char** argv) {
       {"bias_latch", test_bias_latch},     {"perf_layer", test_perf_layer},       {"ring_control", test_ring_control},
       {"perf_layer_shared", test_perf_layer_shared}, {"abort", test_abort},             {"watchdog", test_watchdog},
       {"coalescing", test_coalescing},     {"record_err", test_record_err},       {"retry_exhaust", test_retry_exhaust},
+      {"sched_spill", test_sched_spill},   {"sched_waw", test_sched_waw},         {"sched_full", test_sched_full},
   };
 
   // test names carry a prefix of the build, such as top_ or top_d256_

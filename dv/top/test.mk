@@ -22,7 +22,8 @@ model_selftest_shell_FLAGS := $(DV_CFLAGS)
 TOP_CPP := dv/top/smn_top_tb.cpp $(MODEL_CPP)
 TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
-	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust
+	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust \
+	sched_spill sched_waw sched_full
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
 top_default_TOP := smn_npu_top
