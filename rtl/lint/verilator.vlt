@@ -4,4 +4,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*_rsp_poison*"  //
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_requant.v" -match "*rqr_rsp_data*"  // a residual row is NUM_PE bytes, so builds below 32 elements leave the top of the 32-byte read unused
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dmaw_wack*"  // the DMA counts its own load writes and does not take the scratchpad's acknowledgements yet
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*rqw_wack*"  // the requantizer does not wait for its write acknowledgements yet
-lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dma_st_read_done*"  // the command processor still frees a store's scratchpad range at st_done, so the earlier release is not used yet
