@@ -253,7 +253,14 @@ The requantizer drains a bank once its context is present and ``bank_full``
 is set for it. It writes each valid row of ``rc_cols_valid`` bytes at
 ``rc_dst_addr + row * rc_dst_pitch``, as one 64-byte window starting at the
 8-byte boundary below. It then pulses ``release_valid`` for the bank and,
-once the scratchpad has accepted the last write, ``pass_done``.
+in the cycle after the ``rqw_wack`` of the pass's last write, ``pass_done``.
+A double-bit error found by the read-modify-write of the last row is
+therefore taken by the error manager before the pass completes. A pass that
+received a residual row with ``rqr_rsp_poison``, or that uses a GELU table
+read with it, never reports ``pass_done`` and keeps its bank's context until
+the abort that the scratchpad's event causes. The requantizer has at most
+eight writes waiting for their acknowledgements, and ``idle`` stays low
+while any is waiting, also during an abort.
 ``sat_inc`` counts the elements written this cycle whose sum or result
 saturated. Only rows below ``rc_rows_valid`` are read, so a drain takes
 two cycles per valid row. ``rc_ready`` stays low for a bank until the previous

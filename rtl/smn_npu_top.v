@@ -942,11 +942,13 @@ module smn_npu_top #(
       .rqr_req_addr   (rqr_req_addr),
       .rqr_rsp_valid  (rqr_rsp_valid),
       .rqr_rsp_data   (rqr_rsp_data),
+      .rqr_rsp_poison (rqr_rsp_poison),
       .rqw_req_valid  (rqw_req_valid),
       .rqw_req_ready  (rqw_req_ready),
       .rqw_req_addr   (rqw_req_addr),
       .rqw_req_wdata  (rqw_req_wdata),
       .rqw_req_wstrb  (rqw_req_wstrb),
+      .rqw_wack       (rqw_wack),
       .sat_inc        (sat_inc)
   );
 

@@ -44,11 +44,13 @@ module smn_requant #(
     output wire [     `SMN_SPAD_AW-1:0] rqr_req_addr,
     input  wire                         rqr_rsp_valid,
     input  wire [      `SMN_AXI_DW-1:0] rqr_rsp_data,
+    input  wire                         rqr_rsp_poison,
     output wire                         rqw_req_valid,
     input  wire                         rqw_req_ready,
     output wire [     `SMN_SPAD_AW-1:0] rqw_req_addr,
     output wire [    2*`SMN_AXI_DW-1:0] rqw_req_wdata,
     output wire [  2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    input  wire                         rqw_wack,
     output wire [        SAT_INC_W-1:0] sat_inc
 );
 
@@ -75,6 +77,11 @@ module smn_requant #(
   localparam OUT_DEPTH = 8;
   localparam OUT_PTR_W = 3;
   localparam OUT_ENTRY_W = ROW_BYTES_W + SAW + 6 + 2;
+
+  // writes waiting for their acknowledgement, at most as many as the
+  // scratchpad lets a port have outstanding
+  localparam WACK_DEPTH = 8;
+  localparam WACK_PTR_W = 3;
 
   localparam [1:0] IS_IDLE = 2'd0;
   localparam [1:0] IS_TABLE_WAIT = 2'd1;
@@ -295,7 +302,37 @@ module smn_requant #(
 
   wire rsp_kept = rqr_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;
   assign table_rsp = rsp_kept && read_table_reg[RD_LAT-1];
-  wire res_push = rsp_kept && !read_table_reg[RD_LAT-1];
+  wire       res_push = rsp_kept && !read_table_reg[RD_LAT-1];
+
+  // a pass that read a poisoned residual row or uses a poisoned table never
+  // completes, and the abort that follows the scratchpad's event discards it
+  reg  [1:0] poison_reg;
+  reg        table_poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      table_poison_reg <= 1'b0;
+    end else if (issue_state_reg == IS_TABLE_WAIT) begin
+      table_poison_reg <= 1'b0;
+    end else if (table_rsp && rqr_rsp_poison) begin
+      table_poison_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      poison_reg <= 2'b00;
+    end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (rc_take && (rc_bank == k[0])) begin
+          poison_reg[k] <= 1'b0;
+        end else if ((act_bank_reg == k[0]) && ((res_push && rqr_rsp_poison) ||
+                     (order_pop && ctx_gelu_reg[k] && table_poison_reg))) begin
+          poison_reg[k] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // gelu table
   reg [TABLE_W-1:0] table_reg;
@@ -604,7 +641,8 @@ module smn_requant #(
 
   wire                   rqw_fire = rqw_req_valid && rqw_req_ready;
   wire                   rqw_free = !rqw_valid_reg || rqw_req_ready;
-  assign out_pop = rqw_free && (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
+  wire                   wack_room;
+  assign out_pop = rqw_free && wack_room && (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -631,7 +669,51 @@ module smn_requant #(
   assign rqw_req_wdata = rqw_data_reg;
   assign rqw_req_wstrb = rqw_strb_reg;
 
-  // pass completion, the context is free once its last row is written
+  // writes waiting for their acknowledgement; an abort keeps the count,
+  // because the scratchpad still acknowledges what it accepted, and drops
+  // the pass ends
+  reg  [WACK_DEPTH-1:0] wack_last_reg;
+  reg  [WACK_DEPTH-1:0] wack_bank_reg;
+  reg  [WACK_PTR_W-1:0] wack_wr_ptr_reg;
+  reg  [WACK_PTR_W-1:0] wack_rd_ptr_reg;
+  reg  [  WACK_PTR_W:0] wack_wait_reg;
+  wire                  wack_take = rqw_wack && (wack_wait_reg != {(WACK_PTR_W + 1) {1'b0}});
+  wire                  wack_end = wack_take && wack_last_reg[wack_rd_ptr_reg];
+  wire                  wack_end_bank = wack_bank_reg[wack_rd_ptr_reg];
+
+  assign wack_room = ({1'b0, wack_wait_reg} + {{(WACK_PTR_W + 1) {1'b0}}, rqw_valid_reg}) <
+      WACK_DEPTH[WACK_PTR_W+1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wack_last_reg   <= {WACK_DEPTH{1'b0}};
+      wack_wr_ptr_reg <= {WACK_PTR_W{1'b0}};
+      wack_rd_ptr_reg <= {WACK_PTR_W{1'b0}};
+      wack_wait_reg   <= {(WACK_PTR_W + 1) {1'b0}};
+    end else begin
+      if (rqw_fire) begin
+        wack_wr_ptr_reg <= wack_wr_ptr_reg + 1'b1;
+      end
+      if (wack_take) begin
+        wack_rd_ptr_reg <= wack_rd_ptr_reg + 1'b1;
+      end
+      wack_wait_reg <= wack_wait_reg + {{WACK_PTR_W{1'b0}}, rqw_fire} -
+                       {{WACK_PTR_W{1'b0}}, wack_take};
+      if (abort) begin
+        wack_last_reg <= {WACK_DEPTH{1'b0}};
+      end else if (rqw_fire) begin
+        wack_last_reg[wack_wr_ptr_reg] <= rqw_last_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rqw_fire) begin
+      wack_bank_reg[wack_wr_ptr_reg] <= rqw_bank_reg;
+    end
+  end
+
+  // pass completion, the context is free once its last write is acknowledged
   reg pass_done_reg;
 
   always @(posedge clk) begin
@@ -639,11 +721,11 @@ module smn_requant #(
       pass_done_reg <= 1'b0;
       slot_busy_reg <= 2'b00;
     end else begin
-      pass_done_reg <= rqw_fire && rqw_last_reg;
+      pass_done_reg <= wack_end && !poison_reg[wack_end_bank];
       for (k = 0; k < 2; k = k + 1) begin
         if (rc_take && (rc_bank == k[0])) begin
           slot_busy_reg[k] <= 1'b1;
-        end else if (rqw_fire && rqw_last_reg && (rqw_bank_reg == k[0])) begin
+        end else if (wack_end && (wack_end_bank == k[0]) && !poison_reg[k]) begin
           slot_busy_reg[k] <= 1'b0;
         end
       end
@@ -655,6 +737,6 @@ module smn_requant #(
   assign idle = (slot_busy_reg == 2'b00) && (order_count_reg == 2'd0) &&
                 (issue_state_reg == IS_IDLE) && !rqr_valid_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
                 !lanes_busy && !stage_valid_reg[LANE_STAGES] && (out_fill_reg == {(OUT_PTR_W + 1) {1'b0}}) &&
-                !rqw_valid_reg && !pass_done_reg;
+                !rqw_valid_reg && !pass_done_reg && (wack_wait_reg == {(WACK_PTR_W + 1) {1'b0}});
 
 endmodule

@@ -118,6 +118,7 @@ struct Pass {
   std::vector<Write> writes;
   uint64_t sats = 0;
   bool tainted = false;
+  bool poisoned = false;
   bool hold_context = false;
   bool early = false;
   bool full_seen = false;
@@ -154,6 +155,12 @@ struct Row {
 struct Response {
   uint64_t cycle;
   uint32_t addr;
+};
+
+// acknowledgement of an accepted write, as the scratchpad gives it
+struct Ack {
+  uint64_t cycle;
+  int pass;
 };
 
 enum BankState { kFree, kFilling, kFull };
@@ -321,6 +328,22 @@ class Harness {
   }
   void set_context_early(unsigned percent) { context_early_ = percent; }
   void set_same_bank(unsigned percent) { same_bank_ = percent; }
+  void set_ack_slow(unsigned percent) { ack_slow_ = percent; }
+
+  // the next residual or table responses come back poisoned
+  void poison(unsigned residual, unsigned table) {
+    poison_residual_ = residual;
+    poison_table_ = table;
+  }
+  unsigned poisoned() const { return poisoned_; }
+  bool acks_pending() const { return !acks_.empty(); }
+  unsigned acked(int pass) { return acked_[pass]; }
+  unsigned written(int pass) { return written_[pass]; }
+
+  // a pass that is expected never to complete
+  void give_up(int pass) {
+    open_.erase(std::remove(open_.begin(), open_.end(), pass), open_.end());
+  }
 
   const std::vector<std::pair<uint64_t, uint32_t>>& events() const { return events_; }
   void clear_events() { events_.clear(); }
@@ -545,6 +568,8 @@ class Harness {
     dut_->rqr_req_ready = 0;
     dut_->rqr_rsp_valid = 0;
     dut_->rqw_req_ready = 0;
+    dut_->rqr_rsp_poison = 0;
+    dut_->rqw_wack = 0;
   }
 
   // forgets all traffic, as the array, the command processor and the
@@ -562,7 +587,10 @@ class Harness {
     bank_[0] = bank_[1] = kFree;
     release_check_ = -1;
     end_cycle_[0] = end_cycle_[1] = 0;
-    if (in_reset) responses_.clear();
+    if (in_reset) {
+      responses_.clear();
+      acks_.clear();
+    }
     table_known_ = false;
     sat_expected_ = sat_seen_;
     watch_full_ = -1;
@@ -661,11 +689,18 @@ class Harness {
     dut_->rqr_req_ready = rng_.chance(read_ready_);
     dut_->rqw_req_ready = rng_.chance(write_ready_);
     dut_->rqr_rsp_valid = 0;
+    dut_->rqr_rsp_poison = 0;
     for (int i = 0; i < 8; ++i) dut_->rqr_rsp_data[i] = static_cast<uint32_t>(rng_.next());
     if (!responses_.empty() && responses_.front().cycle == now) {
       uint32_t addr = responses_.front().addr;
       responses_.pop_front();
       dut_->rqr_rsp_valid = 1;
+      bool table = (addr & kParamBit) != 0;
+      if ((table ? poison_table_ : poison_residual_) > 0) {
+        --(table ? poison_table_ : poison_residual_);
+        dut_->rqr_rsp_poison = 1;
+        ++poisoned_;
+      }
       uint8_t bytes[32];
       for (int i = 0; i < 32; ++i) bytes[i] = static_cast<uint8_t>(rng_.next());
       if (addr & kParamBit) {
@@ -681,6 +716,15 @@ class Harness {
     if (!responses_.empty() && responses_.front().cycle < now) {
       report_->fail("scratchpad model missed a response");
       responses_.pop_front();
+    }
+
+    // write acknowledgements, in order, also for writes accepted before an abort
+    dut_->rqw_wack = 0;
+    if (dut_->rst_n && !acks_.empty() && acks_.front().cycle <= now) {
+      dut_->rqw_wack = 1;
+      ++acked_[acks_.front().pass];
+      last_ack_[acks_.front().pass] = now;
+      acks_.pop_front();
     }
   }
 
@@ -773,6 +817,7 @@ class Harness {
     // output writes
     if (dut_->rqw_req_valid && dut_->rqw_req_ready) {
       ++writes_seen_;
+      expected_pass_of_write_ = expected_.empty() ? -1 : expected_.front().pass;
       if (expected_.empty()) {
         report_->fail("write to 0x%x with none expected", dut_->rqw_req_addr);
       } else {
@@ -797,7 +842,12 @@ class Harness {
           if ((strb >> i) & 1) memory_[(addr + i) & 0xfffff] = static_cast<uint8_t>(dut_->rqw_req_wdata[i / 4] >> (8 * (i % 4)));
         }
         last_write_[want.pass] = now;
+        ++written_[want.pass];
       }
+      // most acknowledgements follow soon, some wait as for a held event
+      uint64_t delay = rng_.chance(ack_slow_) ? 20 + rng_.below(200) : 2 + rng_.below(8);
+      uint64_t when = std::max(now + delay, acks_.empty() ? now + 1 : acks_.back().cycle + 1);
+      acks_.push_back({when, expected_pass_of_write_});
     }
 
     // pass completion
@@ -811,6 +861,9 @@ class Harness {
         bool written = expected_.empty() || expected_.front().pass != id;
         report_->check(written, "pass %d done before its last write", id);
         report_->check(last_write_.count(id) && last_write_[id] < now, "pass %d done in its last write", id);
+        report_->check(acked_[id] == written_[id] && last_ack_.count(id) && last_ack_[id] < now,
+                       "pass %d done before the acknowledgement of its last write", id);
+        report_->check(!passes_[id]->poisoned, "pass %d done after a poisoned read", id);
       }
     }
 
@@ -918,6 +971,15 @@ class Harness {
   std::deque<Row> rows_;
   std::deque<Write> expected_;
   std::deque<Response> responses_;
+  std::deque<Ack> acks_;
+  std::map<int, unsigned> written_;
+  std::map<int, unsigned> acked_;
+  std::map<int, uint64_t> last_ack_;
+  int expected_pass_of_write_ = -1;
+  unsigned ack_slow_ = 2;
+  unsigned poison_residual_ = 0;
+  unsigned poison_table_ = 0;
+  unsigned poisoned_ = 0;
   std::multimap<uint64_t, std::function<void()>> actions_;
   std::map<int, uint64_t> last_write_;
   std::vector<std::pair<uint64_t, uint32_t>> events_;
@@ -1090,6 +1152,43 @@ void test_abort(Harness& h, smn::Report& report) {
   report.check(h.events().empty(), "parity event on clean traffic");
 }
 
+// a pass whose residual row or table came back poisoned never completes,
+// even once all its writes are acknowledged, and the abort clears it
+void test_poison(Harness& h, smn::Report& report) {
+  int bank = 0;
+  h.set_ready(80, 70);
+  batch(h, 3, &bank, true);
+  h.drain(50000);
+  for (int round = 0; round < 8 && h.running(); ++round) {
+    bank = h.next_bank(bank);
+    bool table = round % 3 == 2;
+    Pass* p = h.make_pass(table ? kGelu : kResidual, bank);
+    p->poisoned = true;
+    p->tainted = true;
+    unsigned poisoned = h.poisoned();
+    unsigned done = h.passes_done();
+    h.poison(table ? 0 : 1 + h.rng().below(static_cast<uint32_t>(p->ctx.rows)), table ? 1 : 0);
+    h.admit(p);
+    uint64_t start = h.cycle();
+    while (h.running() && (h.written(p->id) < p->writes.size() || h.acked(p->id) < p->writes.size())) {
+      h.run(1);
+      if (h.cycle() - start > 20000) {
+        report.fail("writes of the poisoned pass %d not acknowledged", p->id);
+        break;
+      }
+    }
+    h.run(50);
+    report.check(h.poisoned() > poisoned, "no poisoned response in round %d", round);
+    report.check(h.passes_done() == done, "poisoned pass %d reported done", p->id);
+    h.poison(0, 0);
+    h.give_up(p->id);
+    h.abort(1 + h.rng().below(5));
+    batch(h, 3, &bank, true);
+    h.drain(50000);
+  }
+  report.check(h.events().empty(), "parity event on clean traffic");
+}
+
 void test_reset(Harness& h, smn::Report& report) {
   int bank = 0;
   h.garble_banks(77);
@@ -1131,6 +1230,8 @@ int main(int argc, char** argv) {
     test_abort(h, report);
   } else if (name == "requant_reset") {
     test_reset(h, report);
+  } else if (name == "requant_poison") {
+    test_poison(h, report);
   } else if (name.rfind("requant_", 0) == 0) {
     test_traffic(h, report);
     if (name != "requant_traffic") test_arith(h, report);

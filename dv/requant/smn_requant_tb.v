@@ -44,11 +44,13 @@ module smn_requant_tb #(
     output wire [     `SMN_SPAD_AW-1:0] rqr_req_addr,
     input  wire                         rqr_rsp_valid,
     input  wire [      `SMN_AXI_DW-1:0] rqr_rsp_data,
+    input  wire                         rqr_rsp_poison,
     output wire                         rqw_req_valid,
     input  wire                         rqw_req_ready,
     output wire [     `SMN_SPAD_AW-1:0] rqw_req_addr,
     output wire [    2*`SMN_AXI_DW-1:0] rqw_req_wdata,
     output wire [  2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    input  wire                         rqw_wack,
     output wire [                  7:0] sat_inc,
     output wire                         ev_valid,
     output wire [      `SMN_CODE_W-1:0] ev_code,
@@ -132,11 +134,13 @@ module smn_requant_tb #(
       .rqr_req_addr   (rqr_req_addr),
       .rqr_rsp_valid  (rqr_rsp_valid),
       .rqr_rsp_data   (rqr_rsp_data),
+      .rqr_rsp_poison (rqr_rsp_poison),
       .rqw_req_valid  (rqw_req_valid),
       .rqw_req_ready  (rqw_req_ready),
       .rqw_req_addr   (rqw_req_addr),
       .rqw_req_wdata  (rqw_req_wdata),
       .rqw_req_wstrb  (rqw_req_wstrb),
+      .rqw_wack       (rqw_wack),
       .sat_inc        (sat_inc)
   );
 

@@ -17,7 +17,7 @@ requant_pe16_RTL := $(REQUANT_RTL)
 requant_pe16_CPP := $(REQUANT_CPP)
 requant_pe16_FLAGS := -GNUM_PE=16 -LDFLAGS -lz
 
-REQUANT_TESTS := requant_arith requant_traffic requant_parity requant_abort requant_reset
+REQUANT_TESTS := requant_arith requant_traffic requant_parity requant_abort requant_reset requant_poison
 TESTS += $(REQUANT_TESTS) requant_pe8 requant_pe16
 $(foreach test,$(REQUANT_TESTS),$(eval $(test)_MODEL := requant))
 requant_arith_SEED := 11
@@ -25,5 +25,6 @@ requant_traffic_SEED := 12
 requant_parity_SEED := 13
 requant_abort_SEED := 14
 requant_reset_SEED := 15
+requant_poison_SEED := 18
 requant_pe8_SEED := 16
 requant_pe16_SEED := 17

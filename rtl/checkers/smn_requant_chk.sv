@@ -38,7 +38,10 @@ module smn_requant_chk #(
     input logic [                 3:0] out_fill_reg,
     input logic [                 3:0] rows_flight_reg,
     input logic                        out_push,
-    input logic [`SMN_SPAD_RD_LAT-1:0] read_sent_reg
+    input logic [`SMN_SPAD_RD_LAT-1:0] read_sent_reg,
+    input logic                        rqw_wack,
+    input logic                        pass_done,
+    input logic [                 3:0] wack_wait_reg
 );
 
   localparam RES_DEPTH = 4;
@@ -116,6 +119,14 @@ module smn_requant_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rows_flight_reg + out_fill_reg <= OUT_DEPTH && !(out_push && rows_flight_reg == 0));
 
+  // a pass completes only with the acknowledgement of its last write
+  done_after_wack :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> $past(rqw_wack));
+
+  wack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wack_wait_reg <= 4'd8 && !(rqw_wack && wack_wait_reg == 4'd0));
+
   // reset
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !rqr_req_valid && !rqw_req_valid && !rc_ready);
@@ -164,5 +175,8 @@ bind smn_requant smn_requant_chk #(
     .out_fill_reg    (out_fill_reg),
     .rows_flight_reg (rows_flight_reg),
     .out_push        (out_push),
-    .read_sent_reg   (read_sent_reg)
+    .read_sent_reg   (read_sent_reg),
+    .rqw_wack        (rqw_wack),
+    .pass_done       (pass_done),
+    .wack_wait_reg   (wack_wait_reg)
 );

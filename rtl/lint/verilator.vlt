@@ -7,4 +7,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/smn_requant.v" -match "*rqr_rsp_data*"  /
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*dmaw_wack*"  // the DMA counts its own load writes and does not take the scratchpad's acknowledgements yet
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*erw_req_ready*"  // the error manager does not rewrite words yet, so its port is tied off
 lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*spad_idle*"  // the error manager's drain does not wait for the scratchpad yet
-lint_off -rule UNUSEDSIGNAL -file "rtl/smn_npu_top.v" -match "*rqw_wack*"  // the requantizer does not wait for its write acknowledgements yet

@@ -114,11 +114,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
-- A fault found after the step it belongs to has completed can still race
-  END: a double-bit error found by the read-modify-write of a GEMM's last
-  output row, with END right after that GEMM, is logged as secondary and the
-  job retires OK. The scratchpad should post that event before the
-  requantizer reports the pass done.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
 - The error manager's event queue holds four bundles. Two units raising
