@@ -91,15 +91,26 @@ with valid check bits, and stays high until the next engine reset.
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
+The scratchpad decides its grants one cycle ahead. In each cycle it reserves
+banks for the next cycle, first for the requests that are waiting, in
+round-robin order, and then on the remaining banks for the ports it serves
+in this cycle, guessing that the next request of such a port moves by as
+many lanes as its last one did. ``*_req_ready`` is high when the request
+fits the banks reserved for its port, so it depends only on the port's own
+request and registers. A request that is not reserved for waits one cycle,
+and a port that asks in every cycle with a steady stride in one group is
+served in every cycle.
+
 The scratchpad keeps one event queue of eight entries for each port that
-reads, the read half of a read-modify-write included, and
-one for the scrubber, and presents their events in round-robin order. A port
-is granted only while its queue has room for an event of every request of
-that port still in the bank pipeline, and the scrubber issues a check only
-with room in its queue. An event is therefore never dropped, and a port
+reads, the read half of a read-modify-write included, and one for the
+scrubber, and presents their events oldest first. A port gets a reservation
+only while its queue has room for an event of every request of that port
+still in the bank pipeline and of two more, and the scrubber issues a check
+only with room in its queue. An event is therefore never dropped, and a port
 whose events are not taken stalls. ``idle`` is high when no event is queued
-or presented, no request is in the check stage or before it, and every write
-has been acknowledged.
+or presented, no request of a port is in the check stage or before it, and
+every write has been acknowledged. The scrubber's checks do not count,
+because the scrubber never stops, and its events are of class 1.
 
 Event ports
 -----------
@@ -128,7 +139,7 @@ The scratchpad holds back every acknowledgement until the error manager has
 taken all events posted up to the write's check stage, from any port. The
 events of a unit's earlier reads are therefore taken before its last write
 is acknowledged, too. A write port has at most eight writes waiting for
-their acknowledgements and is not granted while it has eight. Without
+their acknowledgements and gets no reservation while it has seven. Without
 events, the acknowledgement follows the handshake by six cycles.
 
 Error rewrite port

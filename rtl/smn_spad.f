@@ -9,3 +9,4 @@ rtl/smn_spad_corr.v
 rtl/smn_spad_events.v
 rtl/smn_spad_port.v
 rtl/smn_spad_wack.v
+rtl/smn_spad_grant.v

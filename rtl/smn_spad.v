@@ -226,6 +226,8 @@ module smn_spad #(
   wire [    NUM_PORTS*LANES*11-1:0] port_lane_row;
   wire [NUM_PORTS*LANES*WORD_W-1:0] port_lane_wdata;
   wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
+  wire [       NUM_PORTS*LANES-1:0] port_merge;
+  wire [             NUM_PORTS-1:0] port_room;
   wire [             NUM_PORTS-1:0] port_eligible;
   wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
   wire [             NUM_PORTS-1:0] wack_room;
@@ -276,6 +278,7 @@ module smn_spad #(
         assign strobes = port_wstrb[port*WIDE_W/8+slot*8+:8];
 
         assign port_lanes[port*LANES+lane] = used;
+        assign port_merge[port*LANES+lane] = used && port_write[port] && !(&strobes);
         assign port_lane_row[(port*LANES+lane)*11+:11] = (!param && wraps[lane]) ? row + 11'd1 : row;
         assign port_lane_op[(port*LANES+lane)*3+:3] =
             !used ? OP_IDLE :
@@ -283,80 +286,58 @@ module smn_spad #(
             (&strobes) ? OP_WRITE : OP_MERGE;
       end
 
-      // a port may only start what its event queue can still take
+      // a reservation covers this cycle and the next, so a port reserves
+      // only with room in its event queue for two more requests
       if (port < NUM_SRC - 1) begin : g_credit
         wire [EVQ_COUNT_W:0] pending;
 
         assign pending = {1'b0, evq_count[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
             {{(EVQ_COUNT_W - 1) {1'b0}}, port_inflight[port*2+:2]};
-        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg &&
-            (pending < EVQ_DEPTH) && wack_room[port];
+        assign port_room[port] = (pending < EVQ_DEPTH - 1) && wack_room[port];
       end else begin : g_no_credit
-        assign port_eligible[port] = port_valid[port] && rst_n && sweep_done_reg && wack_room[port];
+        assign port_room[port] = wack_room[port];
       end
     end
   endgenerate
 
-  // arbitration
-  wire [BANKS-1:0] bank_busy;
+  // grants
+  wire [           BANKS-1:0] bank_busy_next;
   wire [NUM_PORTS*GROUPS-1:0] group_grant;
-  wire [NUM_PORTS-1:0] param_req;
-  wire [NUM_PORTS-1:0] param_grant;
-  wire param_busy;
-  wire [NUM_PORTS-1:0] port_grant;
-  wire scrub_req;
-  wire scrub_fix;
-  wire [PARAM_ROW_W-1:0] scrub_row;
-  wire scrub_grant;
+  wire [       NUM_PORTS-1:0] param_grant;
+  wire                        param_busy_next;
+  wire [       NUM_PORTS-1:0] port_grant;
+  wire                        scrub_req;
+  wire                        scrub_fix;
+  wire [     PARAM_ROW_W-1:0] scrub_row;
+  wire                        scrub_grant;
 
-  genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
-      wire [NUM_PORTS-1:0] req;
-      wire [NUM_PORTS-1:0] grant;
-
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
-        assign req[port] = port_eligible[port] && !port_param[port] &&
-            (port_group[port*3+:3] == group);
-        assign group_grant[port*GROUPS+group] = grant[port];
-      end
-
-      smn_spad_arb #(
-          .NUM_REQ(NUM_PORTS),
-          .LANES  (LANES)
-      ) u_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (req),
-          .req_lanes(port_lanes),
-          .busy     (bank_busy[group*LANES+:LANES]),
-          .grant    (grant)
-      );
-    end
-  endgenerate
-
-  assign param_req = port_eligible & port_param;
-
-  smn_spad_arb #(
-      .NUM_REQ(NUM_PORTS),
-      .LANES  (1)
-  ) u_param_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (param_req),
-      .req_lanes({NUM_PORTS{1'b1}}),
-      .busy     (param_busy),
-      .grant    (param_grant)
+  smn_spad_grant #(
+      .NUM_PORTS(NUM_PORTS),
+      .GROUPS   (GROUPS),
+      .LANES    (LANES)
+  ) u_grant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open_now(rst_n && sweep_done_reg),
+      .open_next      (sweep_done_reg || (sweep_active_reg &&
+          (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]))),
+      .port_valid(port_valid),
+      .port_room(port_room),
+      .port_param(port_param),
+      .port_group(port_group),
+      .port_start(port_lane),
+      .port_lanes(port_lanes),
+      .port_merge(port_merge),
+      .bank_busy_next(bank_busy_next),
+      .param_busy_next(param_busy_next),
+      .scrub_req(scrub_req),
+      .scrub_fix(scrub_fix),
+      .port_grant(port_grant),
+      .group_grant(group_grant),
+      .param_grant(param_grant),
+      .scrub_grant(scrub_grant),
+      .port_eligible(port_eligible)
   );
-
-  // the scrubber takes only cycles no port asks for
-  assign scrub_grant = scrub_req && (param_req == {NUM_PORTS{1'b0}}) && !param_busy;
-
-  generate
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_grant
-      assign port_grant[port] = (|group_grant[port*GROUPS+:GROUPS]) || param_grant[port];
-    end
-  endgenerate
 
   assign str_req_ready  = port_grant[P_STR];
   assign tld_req_ready  = port_grant[P_TLD];
@@ -404,6 +385,7 @@ module smn_spad #(
   endgenerate
 
   // banks
+  genvar group;
   wire [BANKS*WORD_W-1:0] bank_data;
   wire [       BANKS-1:0] bank_double;
   wire [       BANKS-1:0] bank_corr;
@@ -480,7 +462,7 @@ module smn_spad #(
             .row1     (row1_reg),
             .wdata1   (wdata1),
             .wstrb1   (wstrb1),
-            .busy     (bank_busy[group*LANES+lane]),
+            .busy_next(bank_busy_next[group*LANES+lane]),
             .rd_op    (rd_op),
             .rd_row   (rd_row),
             .rd_data  (bank_data[(group*LANES+lane)*WORD_W+:WORD_W]),
@@ -565,7 +547,7 @@ module smn_spad #(
       .row1     (param_row1_reg),
       .wdata1   (param_wdata1),
       .wstrb1   (param_wstrb1),
-      .busy     (param_busy),
+      .busy_next(param_busy_next),
       .rd_op    (param_rd_op),
       .rd_row   (param_rd_row),
       .rd_data  (param_data),
@@ -696,7 +678,7 @@ module smn_spad #(
           .outstanding(wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W])
       );
 
-      assign wack_room[WPORT] = wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH;
+      assign wack_room[WPORT] = wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH - 1;
     end
 
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_no_wack

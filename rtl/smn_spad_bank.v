@@ -9,7 +9,7 @@ module smn_spad_bank #(
     input  wire [   $clog2(DEPTH)-1:0] row1,
     input  wire [`SMN_SPAD_WORD_W-1:0] wdata1,
     input  wire [                 7:0] wstrb1,
-    output wire                        busy,
+    output wire                        busy_next,
     output wire [                 2:0] rd_op,
     output wire [   $clog2(DEPTH)-1:0] rd_row,
     output wire [`SMN_SPAD_WORD_W-1:0] rd_data,
@@ -46,6 +46,7 @@ module smn_spad_bank #(
   wire              locks2;
   wire              locks3;
   wire              reads2;
+  wire              busy;
   wire [CODE_W-1:0] ram_rdata;
   wire [WORD_W-1:0] corrected;
   wire              err_single;
@@ -91,7 +92,10 @@ module smn_spad_bank #(
   assign locks1 = (op1 == OP_MERGE) || (op1 == OP_FIX);
   assign locks2 = (op2_reg == OP_MERGE) || (op2_reg == OP_FIX);
   assign locks3 = (op3_reg == OP_MERGE) || (op3_reg == OP_FIX);
-  assign busy   = locks1 || locks2 || locks3;
+  assign busy = locks1 || locks2 || locks3;
+
+  // what the stages behind the request register still hold in the next cycle
+  assign busy_next = locks1 || locks2;
 
   smn_secded_dec u_dec (
       .code      (code3_reg),

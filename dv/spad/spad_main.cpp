@@ -697,9 +697,11 @@ class Bench {
       fail("ecc_corr_inc counted " + std::to_string(corr_seen_) + ", expected " + std::to_string(corr_expected_));
   }
 
-  void reset_and_sweep(int reset_cycles) {
+  // requests given here wait through the reset and the sweep
+  void reset_and_sweep(int reset_cycles, const std::vector<Request>& waiting = {}) {
     set_reset(true);
     forget_in_flight();
+    for (const Request& request : waiting) hold_port(request.port, request);
     for (int index = 0; index < reset_cycles; ++index) step(false);
     set_reset(false);
     uint64_t start = cycle_;
@@ -877,16 +879,13 @@ void test_sweep(Bench& bench) {
   Request early;
   early.port = spad_ref::kStr;
   early.addr = (3u << 17) | (5u << 6) | (2u << 3);
-  bench.hold_port(spad_ref::kStr, early);
   Request early_write;
   early_write.port = spad_ref::kDmaw;
   early_write.write = true;
   early_write.addr = (4u << 17) | (7u << 6);
   early_write.strobes = 0xffffffffull;
   for (int index = 0; index < 32; ++index) early_write.data[index] = static_cast<uint8_t>(index + 1);
-  bench.reset_and_sweep(3);
-  bench.hold_port(spad_ref::kStr, early);
-  bench.hold_port(spad_ref::kDmaw, early_write);
+  bench.reset_and_sweep(3, {early, early_write});
   uint64_t done_cycle = bench.cycle();
   bench.step(false);
   if (bench.first_grant_cycle() != done_cycle)
@@ -934,6 +933,7 @@ void test_reset(Bench& bench, uint64_t cycles) {
 void test_scrub(Bench& bench);
 void test_events(Bench& bench, uint64_t cycles);
 void test_erw(Bench& bench);
+void test_stream(Bench& bench);
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -965,6 +965,8 @@ int main(int argc, char** argv) {
     test_events(bench, 60000);
   } else if (kind == "spad_erw") {
     test_erw(bench);
+  } else if (kind == "spad_stream") {
+    test_stream(bench);
   } else {
     fail("unknown test");
   }
@@ -1255,6 +1257,19 @@ void test_erw(Bench& bench) {
   bench.drain();
   for (size_t index = 0; index < words.size(); ++index) plant(bench, words[index], 1 + static_cast<int>(index % 2));
 
+  // the scrubber may reach a planted parameter word before its rewrite
+  auto planted = [&](uint32_t addr) {
+    return spad_ref::is_param(addr) && std::find(words.begin(), words.end(), addr) != words.end();
+  };
+  bench.scrub_event_filter = [&](const Event& seen) {
+    return seen.code == spad_ref::kEvScrubDouble && planted(seen.addr) && bench.model().flips_of(seen.addr) == 2;
+  };
+  bench.scrub_correction_filter = [&](uint32_t addr) {
+    if (!planted(addr) || bench.model().flips_of(addr) != 1) return false;
+    bench.expect_corrections(1);
+    return true;
+  };
+
   // rewrite them, some while reads of the same row are waiting
   for (uint32_t word : words) {
     Request rewrite;
@@ -1267,6 +1282,8 @@ void test_erw(Bench& bench) {
     bench.step(false);
   }
   bench.drain();
+  bench.scrub_event_filter = nullptr;
+  bench.scrub_correction_filter = nullptr;
   uint64_t events_before = bench.events_seen();
   uint64_t corrections_before = bench.corrections_seen();
   for (uint32_t word : words) {
@@ -1285,4 +1302,116 @@ void test_erw(Bench& bench) {
   bench.drain();
   if (bench.events_seen() != events_before || bench.corrections_seen() != corrections_before)
     fail("rewritten words still report errors");
+}
+
+namespace {
+
+// requests of one port at a fixed stride from a start address
+struct Stream {
+  int port;
+  uint32_t addr;
+  uint32_t stride;
+  int count;
+  bool write;
+  bool wide;
+  uint64_t strobes;
+  int sent = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+// runs the streams together, one request a cycle per port as long as the
+// scratchpad takes them, and returns the cycles from the first handshake
+// to the last of each stream
+void run_streams(Bench& bench, std::vector<Stream>& streams) {
+  auto& rng = bench.rng();
+  uint64_t start = bench.cycle();
+  for (;;) {
+    bool busy = false;
+    for (Stream& stream : streams) {
+      if (bench.take_accepted(stream.port)) {
+        if (stream.first == 0) stream.first = bench.cycle() - 1;
+        stream.last = bench.cycle() - 1;
+      }
+      if (!bench.port_busy(stream.port) && stream.sent < stream.count) {
+        Request request;
+        request.port = stream.port;
+        request.write = stream.write;
+        request.wide = stream.wide;
+        request.addr = stream.addr + stream.stride * static_cast<uint32_t>(stream.sent++);
+        if (request.write) {
+          for (int index = 0; index < 64; ++index) request.data[index] = static_cast<uint8_t>(rng());
+          request.strobes = stream.strobes;
+        }
+        bench.hold_port(stream.port, request);
+      }
+      busy = busy || stream.sent < stream.count || bench.port_busy(stream.port);
+    }
+    if (!busy) break;
+    bench.step(false);
+    if (bench.cycle() - start > 100000) fail("streams did not finish");
+  }
+  bench.drain();
+}
+
+void expect_rate(const Stream& stream, const char* what) {
+  uint64_t span = stream.last - stream.first + 1;
+  std::printf("%-40s %d requests in %llu cycles\n", what, stream.count, static_cast<unsigned long long>(span));
+  if (span > static_cast<uint64_t>(stream.count) + 1)
+    fail(std::string(what) + ": " + std::to_string(stream.count) + " requests took " + std::to_string(span) +
+         " cycles");
+}
+
+}  // namespace
+
+// a port that asks in every cycle is served in every cycle, alone and beside
+// other ports on other banks
+void test_stream(Bench& bench) {
+  bench.reset_and_sweep(3);
+  const uint32_t g2 = 2u << 17;
+  const uint32_t g3 = 3u << 17;
+  const uint32_t g4 = 4u << 17;
+  const uint32_t param = 1u << 20;
+  int rows = std::min(SPAD_DEPTH, 1024) - 2;
+
+  // one port at a time
+  struct Single {
+    Stream stream;
+    const char* name;
+  };
+  std::vector<Single> singles = {
+      {{spad_ref::kStr, g2 + 0x20, 64, rows, false, false, 0}, "str rows of one lane set"},
+      {{spad_ref::kStr, g2, 32, 2 * rows, false, false, 0}, "str consecutive 32-byte reads"},
+      {{spad_ref::kTld, g3, 64, rows, false, true, 0}, "tld 64-byte rows"},
+      {{spad_ref::kTld, g3 + 0x20, 32, 2 * rows, false, false, 0}, "tld consecutive 32-byte reads"},
+      {{spad_ref::kRqr, g4 + 0x20, 256, rows / 4, false, false, 0}, "rqr rows at a pitch"},
+      {{spad_ref::kRqw, g4 + 0x08, 128, rows / 2, true, true, 0x00ffffffffffff00ull}, "rqw full lanes at a pitch"},
+      {{spad_ref::kDmaw, g2, 32, 2 * rows, true, false, 0xffffffffull}, "dmaw consecutive beats"},
+      {{spad_ref::kDmar, g2, 32, 2 * rows, false, false, 0}, "dmar consecutive beats"},
+      {{spad_ref::kDmaw, param, 8, 1024, true, false, 0xffull}, "dmaw parameter words"},
+      {{spad_ref::kLnm, g3, 64, rows, true, true, ~0ull}, "lnm 64-byte writes"},
+      {{spad_ref::kLnm, g3 + 0x18, 64, rows, false, true, 0}, "lnm 64-byte reads, wrapping"},
+      {{spad_ref::kSmx, g4, 32, 2 * rows, false, false, 0}, "smx consecutive reads"},
+      {{spad_ref::kErw, g2 + 0x38, 64, rows, true, false, 0xffull}, "erw words at a pitch"},
+  };
+  for (Single& single : singles) {
+    std::vector<Stream> streams = {single.stream};
+    run_streams(bench, streams);
+    expect_rate(streams[0], single.name);
+  }
+
+  // several ports at once on banks of their own
+  std::vector<Stream> streams = {
+      {spad_ref::kStr, g2, 64, rows, false, false, 0},
+      {spad_ref::kRqr, g2 + 0x20, 64, rows, false, false, 0},
+      {spad_ref::kTld, g3, 64, rows, false, true, 0},
+      {spad_ref::kDmaw, g4, 32, 2 * rows, true, false, 0xffffffffull},
+      {spad_ref::kDmar, param, 8, rows, false, false, 0},
+  };
+  run_streams(bench, streams);
+  expect_rate(streams[0], "str beside four other ports");
+  expect_rate(streams[1], "rqr on the other lanes of its group");
+  expect_rate(streams[2], "tld beside four other ports");
+  expect_rate(streams[3], "dmaw beside four other ports");
+  expect_rate(streams[4], "dmar on the parameter store");
 }

@@ -167,8 +167,9 @@ class Model {
           for (int index = 0; index < 8; ++index) bytes[index] = 0;
         }
       }
+      // the error manager's port carries no data and writes zero
       for (int index = 0; index < 8; ++index) {
-        if ((strobes >> index) & 1) bytes[index] = request.data[slot * 8 + index];
+        if ((strobes >> index) & 1) bytes[index] = request.port == kErw ? 0 : request.data[slot * 8 + index];
       }
       clear_flips(word);
     }

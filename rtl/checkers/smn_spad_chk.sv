@@ -36,9 +36,9 @@ module smn_spad_chk #(
   localparam LANES = `SMN_SPAD_LANES;
   localparam SAW = `SMN_SPAD_AW;
 
-  // a requester first in line waits at most three cycles for a
-  // read-modify-write to release its banks, and at most seven requesters are
-  // served before it
+  // a waiting requester is reserved for at most eight others ahead of it,
+  // one cycle each, and only the three ports that merge can hold its banks
+  // busy, three cycles each; its own reservation adds a cycle
   localparam ARB_BOUND = 32;
 
   genvar port;

@@ -1,0 +1,240 @@
+module smn_spad_grant #(
+    parameter NUM_PORTS = 9,
+    parameter GROUPS    = 8,
+    parameter LANES     = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        open_now,
+    input  wire                        open_next,
+    input  wire [       NUM_PORTS-1:0] port_valid,
+    input  wire [       NUM_PORTS-1:0] port_room,
+    input  wire [       NUM_PORTS-1:0] port_param,
+    input  wire [     NUM_PORTS*3-1:0] port_group,
+    input  wire [     NUM_PORTS*3-1:0] port_start,
+    input  wire [ NUM_PORTS*LANES-1:0] port_lanes,
+    input  wire [ NUM_PORTS*LANES-1:0] port_merge,
+    input  wire [    GROUPS*LANES-1:0] bank_busy_next,
+    input  wire                        param_busy_next,
+    input  wire                        scrub_req,
+    input  wire                        scrub_fix,
+    output wire [       NUM_PORTS-1:0] port_grant,
+    output wire [NUM_PORTS*GROUPS-1:0] group_grant,
+    output wire [       NUM_PORTS-1:0] param_grant,
+    output wire                        scrub_grant,
+    output wire [       NUM_PORTS-1:0] port_eligible
+);
+
+  // reservations made in the previous cycle
+  reg  [       NUM_PORTS-1:0] resv_valid_reg;
+  reg  [       NUM_PORTS-1:0] resv_param_reg;
+  reg  [     NUM_PORTS*3-1:0] resv_group_reg;
+  reg  [ NUM_PORTS*LANES-1:0] resv_lanes_reg;
+  reg  [     NUM_PORTS*3-1:0] last_start_reg;
+
+  wire [       NUM_PORTS-1:0] held;
+  wire [       NUM_PORTS-1:0] follow;
+  wire [ NUM_PORTS*LANES-1:0] follow_lanes;
+  wire [    GROUPS*LANES-1:0] merge_next;
+  wire [    GROUPS*LANES-1:0] busy_next;
+  wire                        param_merge_next;
+  wire                        param_next;
+  wire [NUM_PORTS*GROUPS-1:0] exact_win;
+  wire [NUM_PORTS*GROUPS-1:0] follow_win;
+  wire [       NUM_PORTS-1:0] param_exact_win;
+  wire [       NUM_PORTS-1:0] param_follow_win;
+  wire [       NUM_PORTS-1:0] param_held;
+  reg                         param_busy_reg;
+
+  // a request is accepted when it fits the banks reserved for its port, so
+  // ready needs only the lane decode of the request and a compare
+  genvar port;
+  genvar group;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
+      wire [LANES-1:0] lanes;
+      wire             fit;
+
+      assign lanes = port_lanes[port*LANES+:LANES];
+      assign fit = resv_valid_reg[port] && (port_param[port] ? resv_param_reg[port] :
+          (!resv_param_reg[port] && (port_group[port*3+:3] == resv_group_reg[port*3+:3]) &&
+          ((lanes & ~resv_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}})));
+
+      assign port_grant[port] = port_valid[port] && open_now && fit;
+      assign param_grant[port] = port_grant[port] && port_param[port];
+
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        assign group_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
+            (port_group[port*3+:3] == group);
+      end
+    end
+  endgenerate
+
+  // the scrubber takes only cycles no port asks for or has reserved
+  assign scrub_grant = scrub_req && !param_busy_reg &&
+      ((port_valid & port_param) == {NUM_PORTS{1'b0}}) &&
+      ((resv_valid_reg & resv_param_reg) == {NUM_PORTS{1'b0}});
+
+  // banks that a read-modify-write granted now keeps busy next cycle
+  integer source;
+  integer bank;
+  reg [GROUPS*LANES-1:0] merge_sum;
+  reg param_merge_sum;
+  always @(*) begin
+    merge_sum = {GROUPS * LANES{1'b0}};
+    param_merge_sum = scrub_grant && scrub_fix;
+    for (source = 0; source < NUM_PORTS; source = source + 1) begin
+      for (bank = 0; bank < GROUPS; bank = bank + 1) begin
+        if (group_grant[source*GROUPS+bank]) begin
+          merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
+              port_merge[source*LANES+:LANES];
+        end
+      end
+      if (param_grant[source] && port_merge[source*LANES]) begin
+        param_merge_sum = 1'b1;
+      end
+    end
+  end
+
+  assign merge_next = merge_sum;
+  assign param_merge_next = param_merge_sum;
+  assign busy_next = bank_busy_next | merge_next;
+  assign param_next = param_busy_next || param_merge_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      param_busy_reg <= 1'b0;
+    end else begin
+      param_busy_reg <= param_next;
+    end
+  end
+
+  // reservations for the next cycle; a waiting request asks for its own
+  // lanes, and a port served now asks for its next request in the same
+  // group, moved by the lanes its last two requests moved
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
+      wire [      2:0] shift;
+      wire [LANES-1:0] lanes;
+
+      assign shift = port_start[port*3+:3] - last_start_reg[port*3+:3];
+      assign lanes = port_lanes[port*LANES+:LANES];
+      assign follow_lanes[port*LANES+:LANES] = (lanes << shift) | (lanes >> (4'd8 - {1'b0, shift}));
+    end
+  endgenerate
+
+  assign port_eligible = port_valid & port_room & {NUM_PORTS{open_now}};
+  assign held = port_valid & ~port_grant & port_room & {NUM_PORTS{open_next}};
+  assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
+  assign param_held = held & port_param;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
+      wire [      NUM_PORTS-1:0] held_here;
+      wire [      NUM_PORTS-1:0] follow_here;
+      wire [      NUM_PORTS-1:0] exact_grant;
+      reg  [          LANES-1:0] held_lanes;
+      reg  [NUM_PORTS*LANES-1:0] ahead_lanes;
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
+        assign held_here[port] = held[port] && !port_param[port] &&
+            (port_group[port*3+:3] == group);
+        assign follow_here[port] = follow[port] && !port_param[port] &&
+            (port_group[port*3+:3] == group);
+        assign exact_win[port*GROUPS+group] = exact_grant[port];
+      end
+
+      // waiting requests first, in round-robin order
+      smn_spad_arb #(
+          .NUM_REQ(NUM_PORTS),
+          .LANES  (LANES)
+      ) u_arb (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req      (held_here),
+          .req_lanes(port_lanes),
+          .busy     (busy_next[group*LANES+:LANES]),
+          .grant    (exact_grant)
+      );
+
+      // then follow-on requests, on lanes no waiting request wants
+      integer other;
+      always @(*) begin
+        held_lanes = {LANES{1'b0}};
+        for (other = 0; other < NUM_PORTS; other = other + 1) begin
+          if (held_here[other]) begin
+            held_lanes = held_lanes | port_lanes[other*LANES+:LANES];
+          end
+        end
+        ahead_lanes[0+:LANES] = {LANES{1'b0}};
+        for (other = 1; other < NUM_PORTS; other = other + 1) begin
+          ahead_lanes[other*LANES+:LANES] = ahead_lanes[(other-1)*LANES+:LANES] |
+              (follow_here[other-1] ? follow_lanes[(other-1)*LANES+:LANES] : {LANES{1'b0}});
+        end
+      end
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
+        assign follow_win[port*GROUPS+group] = follow_here[port] &&
+            ((follow_lanes[port*LANES+:LANES] & (busy_next[group*LANES+:LANES] | held_lanes |
+            ahead_lanes[port*LANES+:LANES])) == {LANES{1'b0}});
+      end
+    end
+  endgenerate
+
+  smn_spad_arb #(
+      .NUM_REQ(NUM_PORTS),
+      .LANES  (1)
+  ) u_param_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (param_held),
+      .req_lanes({NUM_PORTS{1'b1}}),
+      .busy     (param_next),
+      .grant    (param_exact_win)
+  );
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_param_follow
+      wire [NUM_PORTS-1:0] below;
+
+      assign below = ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << port) - 1'b1;
+      assign param_follow_win[port] = follow[port] && port_param[port] && !param_next &&
+          (param_held == {NUM_PORTS{1'b0}}) && ((follow & port_param & below) == {NUM_PORTS{1'b0}});
+    end
+  endgenerate
+
+  // reservation registers
+  integer slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resv_valid_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
+        resv_valid_reg[slot] <= (|exact_win[slot*GROUPS+:GROUPS]) ||
+            (|follow_win[slot*GROUPS+:GROUPS]) || param_exact_win[slot] || param_follow_win[slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
+      resv_param_reg[slot] <= port_param[slot];
+      resv_group_reg[slot*3+:3] <= port_group[slot*3+:3];
+      resv_lanes_reg[slot*LANES+:LANES] <= held[slot] ? port_lanes[slot*LANES+:LANES] :
+          follow_lanes[slot*LANES+:LANES];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_start_reg <= {NUM_PORTS * 3{1'b0}};
+    end else begin
+      for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
+        if (port_grant[slot]) begin
+          last_start_reg[slot*3+:3] <= port_start[slot*3+:3];
+        end
+      end
+    end
+  end
+
+endmodule
