@@ -77,7 +77,9 @@ module smn_spad_chk #(
           port_valid[port] && addr[`SMN_SPAD_PARAM_BIT] |->
           addr[`SMN_SPAD_GROUP_MSB:`SMN_PARAM_WORD_MSB+1] == '0);
 
-      // a waiting request stays as it is
+      // a waiting request stays as it is; requesters withdraw one when the
+      // engine aborts, which the scratchpad does not see, and a withdrawn
+      // request leaves its reservation unused
       always_ff @(posedge clk) begin
         held_reg <= rst_n && port_valid[port] && !port_grant[port];
         held_addr_reg <= addr;
@@ -86,8 +88,11 @@ module smn_spad_chk #(
 
       a_request_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          held_reg |-> port_valid[port] && (addr == held_addr_reg) &&
+          held_reg && port_valid[port] |-> (addr == held_addr_reg) &&
           ({port_write[port], port_wide[port]} == held_kind_reg));
+
+      c_request_withdrawn :
+      cover property (@(posedge clk) disable iff (!rst_n) held_reg && !port_valid[port]);
 
       // starvation bound
       always_ff @(posedge clk) begin
