@@ -31,10 +31,16 @@ module smn_spad_grant #(
   reg  [     NUM_PORTS*3-1:0] resv_group_reg;
   reg  [ NUM_PORTS*LANES-1:0] resv_lanes_reg;
   reg  [     NUM_PORTS*3-1:0] last_start_reg;
+  reg  [     NUM_PORTS*3-1:0] last_group_reg;
+  reg  [       NUM_PORTS-1:0] last_param_reg;
+  reg  [ NUM_PORTS*LANES-1:0] last_lanes_reg;
+  reg  [     NUM_PORTS*3-1:0] before_start_reg;
 
   wire [       NUM_PORTS-1:0] held;
   wire [       NUM_PORTS-1:0] follow;
   wire [ NUM_PORTS*LANES-1:0] follow_lanes;
+  wire [     NUM_PORTS*3-1:0] follow_group;
+  wire [       NUM_PORTS-1:0] follow_param;
   wire [    GROUPS*LANES-1:0] merge_next;
   wire [    GROUPS*LANES-1:0] busy_next;
   wire                        param_merge_next;
@@ -110,16 +116,26 @@ module smn_spad_grant #(
   end
 
   // reservations for the next cycle; a waiting request asks for its own
-  // lanes, and a port served now asks for its next request in the same
-  // group, moved by the lanes its last two requests moved
+  // lanes, and a port served now asks for its next request, guessed from
+  // the lanes its last requests moved by
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
+      wire             alternate;
       wire [      2:0] shift;
       wire [LANES-1:0] lanes;
 
-      assign shift = port_start[port*3+:3] - last_start_reg[port*3+:3];
-      assign lanes = port_lanes[port*LANES+:LANES];
+      // a port that went to another group or store than its last request
+      // is taken to alternate between two streams of the same stride, such
+      // as the DMA's weight and load writes, so its next request is the
+      // last one moved by that stride
+      assign alternate = (port_param[port] != last_param_reg[port]) ||
+          (!port_param[port] && (port_group[port*3+:3] != last_group_reg[port*3+:3]));
+      assign shift = port_start[port*3+:3] -
+          (alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3]);
+      assign lanes = alternate ? last_lanes_reg[port*LANES+:LANES] : port_lanes[port*LANES+:LANES];
       assign follow_lanes[port*LANES+:LANES] = (lanes << shift) | (lanes >> (4'd8 - {1'b0, shift}));
+      assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : port_group[port*3+:3];
+      assign follow_param[port] = alternate ? last_param_reg[port] : port_param[port];
     end
   endgenerate
 
@@ -139,8 +155,8 @@ module smn_spad_grant #(
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
         assign held_here[port] = held[port] && !port_param[port] &&
             (port_group[port*3+:3] == group);
-        assign follow_here[port] = follow[port] && !port_param[port] &&
-            (port_group[port*3+:3] == group);
+        assign follow_here[port] = follow[port] && !follow_param[port] &&
+            (follow_group[port*3+:3] == group);
         assign exact_win[port*GROUPS+group] = exact_grant[port];
       end
 
@@ -198,8 +214,8 @@ module smn_spad_grant #(
       wire [NUM_PORTS-1:0] below;
 
       assign below = ({{(NUM_PORTS - 1) {1'b0}}, 1'b1} << port) - 1'b1;
-      assign param_follow_win[port] = follow[port] && port_param[port] && !param_next &&
-          (param_held == {NUM_PORTS{1'b0}}) && ((follow & port_param & below) == {NUM_PORTS{1'b0}});
+      assign param_follow_win[port] = follow[port] && follow_param[port] && !param_next &&
+          (param_held == {NUM_PORTS{1'b0}}) && ((follow & follow_param & below) == {NUM_PORTS{1'b0}});
     end
   endgenerate
 
@@ -218,8 +234,8 @@ module smn_spad_grant #(
 
   always @(posedge clk) begin
     for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
-      resv_param_reg[slot] <= port_param[slot];
-      resv_group_reg[slot*3+:3] <= port_group[slot*3+:3];
+      resv_param_reg[slot] <= held[slot] ? port_param[slot] : follow_param[slot];
+      resv_group_reg[slot*3+:3] <= held[slot] ? port_group[slot*3+:3] : follow_group[slot*3+:3];
       resv_lanes_reg[slot*LANES+:LANES] <= held[slot] ? port_lanes[slot*LANES+:LANES] :
           follow_lanes[slot*LANES+:LANES];
     end
@@ -227,11 +243,19 @@ module smn_spad_grant #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_start_reg <= {NUM_PORTS * 3{1'b0}};
+      last_start_reg   <= {NUM_PORTS * 3{1'b0}};
+      last_group_reg   <= {NUM_PORTS * 3{1'b0}};
+      last_param_reg   <= {NUM_PORTS{1'b0}};
+      last_lanes_reg   <= {NUM_PORTS * LANES{1'b0}};
+      before_start_reg <= {NUM_PORTS * 3{1'b0}};
     end else begin
       for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
         if (port_grant[slot]) begin
           last_start_reg[slot*3+:3] <= port_start[slot*3+:3];
+          last_group_reg[slot*3+:3] <= port_group[slot*3+:3];
+          last_param_reg[slot] <= port_param[slot];
+          last_lanes_reg[slot*LANES+:LANES] <= port_lanes[slot*LANES+:LANES];
+          before_start_reg[slot*3+:3] <= last_start_reg[slot*3+:3];
         end
       end
     end

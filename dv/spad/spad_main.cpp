@@ -1315,6 +1315,7 @@ struct Stream {
   bool write;
   bool wide;
   uint64_t strobes;
+  uint32_t other = 0;  // when set, every second request goes here instead
   int sent = 0;
   uint64_t first = 0;
   uint64_t last = 0;
@@ -1338,7 +1339,13 @@ void run_streams(Bench& bench, std::vector<Stream>& streams) {
         request.port = stream.port;
         request.write = stream.write;
         request.wide = stream.wide;
-        request.addr = stream.addr + stream.stride * static_cast<uint32_t>(stream.sent++);
+        if (stream.other) {
+          uint32_t step = stream.stride * static_cast<uint32_t>(stream.sent / 2);
+          request.addr = (stream.sent % 2 ? stream.other : stream.addr) + step;
+          ++stream.sent;
+        } else {
+          request.addr = stream.addr + stream.stride * static_cast<uint32_t>(stream.sent++);
+        }
         if (request.write) {
           for (int index = 0; index < 64; ++index) request.data[index] = static_cast<uint8_t>(rng());
           request.strobes = stream.strobes;
@@ -1393,6 +1400,9 @@ void test_stream(Bench& bench) {
       {{spad_ref::kLnm, g3 + 0x18, 64, rows, false, true, 0}, "lnm 64-byte reads, wrapping"},
       {{spad_ref::kSmx, g4, 32, 2 * rows, false, false, 0}, "smx consecutive reads"},
       {{spad_ref::kErw, g2 + 0x38, 64, rows, true, false, 0xffull}, "erw words at a pitch"},
+      {{spad_ref::kDmaw, g2, 32, 2 * rows, true, false, 0xffffffffull, g3 + 0x20},
+       "dmaw alternating between two groups"},
+      {{spad_ref::kTld, g3, 64, rows, false, true, 0, g4 + 0x40}, "tld alternating between two groups"},
   };
   for (Single& single : singles) {
     std::vector<Stream> streams = {single.stream};
