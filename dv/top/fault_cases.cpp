@@ -807,12 +807,6 @@ void fetch_abort(Env& env, bool watchdog) {
       env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a software abort");
       uint32_t record = env.mem.memory.read32(slot + kRecordOffset);
       env.report().check_eq(record, 0x80000000u | kStatusAborted, "record of the job aborted during its fetch");
-      if (!mask) {
-        // the descriptor's data was dropped, so its tag may not be known
-        uint32_t recorded = env.mem.memory.read32(slot + kRecordOffset + 4);
-        env.report().check(recorded == job.tag || recorded == 0, "%s: record tag 0x%x", what, recorded);
-        env.model.dont_care.fill(slot + kRecordOffset + 4, 1, 4);
-      }
       scripts[job.slot].abort_attempt = 0;
     }
     env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the phase");
@@ -992,10 +986,9 @@ void test_fetch_fail(Env& env) {
   for (const Job* job : {&desc_error, &mask_error}) {
     env.report().check(env.mem.beat_cycles(job->prog, job->prog_end()).empty(), "program of job 0x%x read", job->tag);
   }
-  // the failed descriptor's tag was never read
+  // a descriptor that never arrived without an error gives the tag zero
   uint64_t record = slot + kRecordOffset;
-  uint32_t tag = env.mem.memory.read32(record + 4);
-  env.report().check(tag == desc_error.tag || tag == 0, "record tag 0x%x of the job whose descriptor never arrived", tag);
+  env.report().check_eq(env.mem.memory.read32(record + 4), 0, "record tag of the job whose descriptor never arrived");
   env.model.dont_care.fill(record + 4, 1, 4);
 
   env.run_model([&](unsigned s) {
@@ -1175,9 +1168,10 @@ void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
 
 // Double-bit errors in every word of one K chunk of an X row, which the
 // array reads at once, while the scrubber meets double-bit errors planted in
-// the free part of the parameter store. Each X word is logged once or counted
-// in FAULT_DROPPED, each parameter word is logged by the scrubber, and
-// software that acknowledges the log as it reads it loses nothing.
+// the free part of the parameter store. Each X word is logged exactly once,
+// since only the accumulator may count a fault in FAULT_DROPPED, each
+// parameter word is logged by the scrubber, and software that acknowledges
+// the log as it reads it loses nothing.
 void test_fault_accounting(Env& env) {
   bring_up(env);
   Layout layout;
@@ -1267,7 +1261,8 @@ void test_fault_accounting(Env& env) {
     uint32_t x_dropped = env.read(kRegFaultDropped) - dropped_before;
     std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,
                 x_words.size(), x_logged.size(), x_dropped, param_words.size());
-    env.report().check_eq(x_logged.size() + x_dropped, x_words.size(), "X words logged or dropped");
+    env.report().check_eq(x_logged.size(), x_words.size(), "X words logged");
+    env.report().check_eq(x_dropped, 0, "double-bit errors counted in FAULT_DROPPED, which only the accumulator may do");
     for (uint32_t offset : param_words) env.report().check(scrubbed(offset), "round %u: parameter word 0x%x never logged", round, offset);
     if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;
 

@@ -84,7 +84,7 @@ builds are listed in `rtl/build_*.f`.
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
-| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 167, 15, 5 and 4 cycles to the log entry, port quiet 11, 166, 227 and 47 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
+| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 139, 8, 5 and 4 cycles to the log entry, port quiet 42, 87, 202 and 63 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` (the units are not built) |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
@@ -161,10 +161,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   straddles a boundary between two groups meets this in the requantizer's
   64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
   windows. Nothing rejects such a placement and no test makes one.
-- `top_fetch_abort` fails. After a software abort during a descriptor fetch
-  the block still reads the job's mask once the descriptor has arrived,
-  although the fetch must end with the beats in flight. The job then retires
-  `ABORTED` as it should.
 - `top_rst_n_midjob` fails. With a register access being answered,
   `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
   falls, where every ready and valid output must be low.
@@ -174,19 +170,16 @@ Each line is a failing test, a missed target or a feature not yet built.
   word zeroed. With BOUNDARY after the QK the fault is logged in time, but the
   retry starts after the BOUNDARY, so the zeroed bytes are stored.
 - `top_recovery_ecc` fails. Of 64 double-bit errors planted one by one in
-  GEMMs' X words, the one at 0x40060 (cycle 58463) trips the scratchpad's
-  `a_request_held` assertion on port 1 at cycle 58555, before the fault is
-  logged. `top_recovery` meets the same with seeds 3, 7 and 8.
+  GEMMs' X words, the one at 0x40680 (cycle 36447) trips the scratchpad's
+  `a_request_held` assertion on port 1 at cycle 36572, before the fault is
+  logged. `top_recovery` with seed 4 and `top_error_rewrite` with seed 3 meet
+  the same.
 - `top_subword_heads` fails. An AV step whose V starts 12 bytes into a row
   (hidden 192, 16 heads, an odd head) trips the array's `tc_word_aligned`
   assertion, although V addresses need only be multiples of 4.
-- `top_error_rewrite` fails. The drain does not write zero into a word whose
-  double-bit error the attempt reported, so a retry from a checkpoint after
-  the word's LOAD meets the same error and the job retires `FAILED` with
-  `RETRY_LIMIT` 1.
-- `top_fault_accounting` fails. Of four double-bit errors that the array
-  reads at once, one is logged and the others are neither logged nor counted,
-  and `FAULT_ACK`, `FAULT_LOST` and `FAULT_DROPPED` are not built.
+- `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
+  request of the array, one is logged and the other three are neither logged
+  nor counted in `FAULT_DROPPED`.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
