@@ -741,8 +741,8 @@ is legal but exceeds this build: a scratchpad row at or past ``SPAD_DEPTH``, a
 sub-stage larger than a weight half, or ``K`` or ``N`` that is not a multiple
 of ``PE_MULTS`` or ``NUM_PE``. An instruction that is both is ``BAD_INSTR``. A
 legal instruction of a unit not in this build is ``NOT_BUILT``, which is
-checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release SOFTMAX
-and LAYERNORM are ``NOT_BUILT``.
+checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release every
+instruction is built, so no instruction is ``NOT_BUILT``.
 
 A range above is the bytes from a tensor's address to the end of its last
 row's bytes, that is ``addr`` to ``addr + (rows - 1) * pitch + row bytes``.
@@ -759,7 +759,7 @@ reaches the error manager in the cycle in which it is taken. The error
 manager takes every fault presented to it in one cycle, and it logs one
 fault per cycle in the order they were taken. Faults taken in the same cycle
 are logged in the order of their sources: command queue, command processor,
-DMA, scratchpad, accumulator, softmax, layer norm and the watchdog. A fault
+DMA, scratchpad, accumulator and the watchdog. A fault
 of class 1 or higher is logged in the cycle after it is taken when no
 earlier fault is waiting to be logged, and otherwise in the cycle after the
 last of those.
