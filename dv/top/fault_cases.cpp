@@ -1416,19 +1416,19 @@ Job queue_shaped(Env& env, Layout& layout, uint32_t tag, unsigned seq, unsigned 
 }
 
 // The only double-bit error found by a step's sub-word write: logged as the
-// first fault of attempt 1 by the scratchpad or the requantizer, at the word.
-bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t& unit) {
+// first fault of attempt 1 by the writing unit or the scratchpad, at the word.
+bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t writer, uint8_t& unit) {
   std::vector<FaultEntry> log = entries_since(env, faults);
   for (const FaultEntry& entry : log) print_entry(entry);
   if (!env.report().check(log.size() == 1, "%zu log entries for one planted double-bit error", log.size())) return false;
   const FaultEntry& got = log.front();
   unit = got.unit;
   return env.report().check(got.valid && got.code == kEvEccDouble && got.address == word && !got.secondary &&
-                                got.attempt == 1 && got.job == job.tag && (got.unit == kUnitSpad || got.unit == kUnitRequant),
+                                got.attempt == 1 && got.job == job.tag && (got.unit == writer || got.unit == kUnitSpad),
                             "sub-word write's double-bit error: got code 0x%02x unit %u address 0x%" PRIx64
-                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by the scratchpad or the requantizer at "
+                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by unit %u or the scratchpad at "
                             "0x%x, primary, attempt 1, job 0x%x",
-                            got.code, got.unit, got.address, got.secondary, got.attempt, got.job, word, job.tag);
+                            got.code, got.unit, got.address, got.secondary, got.attempt, got.job, writer, word, job.tag);
 }
 
 // A QK step whose S rows end in a partial word, with END or BOUNDARY right
@@ -1482,7 +1482,7 @@ void late_qk(Env& env, bool boundary) {
   env.wait_idle(400000);
 
   uint8_t unit = kUnitSpad;
-  bool found = subword_fault(env, faults, word, job, unit);
+  bool found = subword_fault(env, faults, word, job, kUnitRequant, unit);
   env.run_model([&](unsigned slot) {
     JobScript script;
     if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpQk), kEvEccDouble, unit, word});
@@ -1501,6 +1501,75 @@ void late_qk(Env& env, bool boundary) {
 void test_late_qk_end(Env& env) { late_qk(env, false); }
 
 void test_late_qk_boundary(Env& env) { late_qk(env, true); }
+
+// The same for a SOFTMAX step, whose P rows of L bytes end in a partial word.
+void late_softmax(Env& env, bool boundary) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  unsigned seq = 9 + env.random().below(23);
+  if (seq % 8 == 0) ++seq;
+  const uint32_t s = 0x40000, p = 0x80000;
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+  // P rows hold data past L, which the partial word's write must keep
+  std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), random_rows(env, layout, p, seq, 32),
+                                random_rows(env, layout, s, seq, 32)};
+  Instr softmax;
+  softmax.word[0] = kOpSoftmax;
+  softmax.word[3] = s;
+  softmax.word[4] = p;
+  softmax.word[7] = 32 | (32u << 16);
+  program.push_back(softmax);
+  uint64_t target = layout.outputs.take(32ull * seq);
+  Instr store = instr_store(target, p, 32, seq, 32, 32);
+  if (boundary) {
+    program.push_back(instr_boundary());
+    program.push_back(store);
+  }
+  program.push_back(instr_end());
+  Job job = queue_program(env, layout, 0x2f200, seq, program);
+  if (!boundary) queue_program(env, layout, 0x2f201, seq, {store, instr_end()});
+
+  // the S rows wait until P is in and the error is planted
+  uint64_t p_mem = instr_memory(program[1]);
+  uint64_t s_mem = instr_memory(program[2]);
+  env.mem.hold_rules.push_back({false, s_mem, s_mem + 32ull * seq, 1, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  run_until(env, [&] { return env.mem.beat_cycles(p_mem, p_mem + 32ull * seq).size() >= seq; }, 400000, "P loaded");
+  env.idle(100);
+  uint32_t word = p + (seq - 1) * 32 + (seq - 1) / 8 * 8;
+  rams.flip_double(word);
+  std::printf("L %u: double-bit error planted at 0x%05x, the last P row's partial word\n", seq, word);
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  env.wait_idle(400000);
+
+  uint8_t unit = kUnitSpad;
+  bool found = subword_fault(env, faults, word, job, kUnitSoftmax, unit);
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpSoftmax), kEvEccDouble, unit, word});
+    return script;
+  });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  if (found) {
+    env.report().check_eq(env.results.at(1).retries, 1, "retries of the SOFTMAX job");
+    size_t s_beats = env.mem.beat_cycles(s_mem, s_mem + 32ull * seq).size();
+    env.report().check(s_beats == 2 * seq, "S read in %zu beats, %u an attempt: the retry did not restart before the SOFTMAX",
+                       s_beats, seq);
+  }
+  finish_checks(env);
+}
+
+void test_late_softmax_end(Env& env) { late_softmax(env, false); }
+
+void test_late_softmax_boundary(Env& env) { late_softmax(env, true); }
 
 // Hidden 192 with 16 heads gives AV 12-byte O rows that start 4 bytes into a
 // word, which only sub-word writes reach. A double-bit error planted there is
@@ -1538,7 +1607,7 @@ void subword_rewrite(Env& env, bool heads) {
     env.wait_idle(400000);
 
     uint8_t unit = kUnitSpad;
-    bool found = subword_fault(env, faults, word, job, unit);
+    bool found = subword_fault(env, faults, word, job, kUnitRequant, unit);
     size_t first = env.results.size();
     env.run_model([&](unsigned slot) {
       JobScript script;
@@ -1580,5 +1649,7 @@ const CaseEntry kLateQkEnd("late_qk_end", test_late_qk_end);
 const CaseEntry kLateQkBoundary("late_qk_boundary", test_late_qk_boundary);
 const CaseEntry kSubwordRewrite("subword_rewrite", test_subword_rewrite);
 const CaseEntry kSubwordHeads("subword_heads", test_subword_heads);
+const CaseEntry kLateSoftmaxEnd("late_softmax_end", test_late_softmax_end);
+const CaseEntry kLateSoftmaxBoundary("late_softmax_boundary", test_late_softmax_boundary);
 
 }  // namespace smn
