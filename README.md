@@ -182,9 +182,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   `a_request_held` assertion on port 1 at cycle 36572, before the fault is
   logged. `top_recovery` with seed 4 and `top_error_rewrite` with seed 3 meet
   the same.
-- `top_subword_heads` fails. An AV step whose V starts 12 bytes into a row
-  (hidden 192, 16 heads, an odd head) trips the array's `tc_word_aligned`
-  assertion, although V addresses need only be multiples of 4.
+- `top_subword_heads` fails. An AV step with V and O at an odd head's
+  columns (hidden 192, 16 heads, head 11, L 30) meets a double-bit error
+  planted in a partial O word (0x48740) and trips the scratchpad's
+  `a_request_held` assertion on port 3 at cycle 2837, before the fault is
+  logged. Without the error the step matches the model.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`.
