@@ -1098,60 +1098,6 @@ void test_ecc_single_random(Env& env) {
   finish_checks(env);
 }
 
-// A GEMM that reads nothing of a long LOAD starts while the LOAD's reads are
-// still outstanding.
-void test_load_overlap(Env& env) {
-  bring_up(env);
-  Layout layout;
-  env.mem.log_beats(true);
-  env.lite_gap = 0;
-  unsigned unit = gemm_unit(env.build);
-  GemmCase c = make_gemm(env, 64, 2 * unit, 4 * unit);
-  std::vector<Instr> program;
-  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program, false);
-  const unsigned rows = 256, row_bytes = 512;
-  std::vector<uint8_t> data(rows * row_bytes);
-  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
-  uint64_t source = layout.inputs.take(data.size());
-  env.poke(source, data.data(), data.size());
-  uint64_t target = layout.outputs.take(data.size());
-  uint32_t spad = 0xc0000;
-  program.insert(program.begin() + 1, instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes));
-  placed.y_pitch_mem = placed.fields.y_pitch;
-  placed.y_mem = layout.outputs.take(y_bytes(placed));
-  program.push_back(instr_store(placed.y_mem, placed.fields.y_addr, placed.fields.y_pitch, c.seq, placed.fields.y_pitch,
-                                placed.fields.y_pitch));
-  program.push_back(instr_store(target, spad, row_bytes, rows, row_bytes, row_bytes));
-  program.push_back(instr_end());
-  queue_program(env, layout, 0x2b000, c.seq, program);
-
-  uint32_t busy = env.read(kRegArrayBusy);
-  env.ring_doorbell();
-  uint64_t started = 0;
-  uint64_t start = env.now();
-  while (env.running() && env.now() - start < 400000) {
-    uint32_t value = env.read(kRegArrayBusy);
-    if (value != busy) {
-      started = env.now();
-      break;
-    }
-  }
-  env.wait_idle(800000);
-  std::vector<uint64_t> beats = env.mem.beat_cycles(source, source + data.size());
-  uint64_t load_first = beats.empty() ? 0 : beats.front();
-  uint64_t load_last = beats.empty() ? 0 : beats.back();
-  std::printf("long LOAD read from cycle %" PRIu64 " to %" PRIu64 ", ARRAY_BUSY seen rising by cycle %" PRIu64 "\n", load_first,
-              load_last, started);
-  env.report().check(beats.size() == data.size() / kBeatBytes, "long LOAD: %zu beats", beats.size());
-  env.report().check(started != 0 && started < load_last,
-                     "the GEMM did not start before the long LOAD's last read beat (array busy by %" PRIu64 ", last beat %" PRIu64 ")",
-                     started, load_last);
-  env.run_model();
-  env.report().check_eq(env.results.at(0).status, kStatusOk, "job status");
-  env.lite_gap = 3;
-  finish_checks(env);
-}
-
 constexpr uint32_t kRegFaultAck = 0x098;
 constexpr uint32_t kRegFaultLost = 0x09c;
 constexpr uint32_t kRegFaultDropped = 0x0a0;
@@ -1626,6 +1572,72 @@ void subword_rewrite(Env& env, bool heads) {
 void test_subword_rewrite(Env& env) { subword_rewrite(env, false); }
 
 void test_subword_heads(Env& env) { subword_rewrite(env, true); }
+
+// A step that reads nothing of a long LOAD starts while the LOAD's reads are
+// still outstanding, for a GEMM and for a QK, which reads no memory of its
+// own. The GEMM's weight reads compete with the LOAD's at the port.
+uint64_t overlapped_start(Env& env, Layout& layout, uint32_t tag, std::vector<Instr> program, unsigned insert_at,
+                          unsigned seq, const char* step) {
+  const unsigned rows = 256, row_bytes = 512;
+  std::vector<uint8_t> data(rows * row_bytes);
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t source = layout.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  uint64_t target = layout.outputs.take(data.size());
+  uint32_t spad = 0xc0000;
+  program.insert(program.begin() + insert_at, instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes));
+  program.push_back(instr_store(target, spad, row_bytes, rows, row_bytes, row_bytes));
+  program.push_back(instr_end());
+  queue_program(env, layout, tag, seq, program);
+
+  uint32_t busy = env.read(kRegArrayBusy);
+  env.ring_doorbell();
+  uint64_t started = 0;
+  uint64_t start = env.now();
+  while (env.running() && env.now() - start < 400000) {
+    if (env.read(kRegArrayBusy) != busy) {
+      started = env.now();
+      break;
+    }
+  }
+  env.wait_idle(800000);
+  std::vector<uint64_t> beats = env.mem.beat_cycles(source, source + data.size());
+  uint64_t load_first = beats.empty() ? 0 : beats.front();
+  uint64_t load_last = beats.empty() ? 0 : beats.back();
+  std::printf("%s: long LOAD read from cycle %" PRIu64 " to %" PRIu64 ", ARRAY_BUSY seen rising by cycle %" PRIu64 "\n", step,
+              load_first, load_last, started);
+  env.report().check(beats.size() == data.size() / kBeatBytes, "long LOAD: %zu beats", beats.size());
+  env.report().check(started != 0 && started < load_last,
+                     "the %s did not start before the long LOAD's last read beat (array busy by %" PRIu64
+                     ", last beat %" PRIu64 ")",
+                     step, started, load_last);
+  return started;
+}
+
+void test_load_overlap(Env& env) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  env.lite_gap = 0;
+  unsigned unit = gemm_unit(env.build);
+  GemmCase c = make_gemm(env, 64, 2 * unit, 4 * unit);
+  std::vector<Instr> program;
+  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program);
+  overlapped_start(env, layout, 0x2b000, program, 1, c.seq, "GEMM");
+
+  const unsigned seq = 32, dh = 64;
+  const uint32_t q = 0x40000, k = 0x60000, s = 0x80000;
+  uint64_t scores = layout.outputs.take(32ull * seq);
+  program = {random_rows(env, layout, q, seq, dh), random_rows(env, layout, k, seq, dh),
+             instr_qk(q, s, k, dh, dh, 32, 100 + static_cast<int32_t>(env.random().below(27)), 20),
+             instr_store(scores, s, 32, seq, 32, 32)};
+  overlapped_start(env, layout, 0x2b001, program, 2, seq, "QK");
+
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  env.lite_gap = 3;
+  finish_checks(env);
+}
 
 }  // namespace
 
