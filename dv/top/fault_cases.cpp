@@ -807,12 +807,6 @@ void fetch_abort(Env& env, bool watchdog) {
       env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a software abort");
       uint32_t record = env.mem.memory.read32(slot + kRecordOffset);
       env.report().check_eq(record, 0x80000000u | kStatusAborted, "record of the job aborted during its fetch");
-      if (!mask) {
-        // the descriptor's data was dropped, so its tag may not be known
-        uint32_t recorded = env.mem.memory.read32(slot + kRecordOffset + 4);
-        env.report().check(recorded == job.tag || recorded == 0, "%s: record tag 0x%x", what, recorded);
-        env.model.dont_care.fill(slot + kRecordOffset + 4, 1, 4);
-      }
       scripts[job.slot].abort_attempt = 0;
     }
     env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the phase");
@@ -992,10 +986,9 @@ void test_fetch_fail(Env& env) {
   for (const Job* job : {&desc_error, &mask_error}) {
     env.report().check(env.mem.beat_cycles(job->prog, job->prog_end()).empty(), "program of job 0x%x read", job->tag);
   }
-  // the failed descriptor's tag was never read
+  // a descriptor that never arrived without an error gives the tag zero
   uint64_t record = slot + kRecordOffset;
-  uint32_t tag = env.mem.memory.read32(record + 4);
-  env.report().check(tag == desc_error.tag || tag == 0, "record tag 0x%x of the job whose descriptor never arrived", tag);
+  env.report().check_eq(env.mem.memory.read32(record + 4), 0, "record tag of the job whose descriptor never arrived");
   env.model.dont_care.fill(record + 4, 1, 4);
 
   env.run_model([&](unsigned s) {
@@ -1105,60 +1098,6 @@ void test_ecc_single_random(Env& env) {
   finish_checks(env);
 }
 
-// A GEMM that reads nothing of a long LOAD starts while the LOAD's reads are
-// still outstanding.
-void test_load_overlap(Env& env) {
-  bring_up(env);
-  Layout layout;
-  env.mem.log_beats(true);
-  env.lite_gap = 0;
-  unsigned unit = gemm_unit(env.build);
-  GemmCase c = make_gemm(env, 64, 2 * unit, 4 * unit);
-  std::vector<Instr> program;
-  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program, false);
-  const unsigned rows = 256, row_bytes = 512;
-  std::vector<uint8_t> data(rows * row_bytes);
-  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
-  uint64_t source = layout.inputs.take(data.size());
-  env.poke(source, data.data(), data.size());
-  uint64_t target = layout.outputs.take(data.size());
-  uint32_t spad = 0xc0000;
-  program.insert(program.begin() + 1, instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes));
-  placed.y_pitch_mem = placed.fields.y_pitch;
-  placed.y_mem = layout.outputs.take(y_bytes(placed));
-  program.push_back(instr_store(placed.y_mem, placed.fields.y_addr, placed.fields.y_pitch, c.seq, placed.fields.y_pitch,
-                                placed.fields.y_pitch));
-  program.push_back(instr_store(target, spad, row_bytes, rows, row_bytes, row_bytes));
-  program.push_back(instr_end());
-  queue_program(env, layout, 0x2b000, c.seq, program);
-
-  uint32_t busy = env.read(kRegArrayBusy);
-  env.ring_doorbell();
-  uint64_t started = 0;
-  uint64_t start = env.now();
-  while (env.running() && env.now() - start < 400000) {
-    uint32_t value = env.read(kRegArrayBusy);
-    if (value != busy) {
-      started = env.now();
-      break;
-    }
-  }
-  env.wait_idle(800000);
-  std::vector<uint64_t> beats = env.mem.beat_cycles(source, source + data.size());
-  uint64_t load_first = beats.empty() ? 0 : beats.front();
-  uint64_t load_last = beats.empty() ? 0 : beats.back();
-  std::printf("long LOAD read from cycle %" PRIu64 " to %" PRIu64 ", ARRAY_BUSY seen rising by cycle %" PRIu64 "\n", load_first,
-              load_last, started);
-  env.report().check(beats.size() == data.size() / kBeatBytes, "long LOAD: %zu beats", beats.size());
-  env.report().check(started != 0 && started < load_last,
-                     "the GEMM did not start before the long LOAD's last read beat (array busy by %" PRIu64 ", last beat %" PRIu64 ")",
-                     started, load_last);
-  env.run_model();
-  env.report().check_eq(env.results.at(0).status, kStatusOk, "job status");
-  env.lite_gap = 3;
-  finish_checks(env);
-}
-
 constexpr uint32_t kRegFaultAck = 0x098;
 constexpr uint32_t kRegFaultLost = 0x09c;
 constexpr uint32_t kRegFaultDropped = 0x0a0;
@@ -1175,9 +1114,10 @@ void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
 
 // Double-bit errors in every word of one K chunk of an X row, which the
 // array reads at once, while the scrubber meets double-bit errors planted in
-// the free part of the parameter store. Each X word is logged once or counted
-// in FAULT_DROPPED, each parameter word is logged by the scrubber, and
-// software that acknowledges the log as it reads it loses nothing.
+// the free part of the parameter store. Each X word is logged exactly once,
+// since only the accumulator may count a fault in FAULT_DROPPED, each
+// parameter word is logged by the scrubber, and software that acknowledges
+// the log as it reads it loses nothing.
 void test_fault_accounting(Env& env) {
   bring_up(env);
   Layout layout;
@@ -1267,7 +1207,8 @@ void test_fault_accounting(Env& env) {
     uint32_t x_dropped = env.read(kRegFaultDropped) - dropped_before;
     std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,
                 x_words.size(), x_logged.size(), x_dropped, param_words.size());
-    env.report().check_eq(x_logged.size() + x_dropped, x_words.size(), "X words logged or dropped");
+    env.report().check_eq(x_logged.size(), x_words.size(), "X words logged");
+    env.report().check_eq(x_dropped, 0, "double-bit errors counted in FAULT_DROPPED, which only the accumulator may do");
     for (uint32_t offset : param_words) env.report().check(scrubbed(offset), "round %u: parameter word 0x%x never logged", round, offset);
     if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;
 
@@ -1421,19 +1362,19 @@ Job queue_shaped(Env& env, Layout& layout, uint32_t tag, unsigned seq, unsigned 
 }
 
 // The only double-bit error found by a step's sub-word write: logged as the
-// first fault of attempt 1 by the scratchpad or the requantizer, at the word.
-bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t& unit) {
+// first fault of attempt 1 by the writing unit or the scratchpad, at the word.
+bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t writer, uint8_t& unit) {
   std::vector<FaultEntry> log = entries_since(env, faults);
   for (const FaultEntry& entry : log) print_entry(entry);
   if (!env.report().check(log.size() == 1, "%zu log entries for one planted double-bit error", log.size())) return false;
   const FaultEntry& got = log.front();
   unit = got.unit;
   return env.report().check(got.valid && got.code == kEvEccDouble && got.address == word && !got.secondary &&
-                                got.attempt == 1 && got.job == job.tag && (got.unit == kUnitSpad || got.unit == kUnitRequant),
+                                got.attempt == 1 && got.job == job.tag && (got.unit == writer || got.unit == kUnitSpad),
                             "sub-word write's double-bit error: got code 0x%02x unit %u address 0x%" PRIx64
-                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by the scratchpad or the requantizer at "
+                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by unit %u or the scratchpad at "
                             "0x%x, primary, attempt 1, job 0x%x",
-                            got.code, got.unit, got.address, got.secondary, got.attempt, got.job, word, job.tag);
+                            got.code, got.unit, got.address, got.secondary, got.attempt, got.job, writer, word, job.tag);
 }
 
 // A QK step whose S rows end in a partial word, with END or BOUNDARY right
@@ -1487,7 +1428,7 @@ void late_qk(Env& env, bool boundary) {
   env.wait_idle(400000);
 
   uint8_t unit = kUnitSpad;
-  bool found = subword_fault(env, faults, word, job, unit);
+  bool found = subword_fault(env, faults, word, job, kUnitRequant, unit);
   env.run_model([&](unsigned slot) {
     JobScript script;
     if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpQk), kEvEccDouble, unit, word});
@@ -1506,6 +1447,75 @@ void late_qk(Env& env, bool boundary) {
 void test_late_qk_end(Env& env) { late_qk(env, false); }
 
 void test_late_qk_boundary(Env& env) { late_qk(env, true); }
+
+// The same for a SOFTMAX step, whose P rows of L bytes end in a partial word.
+void late_softmax(Env& env, bool boundary) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  unsigned seq = 9 + env.random().below(23);
+  if (seq % 8 == 0) ++seq;
+  const uint32_t s = 0x40000, p = 0x80000;
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+  // P rows hold data past L, which the partial word's write must keep
+  std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), random_rows(env, layout, p, seq, 32),
+                                random_rows(env, layout, s, seq, 32)};
+  Instr softmax;
+  softmax.word[0] = kOpSoftmax;
+  softmax.word[3] = s;
+  softmax.word[4] = p;
+  softmax.word[7] = 32 | (32u << 16);
+  program.push_back(softmax);
+  uint64_t target = layout.outputs.take(32ull * seq);
+  Instr store = instr_store(target, p, 32, seq, 32, 32);
+  if (boundary) {
+    program.push_back(instr_boundary());
+    program.push_back(store);
+  }
+  program.push_back(instr_end());
+  Job job = queue_program(env, layout, 0x2f200, seq, program);
+  if (!boundary) queue_program(env, layout, 0x2f201, seq, {store, instr_end()});
+
+  // the S rows wait until P is in and the error is planted
+  uint64_t p_mem = instr_memory(program[1]);
+  uint64_t s_mem = instr_memory(program[2]);
+  env.mem.hold_rules.push_back({false, s_mem, s_mem + 32ull * seq, 1, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  run_until(env, [&] { return env.mem.beat_cycles(p_mem, p_mem + 32ull * seq).size() >= seq; }, 400000, "P loaded");
+  env.idle(100);
+  uint32_t word = p + (seq - 1) * 32 + (seq - 1) / 8 * 8;
+  rams.flip_double(word);
+  std::printf("L %u: double-bit error planted at 0x%05x, the last P row's partial word\n", seq, word);
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  env.wait_idle(400000);
+
+  uint8_t unit = kUnitSpad;
+  bool found = subword_fault(env, faults, word, job, kUnitSoftmax, unit);
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (found && slot == job.slot) script.injections.push_back({0, index_of(job, kOpSoftmax), kEvEccDouble, unit, word});
+    return script;
+  });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  if (found) {
+    env.report().check_eq(env.results.at(1).retries, 1, "retries of the SOFTMAX job");
+    size_t s_beats = env.mem.beat_cycles(s_mem, s_mem + 32ull * seq).size();
+    env.report().check(s_beats == 2 * seq, "S read in %zu beats, %u an attempt: the retry did not restart before the SOFTMAX",
+                       s_beats, seq);
+  }
+  finish_checks(env);
+}
+
+void test_late_softmax_end(Env& env) { late_softmax(env, false); }
+
+void test_late_softmax_boundary(Env& env) { late_softmax(env, true); }
 
 // Hidden 192 with 16 heads gives AV 12-byte O rows that start 4 bytes into a
 // word, which only sub-word writes reach. A double-bit error planted there is
@@ -1543,7 +1553,7 @@ void subword_rewrite(Env& env, bool heads) {
     env.wait_idle(400000);
 
     uint8_t unit = kUnitSpad;
-    bool found = subword_fault(env, faults, word, job, unit);
+    bool found = subword_fault(env, faults, word, job, kUnitRequant, unit);
     size_t first = env.results.size();
     env.run_model([&](unsigned slot) {
       JobScript script;
@@ -1562,6 +1572,72 @@ void subword_rewrite(Env& env, bool heads) {
 void test_subword_rewrite(Env& env) { subword_rewrite(env, false); }
 
 void test_subword_heads(Env& env) { subword_rewrite(env, true); }
+
+// A step that reads nothing of a long LOAD starts while the LOAD's reads are
+// still outstanding, for a GEMM and for a QK, which reads no memory of its
+// own. The GEMM's weight reads compete with the LOAD's at the port.
+uint64_t overlapped_start(Env& env, Layout& layout, uint32_t tag, std::vector<Instr> program, unsigned insert_at,
+                          unsigned seq, const char* step) {
+  const unsigned rows = 256, row_bytes = 512;
+  std::vector<uint8_t> data(rows * row_bytes);
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t source = layout.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  uint64_t target = layout.outputs.take(data.size());
+  uint32_t spad = 0xc0000;
+  program.insert(program.begin() + insert_at, instr_load(source, spad, row_bytes, rows, row_bytes, row_bytes));
+  program.push_back(instr_store(target, spad, row_bytes, rows, row_bytes, row_bytes));
+  program.push_back(instr_end());
+  queue_program(env, layout, tag, seq, program);
+
+  uint32_t busy = env.read(kRegArrayBusy);
+  env.ring_doorbell();
+  uint64_t started = 0;
+  uint64_t start = env.now();
+  while (env.running() && env.now() - start < 400000) {
+    if (env.read(kRegArrayBusy) != busy) {
+      started = env.now();
+      break;
+    }
+  }
+  env.wait_idle(800000);
+  std::vector<uint64_t> beats = env.mem.beat_cycles(source, source + data.size());
+  uint64_t load_first = beats.empty() ? 0 : beats.front();
+  uint64_t load_last = beats.empty() ? 0 : beats.back();
+  std::printf("%s: long LOAD read from cycle %" PRIu64 " to %" PRIu64 ", ARRAY_BUSY seen rising by cycle %" PRIu64 "\n", step,
+              load_first, load_last, started);
+  env.report().check(beats.size() == data.size() / kBeatBytes, "long LOAD: %zu beats", beats.size());
+  env.report().check(started != 0 && started < load_last,
+                     "the %s did not start before the long LOAD's last read beat (array busy by %" PRIu64
+                     ", last beat %" PRIu64 ")",
+                     step, started, load_last);
+  return started;
+}
+
+void test_load_overlap(Env& env) {
+  bring_up(env);
+  Layout layout;
+  env.mem.log_beats(true);
+  env.lite_gap = 0;
+  unsigned unit = gemm_unit(env.build);
+  GemmCase c = make_gemm(env, 64, 2 * unit, 4 * unit);
+  std::vector<Instr> program;
+  PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program);
+  overlapped_start(env, layout, 0x2b000, program, 1, c.seq, "GEMM");
+
+  const unsigned seq = 32, dh = 64;
+  const uint32_t q = 0x40000, k = 0x60000, s = 0x80000;
+  uint64_t scores = layout.outputs.take(32ull * seq);
+  program = {random_rows(env, layout, q, seq, dh), random_rows(env, layout, k, seq, dh),
+             instr_qk(q, s, k, dh, dh, 32, 100 + static_cast<int32_t>(env.random().below(27)), 20),
+             instr_store(scores, s, 32, seq, 32, 32)};
+  overlapped_start(env, layout, 0x2b001, program, 2, seq, "QK");
+
+  env.run_model();
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  env.lite_gap = 3;
+  finish_checks(env);
+}
 
 }  // namespace
 
@@ -1585,5 +1661,7 @@ const CaseEntry kLateQkEnd("late_qk_end", test_late_qk_end);
 const CaseEntry kLateQkBoundary("late_qk_boundary", test_late_qk_boundary);
 const CaseEntry kSubwordRewrite("subword_rewrite", test_subword_rewrite);
 const CaseEntry kSubwordHeads("subword_heads", test_subword_heads);
+const CaseEntry kLateSoftmaxEnd("late_softmax_end", test_late_softmax_end);
+const CaseEntry kLateSoftmaxBoundary("late_softmax_boundary", test_late_softmax_boundary);
 
 }  // namespace smn
