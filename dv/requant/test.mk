@@ -26,6 +26,6 @@ requant_parity_SEED := 13
 requant_parity_pair_SEED := 18
 requant_abort_SEED := 14
 requant_reset_SEED := 15
-requant_poison_SEED := 19
+requant_poison_SEED := 18
 requant_pe8_SEED := 16
 requant_pe16_SEED := 17
