@@ -166,21 +166,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - `top_rst_n_midjob` fails. With a register access being answered,
   `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
   falls, where every ready and valid output must be low.
-- `top_late_qk_end` and `top_late_qk_boundary` fail. A double-bit error found
-  by the read-modify-write of a QK step's last partial S word is logged as
-  secondary after END, and the job retires `OK` with the other bytes of that
-  word zeroed. With BOUNDARY after the QK the fault is logged in time, but the
-  retry starts after the BOUNDARY, so the zeroed bytes are stored.
-- `top_recovery_ecc` fails. Of 64 double-bit errors planted one by one in
-  GEMMs' X words, the one at 0x40680 (cycle 36447) trips the scratchpad's
-  `a_request_held` assertion on port 1 at cycle 36572, before the fault is
-  logged. `top_recovery` with seed 4 and `top_error_rewrite` with seed 3 meet
-  the same.
-- `top_subword_heads` fails. An AV step with V and O at an odd head's
-  columns (hidden 192, 16 heads, head 11, L 30) meets a double-bit error
-  planted in a partial O word (0x48740) and trips the scratchpad's
-  `a_request_held` assertion on port 3 at cycle 2837, before the fault is
-  logged. Without the error the step matches the model.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`.
