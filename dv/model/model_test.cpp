@@ -164,8 +164,7 @@ void check_jobs(Report& report) {
   ring.memory.fill(empty_mask, 0, 64);
   ring.memory.write8(empty_mask + 1, 0x01);
   Instr softmax = instr_softmax(0x40000, 0x40000, 32, 32);
-  uint64_t softmax_slot = ring.add_job(0x302, 8, {softmax, instr_end()});
-  uint64_t softmax_prog = ring.memory.read32(softmax_slot + 4) | (static_cast<uint64_t>(ring.memory.read32(softmax_slot + 8) & 0xff) << 32);
+  ring.add_job(0x302, 8, {softmax, instr_end()});
 
   Model model(build);
   model.memory = ring.memory;
@@ -198,9 +197,8 @@ void check_jobs(Report& report) {
   report.check_eq(results[3].first.code, kEvBadDesc, "reserved descriptor word code");
   report.check_eq(results[3].first.address, bad_slot, "bad descriptor address");
   report.check_eq(results[4].first.code, kEvMaskEmpty, "mask with its only token past L");
-  report.check_eq(results[5].first.code, kEvNotBuilt, "softmax step not built");
-  report.check_eq(results[5].first.address, softmax_prog, "softmax step address");
-  report.check_eq(model.fault_count(), 3 + 3, "faults logged");
+  report.check_eq(results[5].status, kStatusOk, "softmax step");
+  report.check_eq(model.fault_count(), 3 + 2, "faults logged");
   report.check_eq(model.jobs_done(), 6, "jobs done");
   report.check_eq(model.ring_head(), 6, "ring head");
   report.check_eq(model.memory.read32(kRingBase + 2 * 64 + 32), 0x80000000u | (2u << 28) | (3u << 24) | (0x22u << 16) | (2u << 8) | 2u,
@@ -231,8 +229,8 @@ void check_jobs(Report& report) {
 }
 
 // Decode rules of the row steps: every variant is run as the only step of
-// a job, L 24, hidden 128, 2 heads, in a build that has every step, in one
-// without SOFTMAX and LAYERNORM as released, and in the smallest build.
+// a job, L 24, hidden 128, 2 heads, in a build without SOFTMAX and
+// LAYERNORM, in one with every step and in the smallest build.
 void check_step_rules(Report& report) {
   const unsigned seq = 24, hidden = 128, heads = 2, dh = 64;
   QkFields qk;
@@ -381,7 +379,7 @@ void check_step_rules(Report& report) {
       programs.push_back(ring.memory.read32(slot + 4) | (static_cast<uint64_t>(ring.memory.read32(slot + 8) & 0xff) << 32));
     }
     Model model(build);
-    if (pass > 0) model.build_all_steps();
+    model.built.softmax = model.built.layernorm = pass > 0;
     model.memory = ring.memory;
     model.set_ring(kRingBase, 128);
     model.set_tail(ring.count);
@@ -394,7 +392,7 @@ void check_step_rules(Report& report) {
       JobResult result = model.run_job();
       uint8_t got = result.status == kStatusOk ? 0 : result.first.code;
       report.check(got == want, "%s, %s: got code 0x%02x, expected 0x%02x", c.what,
-                   pass == 0 ? "as released" : pass == 1 ? "every step built" : "256-row build", got, want);
+                   pass == 0 ? "no softmax or layer norm" : pass == 1 ? "every step built" : "256-row build", got, want);
       if (want) report.check_eq(result.first.address, programs[i], "fault address of a rejected step");
     }
   }

@@ -107,12 +107,12 @@ class Model {
   // bytes whose final value the model cannot know, such as the STORE targets of a failed job
   Memory dont_care;
 
-  // steps of units this build has; the release rejects SOFTMAX and LAYERNORM with NOT_BUILT
+  // steps of units this build has, every one in this release
   struct StepsBuilt {
     bool qk = true;
     bool av = true;
-    bool softmax = false;
-    bool layernorm = false;
+    bool softmax = true;
+    bool layernorm = true;
   };
   StepsBuilt built;
   void build_all_steps() { built = {true, true, true, true}; }

@@ -251,10 +251,12 @@ NormJob norm_job(Env& env, Images& images, uint32_t tag, unsigned seq, unsigned 
   env.poke(norm_mem + hidden, out.beta.data(), hidden);
   out.y_mem = images.outputs.take(out.x.size());
 
-  // gamma and beta anywhere in the free part of the parameter store
-  uint32_t slots = (kParamBytes - kParamFree - hidden) / 32;
+  // gamma and beta anywhere in their own halves of the free part of the parameter store
+  uint32_t half = (kParamBytes - kParamFree) / 2;
+  uint32_t slots = (half - hidden) / 32;
   uint32_t gamma = kParamFree + 32 * env.random().below(slots + 1);
-  uint32_t beta = kParamFree + 32 * env.random().below(slots + 1);
+  uint32_t beta = kParamFree + half + 32 * env.random().below(slots + 1);
+  if (env.random().chance(50)) std::swap(gamma, beta);
   SpadPlanner planner(env.build);
   uint32_t src = planner.take(SpadPlanner::tensor_bytes(seq, hidden, hidden));
   uint32_t dst = in_place ? src : planner.take(SpadPlanner::tensor_bytes(seq, hidden, hidden), {src});

@@ -707,8 +707,7 @@ void test_malformed(Env& env) {
   layernorm.word[6] = 0x300;
   layernorm.word[7] = 64 | (64u << 16);
   layernorm.word[9] = 33;
-  // QK and AV break one rule each; SOFTMAX and LAYERNORM are well formed
-  // and not built, and break a rule where BAD_INSTR comes first
+  // each breaks one rule of its step
   auto with = [](Instr instr, unsigned word, uint32_t value) {
     instr.word[word] = value;
     return instr;
@@ -720,8 +719,6 @@ void test_malformed(Env& env) {
   bad_instrs.push_back(with(av, 7, 8 | (64u << 16)));
   bad_instrs.push_back(with(av, 4, 0x60000 + 64));
   bad_instrs.push_back(with(av, 10, 1));
-  bad_instrs.push_back(softmax);
-  bad_instrs.push_back(layernorm);
   bad_instrs.push_back(with(softmax, 4, 0x40020));
   bad_instrs.push_back(with(layernorm, 6, 0x3fe0));
   GemmFields rows_past = gemm;

@@ -85,7 +85,12 @@ builds are listed in `rtl/build_*.f`.
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 167, 15, 5 and 4 cycles to the log entry, port quiet 11, 166, 227 and 47 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
-| softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` (the units are not built) |
+| softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
+| softmax of the design against float64, 73,881 probabilities over L of 8 to 512 with random masks | 100.000% within 2 LSB, worst 0.827 LSB | 99.9% within 2 LSB | `make test`, test `top_softmax_accuracy` |
+| layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | 100.000% within 1 LSB, worst 0.500 LSB | 99.9% within 1 LSB | `make test`, test `top_layernorm_accuracy` |
+| target layer (L 64, hidden 256, feed-forward 1,024, 4 heads, 200-cycle memory), one job as software writes it, doorbell to completion record | 60,099 cycles | at most 64,000 | `make test`, test `top_layer_target` |
+| array busy in the projection and feed-forward GEMMs of that job | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
+| QK, SOFTMAX and AV of the target layer's four heads | 6,348 cycles (a job of the 12 steps, 6,988, less an empty job, 640) | about 4,400 in the plan | `make test`, test `top_attn_cycles` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
@@ -100,33 +105,15 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`. QK and AV run and match the
-  model in `top_qk_av_random`, `top_d256_qk_av_random` and
-  `top_av_unsigned`.
-- Some QK and AV steps that run across a group boundary of the default
-  build, which is legal there, stop the simulation on a checker.
+- Some QK and AV steps whose operands run across a group boundary of the
+  default build, which is legal there, stop the simulation on a checker.
+  This is the window over-read of the next item at the last row of a group.
   `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
   1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
   with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
-  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` and `+step=3`
-  meets the same two cases, the second as `tc_word_aligned` of the array
-  checker. K from 0x9FC00 (`+step=2`), Q, S, V and O across the boundary
-  match the model.
-- The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
-  and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
-  `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
-  `top_softmax_accuracy`, `top_attn_cycles`,
-  `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
-  `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
-  `top_rows_chunked` on the default build, `top_d256_attn_random`,
-  `top_d256_attn_nofit`, `top_d256_attn_heads36`, `top_d256_attn_heads4`,
-  `top_d256_layernorm_random`, `top_d256_layer_random` and
-  `top_d256_rows_chunked` on the smallest build, and
-  `top_pe16_m16_d1024_layer_random`, `top_pe8_m32_d512_layer_random` and
-  `top_pe32_m8_d2048_layer_random` on the other builds.
-  `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
-  `NOT_BUILT`.
+  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` meets the first
+  case. Its other steps, and Q, S, V and O or the operands of SOFTMAX and
+  LAYERNORM across the boundary, match the model.
 - The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
   from the 8-byte boundary below each row's address, so it reads up to 60
   bytes past the head. When a head ends near the end of the last row of a
@@ -135,14 +122,9 @@ Each line is a failing test, a missed target or a feature not yet built.
   double-bit error in those extra bytes raises a fault that the step does not
   depend on. The command processor passes such steps, since the
   specification allows them.
-- The target layer has not been run at the top level yet. Its six GEMMs
-  with their loads and stores take 61,216 cycles, which leaves 2,784 of the
-  64,000 for attention (about 4,400 by the budget) and
-  the layer norms (about 1,100), so the layer target is expected to be missed
-  as the design stands. In-order dispatch holds the next load and weight
-  prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
-  and the last bank of each GEMM drains in about 150 cycles instead of the
-  planned 85.
+- QK, SOFTMAX and AV of the target layer's four heads take 6,348 cycles
+  against about 4,400 in the plan (`top_attn_cycles`). The whole layer
+  still meets its target, at 60,099 cycles (`top_layer_target`).
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
