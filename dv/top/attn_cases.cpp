@@ -560,12 +560,28 @@ void qk_av_random(Env& env) {
     std::vector<unsigned> counts = head_counts(shape.hidden);
     shape.heads = counts[env.random().below(static_cast<uint32_t>(counts.size()))];
     shape.ffn = 32;
-    unsigned seq = shape.seq, h = shape.hidden, dh = shape.head_size(), s_pitch = row_pitch(seq);
-    if (!full) {
-      while (static_cast<uint64_t>(seq) * std::max(h, s_pitch) > 64ull * env.build.spad_depth) seq = std::max(8u, seq / 2);
-      shape.seq = seq;
-      s_pitch = row_pitch(seq);
+    // Q, K, V, P, S and O, with fewer rows until they fit the build
+    struct Place {
+      uint32_t q, k, v, p, s, o;
+    };
+    auto place = [&](SpadPlanner& planner, unsigned rows) {
+      unsigned h = shape.hidden, pitch = row_pitch(rows);
+      Place at;
+      at.q = planner.take(SpadPlanner::tensor_bytes(rows, h, h));
+      at.k = planner.take(SpadPlanner::tensor_bytes(rows, h, h), {at.q});
+      at.v = planner.take(SpadPlanner::tensor_bytes(rows, h, h), {at.q, at.k});
+      at.p = planner.take(SpadPlanner::tensor_bytes(rows, pitch, pitch), {at.v});
+      at.s = planner.take(SpadPlanner::tensor_bytes(rows, pitch, pitch), {at.q, at.k});
+      at.o = planner.take(SpadPlanner::tensor_bytes(rows, h, h), {at.p, at.v});
+      return at;
+    };
+    for (;;) {
+      SpadPlanner trial(env.build);
+      place(trial, shape.seq);
+      if (trial.ok() || shape.seq == 8) break;
+      shape.seq = std::max(8u, shape.seq * 3 / 4);
     }
+    unsigned seq = shape.seq, h = shape.hidden, dh = shape.head_size(), s_pitch = row_pitch(seq);
     std::vector<int8_t> qkv = random_bytes(env.random(), 3ull * seq * h);
     std::vector<int8_t> probs = random_bytes(env.random(), static_cast<size_t>(seq) * s_pitch);
     uint64_t qkv_mem = images.inputs.take(qkv.size());
@@ -574,12 +590,8 @@ void qk_av_random(Env& env) {
     env.poke(p_mem, probs.data(), probs.size());
 
     SpadPlanner planner(env.build);
-    uint32_t q = planner.take(SpadPlanner::tensor_bytes(seq, h, h));
-    uint32_t k = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {q});
-    uint32_t v = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {q, k});
-    uint32_t p = planner.take(SpadPlanner::tensor_bytes(seq, s_pitch, s_pitch), {v});
-    uint32_t s = planner.take(SpadPlanner::tensor_bytes(seq, s_pitch, s_pitch), {q, k});
-    uint32_t o = planner.take(SpadPlanner::tensor_bytes(seq, h, h), {p, v});
+    Place at = place(planner, seq);
+    const uint32_t q = at.q, k = at.k, v = at.v, p = at.p, s = at.s, o = at.o;
     env.report().check(planner.ok(), "job %u does not fit the build", n);
 
     Random scales(env.report().seed() + n);
