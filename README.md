@@ -81,16 +81,19 @@ builds are listed in `rtl/build_*.f`.
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,216 (66,123 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,348 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 167, 15, 5 and 4 cycles to the log entry, port quiet 11, 166, 227 and 47 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
-| softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` (the units are not built) |
+| softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the default build | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns, before softmax and layer norm were placed | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the default build, before softmax and layer norm were placed | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (30 drawn across eight units, 15 in control logic) | 28 killed, 2 survivors waived with reasons | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
 Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
@@ -100,49 +103,38 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Softmax and layer norm units are not built. SOFTMAX and LAYERNORM
-  instructions are rejected with `NOT_BUILT`. QK and AV run and match the
-  model in `top_qk_av_random`, `top_d256_qk_av_random` and
-  `top_av_unsigned`.
+- `top_malformed` and `top_d256_malformed` fail. They queue well-formed
+  SOFTMAX and LAYERNORM steps and expect them to be rejected as not built,
+  and the model builds QK and AV only unless a test asks for every step. The
+  test must expect these jobs to run, and the model must build every step.
+- `top_layernorm_accuracy` and `top_d256_layernorm_random` fail. Their
+  generator can place gamma and beta over each other in the parameter store
+  (gamma at 0x2C40 and beta at 0x2FC0 with H of 1,024 in job 0x35000, gamma
+  at 0x1460 and beta at 0x1640 with H of 832 in job 0x34002), so the second
+  load overwrites part of gamma, while the float64 check and the direct
+  computation use the gamma that was loaded first. Design and model agree.
+  The generator must keep the two vectors apart.
 - Some QK and AV steps that run across a group boundary of the default
   build, which is legal there, stop the simulation on a checker.
   `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
   1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
   with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
-  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` and `+step=3`
-  meets the same two cases, the second as `tc_word_aligned` of the array
-  checker. K from 0x9FC00 (`+step=2`), Q, S, V and O across the boundary
-  match the model.
-- The attention and layer-norm tests fail with `NOT_BUILT` until SOFTMAX
-  and LAYERNORM are built: `top_attn_random`, `top_attn_heads36`,
-  `top_attn_heads4`, `top_attn_odd_length`, `top_softmax_edges`,
-  `top_softmax_accuracy`, `top_attn_cycles`,
-  `top_attn_nofit`, `top_layernorm_random`, `top_layernorm_accuracy`,
-  `top_layer_target`, `top_layer_random`, `top_layer_boundary` and
-  `top_rows_chunked` on the default build, `top_d256_attn_random`,
-  `top_d256_attn_nofit`, `top_d256_attn_heads36`, `top_d256_attn_heads4`,
-  `top_d256_layernorm_random`, `top_d256_layer_random` and
-  `top_d256_rows_chunked` on the smallest build, and
-  `top_pe16_m16_d1024_layer_random`, `top_pe8_m32_d512_layer_random` and
-  `top_pe32_m8_d2048_layer_random` on the other builds.
-  `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
-  `NOT_BUILT`.
+  `a_row_exists` on port 0. `top_attn_nofit` fails the first way in its QK
+  with K near the last row of group 3 (`+step=2`). The cause is the window
+  read below. Q, S, V and O across the boundary match the model, and so do
+  SOFTMAX and LAYERNORM across it.
 - The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
   from the 8-byte boundary below each row's address, so it reads up to 60
-  bytes past the head. When a head ends near the end of the last row of a
-  group, the window wraps into a row that a smaller build does not have,
-  which an assertion of the scratchpad reports, and in every build a
-  double-bit error in those extra bytes raises a fault that the step does not
-  depend on. The command processor passes such steps, since the
+  bytes past the head. When a head ends near the end of the last built row
+  of a group, the window wraps into a row that does not exist, which an
+  assertion of the scratchpad reports, and a double-bit error in the extra
+  bytes raises a fault that the step does not depend on. The command processor passes such steps, since the
   specification allows them.
-- The target layer has not been run at the top level yet. Its six GEMMs
-  with their loads and stores take 61,216 cycles, which leaves 2,784 of the
-  64,000 for attention (about 4,400 by the budget) and
-  the layer norms (about 1,100), so the layer target is expected to be missed
-  as the design stands. In-order dispatch holds the next load and weight
-  prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
-  and the last bank of each GEMM drains in about 150 cycles instead of the
-  planned 85.
+- Attention of the target layer takes 6,348 cycles against about 4,400 in
+  the budget, although the layer meets its target. In-order dispatch holds
+  the next load and weight prefetch behind a waiting STORE (about 1,000
+  cycles at each GEMM boundary), and the last bank of each GEMM drains in
+  about 150 cycles instead of the planned 85.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
