@@ -78,11 +78,11 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,216 (66,123 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,378) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 93.1% (49,152 of 52,790) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,891 (62,128 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,348 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
@@ -128,13 +128,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   bytes past the head. When a head ends near the end of the last built row
   of a group, the window wraps into a row that does not exist, which an
   assertion of the scratchpad reports, and a double-bit error in the extra
-  bytes raises a fault that the step does not depend on. The command processor passes such steps, since the
-  specification allows them.
-- Attention of the target layer takes 6,348 cycles against about 4,400 in
-  the budget, although the layer meets its target. In-order dispatch holds
-  the next load and weight prefetch behind a waiting STORE (about 1,000
-  cycles at each GEMM boundary), and the last bank of each GEMM drains in
-  about 150 cycles instead of the planned 85.
+  bytes raises a fault that the step does not depend on. The command
+  processor passes such steps, since the specification allows them.
+- Attention of the target layer takes 6,347 cycles against about 4,400 in
+  the budget, although the whole layer meets its target. The last bank of
+  each GEMM drains in about 150 cycles instead of the planned 85, which a
+  GEMM that depends on the one before it waits for.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
