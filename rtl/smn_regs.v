@@ -187,9 +187,9 @@ module smn_regs (
   assign s_axil_awready = rst_n && !aw_held_reg;
   assign s_axil_wready = rst_n && !w_held_reg;
   assign s_axil_arready = rst_n && !r_valid_reg;
-  assign s_axil_bvalid = b_valid_reg;
+  assign s_axil_bvalid = rst_n && b_valid_reg;
   assign s_axil_bresp = `SMN_RESP_OKAY;
-  assign s_axil_rvalid = r_valid_reg;
+  assign s_axil_rvalid = rst_n && r_valid_reg;
   assign s_axil_rresp = `SMN_RESP_OKAY;
   assign s_axil_rdata = r_data_reg;
 
