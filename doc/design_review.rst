@@ -5,11 +5,12 @@ The plan was reviewed before design by reviewers who had no part in it and
 worked from the requirements and the plan alone. They worked concrete cases
 through the plan and recomputed its budgets, and each finding below is one
 case that failed on the plan as written. A second review of the plan added
-the cases R-01 to R-06. Every finding was fixed in the plan before the RTL
+the cases R-01 to R-06, and a review of the overlapped step start, the weight
+prefetch ahead of dispatch and spills added DR-15 to DR-19. Every finding was fixed in the plan before the RTL
 was written, or in the specification where the plan left the behaviour open.
 
 The last column names the test or run that covers the fix. The tests are
-registered under ``make test``. A finding whose unit is not built yet says so.
+registered under ``make test``.
 
 Findings
 --------
@@ -33,7 +34,8 @@ Findings
        minimum score before the maximum, and their probability is zero. The
        largest live key always adds the table's top entry.
      - ``model_selftest`` checks the rule in the reference model, and
-       ``softmax_keys`` and ``softmax_equal`` check it in the softmax unit.
+       ``softmax_keys`` and ``softmax_equal`` check it in the softmax unit,
+       and ``top_softmax_edges`` and ``top_softmax_accuracy`` at the top level.
    * - DR-02
      - A STORE to memory and a later LOAD of the same memory have disjoint
        scratchpad ranges, so the LOAD reads stale memory. The next job, or
@@ -65,7 +67,8 @@ Findings
        operands. Narrow output slices use the sub-word read-modify-write.
      - ``array_random_*`` and ``array_extremes_*`` (QK and AV with shifted
        slices and clipped lanes), ``requant_arith`` (shifted destinations),
-       ``spad_random``. QK and AV steps are not placed at the top yet.
+       ``spad_random``, and at the top level ``top_attn_random``,
+       ``top_attn_heads4`` and ``top_attn_heads36``.
    * - DR-05
      - With hidden 64, sequence 8 and short memory latency, a later weight
        block overwrites the biases of a block whose last bank is still being
@@ -130,8 +133,8 @@ Findings
      - medium
      - Both units are a pipeline of passes with a row buffer each and a
        pipelined reciprocal or inverse square root, at a stated rate.
-     - ``softmax_throughput`` (softmax). The layer-norm unit is not built
-       yet.
+     - ``softmax_throughput`` (softmax), ``ln_throughput`` (layer norm),
+       ``top_attn_cycles`` (attention at the top level).
    * - DR-13
      - At 16 tokens, headers and biases push weight traffic above the port,
        and Q and K in one group make the stream and the tile loader share
@@ -181,16 +184,16 @@ Findings
      - The read half raises the job-fatal event and the word is still
        written, with zeros in the bytes not written and valid check bits, so
        the retry finds it clean.
-     - ``spad_random`` (double-bit flips under partial writes). Top-level
-       head slices are not built yet.
+     - ``spad_random`` (double-bit flips under partial writes),
+       ``top_subword_rewrite``.
    * - R-05
      - A head of 36 dimensions starts 4 bytes into a word, so 32 dimensions
        span five words, more than a 32-byte window.
      - high
      - The tile loader reads 64-byte windows for V, and the requantizer
        writes each output row as one 64-byte window with byte strobes.
-     - ``array_random_*`` (AV with shifted slices), ``requant_arith``. QK and
-       AV steps are not placed at the top yet.
+     - ``array_random_*`` (AV with shifted slices), ``requant_arith``,
+       ``top_attn_heads36``.
    * - R-06
      - Program prefetch reads past END into memory that answers DECERR, so a
        correct job always fails.
@@ -198,3 +201,53 @@ Findings
      - The descriptor carries the program length, nothing past it is fetched,
        and END waits until no program fetch is outstanding.
      - ``top_end_decerr``
+   * - DR-15
+     - A stream read finds a double-bit error and the drain starts. The last
+       two read bursts return SLVERR on their last beats one cycle apart, the
+       DMA hands over the first and holds the second, and its outstanding
+       count reaches zero, so the drain ends. The held SLVERR is then taken
+       as a fault of the retry, which had none, and aborts it.
+     - high
+     - A unit holds every event until the error manager takes it and keeps
+       ``idle`` low meanwhile. A drain ends only when no unit holds an event
+       and every fault taken has been logged, so every event of the drained
+       attempt is logged as secondary with that attempt's number.
+     - ``ctrl_drain``, ``ctrl_events``, ``top_drain_events``,
+       ``top_slverr_drain``
+   * - DR-16
+     - Hidden 192 with 16 heads writes 12-byte head slices, so some output
+       words are reached only by sub-word writes. A double-bit error in such
+       a word fails the job, and every retry's first sub-word write meets it
+       again.
+     - high
+     - Before a retry the drain rewrites every word whose double-bit error
+       the attempt reported with zero and valid check bits. More than eight
+       such words, or a dropped fault, retire the job ``FAILED``.
+     - ``ctrl_drain``, ``top_error_rewrite``, ``top_subword_rewrite``,
+       ``top_subword_heads``
+   * - DR-17
+     - A read error on job N+1's descriptor was retried from the checkpoint,
+       which still pointed into job N's program, so job N's program ran again
+       and wrote a success record into job N+1's slot.
+     - high
+     - A descriptor or mask read error is retried by fetching the same slot
+       again, as an attempt of that slot's job, and the checkpoint is set to
+       instruction 0 only when a descriptor has been accepted.
+     - ``ctrl_drain``, ``top_fetch_retry``, ``top_fetch_fail``
+   * - DR-18
+     - With the weight prefetch free to run ahead, the first two sub-stages
+       compete with the job's input load, which lands 500 to 2,100 cycles
+       late.
+     - medium
+     - The DMA issues read bursts of LOAD commands ahead of weight bursts.
+     - ``dma_load_priority_s1`` to ``dma_load_priority_s3``
+   * - DR-19
+     - A spill buffer reused by the next chunk waited for the STORE's last
+       write response although its data had left the scratchpad, which
+       idles the array for about 3,200 cycles at sequence 512.
+     - medium
+     - A STORE releases its scratchpad range when its last beat has been read
+       from the scratchpad. Its memory range, BOUNDARY and END still wait for
+       the last write response.
+     - ``dma_store_release_s1`` to ``dma_store_release_s3``,
+       ``cmdproc_window``, ``top_sched_spill``
