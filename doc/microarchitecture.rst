@@ -91,15 +91,26 @@ with valid check bits, and stays high until the next engine reset.
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
+The scratchpad decides its grants one cycle ahead. In each cycle it reserves
+banks for the next cycle, first for the requests that are waiting, in
+round-robin order, and then on the remaining banks for the ports it serves
+in this cycle, guessing that the next request of such a port moves by as
+many lanes as its last one did. ``*_req_ready`` is high when the request
+fits the banks reserved for its port, so it depends only on the port's own
+request and registers. A request that is not reserved for waits one cycle,
+and a port that asks in every cycle with a steady stride in one group is
+served in every cycle.
+
 The scratchpad keeps one event queue of eight entries for each port that
-reads, the read half of a read-modify-write included, and
-one for the scrubber, and presents their events in round-robin order. A port
-is granted only while its queue has room for an event of every request of
-that port still in the bank pipeline, and the scrubber issues a check only
-with room in its queue. An event is therefore never dropped, and a port
+reads, the read half of a read-modify-write included, and one for the
+scrubber, and presents their events oldest first. A port gets a reservation
+only while its queue has room for an event of every request of that port
+still in the bank pipeline and of two more, and the scrubber issues a check
+only with room in its queue. An event is therefore never dropped, and a port
 whose events are not taken stalls. ``idle`` is high when no event is queued
-or presented, no request is in the check stage or before it, and every write
-has been acknowledged.
+or presented, no request of a port is in the check stage or before it, and
+every write has been acknowledged. The scrubber's checks do not count,
+because the scrubber never stops, and its events are of class 1.
 
 Event ports
 -----------
@@ -114,7 +125,8 @@ drain cannot end ahead of an event of the attempt it drains. The class of an
 event is bits [6:4] of its code.
 
 The error manager has one event input per source. Events taken in the same
-cycle are logged in source order.
+cycle are logged in source order. The softmax and layer-norm units have no
+source of their own, because the scratchpad reports their faults.
 
 ======  ==================  ===================================================
 source  unit                events
@@ -126,9 +138,7 @@ source  unit                events
 3       scratchpad          ``ECC_DOUBLE`` with the requester's unit,
                             ``SCRUB_DOUBLE``
 4       accumulator         ``PSUM_PARITY``
-5       softmax             none, tied off
-6       layer norm          none, tied off
-7       watchdog            ``WATCHDOG``, inside the error manager
+5       watchdog            ``WATCHDOG``, inside the error manager
 ======  ==================  ===================================================
 
 ``ev_ready`` is the same for every source and depends only on registers of
@@ -166,7 +176,7 @@ The scratchpad holds back every acknowledgement until the error manager has
 taken all events posted up to the write's check stage, from any port. The
 events of a unit's earlier reads are therefore taken before its last write
 is acknowledged, too. A write port has at most eight writes waiting for
-their acknowledgements and is not granted while it has eight. Without
+their acknowledgements and gets no reservation while it has seven. Without
 events, the acknowledgement follows the handshake by six cycles.
 
 Error rewrite port
@@ -222,6 +232,93 @@ An engine reset, requested while no job is active or after the job it met
 has retired, waits until the DMA is idle and no source holds an event before
 ``engine_rst_n`` falls, because the units that hold events are in the engine
 reset domain.
+
+Step window
+-----------
+
+The command processor decodes the program in order and places every decoded
+step in a window of eight entries, whether or not the unit that runs it can
+take it yet. An entry holds the step's scratchpad ranges (two read ranges
+and one write range) and, for LOAD and STORE, its memory range. A step is
+compared with every entry in the window as it enters, and since all of them
+are older, it records each one that it conflicts with.
+
+=========================  ==============================================
+conflict                   older entry and entering step
+=========================  ==============================================
+read after write           a read range of the step meets the entry's
+                           write range
+write after read           the step's write range meets a read range of
+                           the entry
+write after write          the two write ranges meet
+memory order               LOAD or STORE memory ranges meet and at least
+                           one of the two is a STORE
+fence                      either of the two is BOUNDARY or END
+=========================  ==============================================
+
+Steps are started through the port of the unit that runs them. Each port
+starts its oldest step that has not started as soon as no entry recorded by
+that step still holds it back. Steps of one port therefore start in program
+order, and a waiting step holds back only the later steps of its own port.
+The oldest step in the window has recorded no entry that is still present,
+so it never waits on the scoreboard and a window full of waiting steps
+cannot deadlock.
+
+==========  ======================  =========================================
+port        steps                   taken by
+==========  ======================  =========================================
+``ld``      LOAD, LOAD_PARAM        DMA ``ld`` command port
+``st``      STORE                   DMA ``st`` command port
+array       GEMM, QK, AV            tile sequencer, one step at a time
+``sx``      SOFTMAX                 softmax unit
+``ln``      LAYERNORM               layer-norm unit
+fence       BOUNDARY, END           the command processor itself
+==========  ======================  =========================================
+
+An entry holds back the steps that recorded it for a range conflict until
+its scratchpad ranges are released, and for memory order or a fence until
+it completes. It is freed when its step completes.
+
+=====================  ==========================  ========================
+step                   scratchpad ranges released  step completed
+=====================  ==========================  ========================
+LOAD, LOAD_PARAM       ``ld_done``                 ``ld_done``
+STORE                  ``st_read_done``            ``st_done``
+GEMM, QK, AV           last ``pass_done``          last ``pass_done``
+SOFTMAX, LAYERNORM     ``sx_done``, ``ln_done``    ``sx_done``, ``ln_done``
+=====================  ==========================  ========================
+
+A step that waits on an entry starts in the cycle after that entry releases
+or completes, and consecutive steps of one port are offered in consecutive
+cycles, so the DMA's command queues receive back-to-back LOADs and STOREs.
+
+BOUNDARY and END take an entry as well. A fence records every entry in the
+window and every later step records the fence, so a fence passes once every
+earlier step has completed, write responses included, and no later step
+starts before it has passed. BOUNDARY then makes the next instruction the
+checkpoint. END also waits until no program fetch is outstanding and then
+pulses ``job_end``.
+
+A job-final event from decode stops every port. A command already valid on
+a DMA or row-step port stays valid until it is taken or the abort comes. An
+abort, a restart and ``job_start`` empty the window.
+
+Weight prefetch
+---------------
+
+The weight prefetch runs ahead of the window. Decode hands the weight record
+of every GEMM (address, tag, blocks, blocks per sub-stage) to the prefetch
+as the GEMM leaves decode, and the prefetch queues up to eight records, one
+for each step that the window and decode can hold. It walks the records in
+program order and issues one sub-stage at a time on the ``wt`` port into the
+two weight halves in turn. It is held back only by a half that is not empty
+yet, never by a step that waits in the window, because a job never writes
+the memory that holds its weights. The tile sequencer takes the sub-stages
+from the halves in the same order and starts on each block as soon as its
+``wt_block_ok`` has arrived.
+
+An abort, a restart and ``job_start`` empty the queue and both halves, so the
+GEMMs from the checkpoint on load their weights again.
 
 Tile commands
 -------------
@@ -336,7 +433,14 @@ The requantizer drains a bank once its context is present and ``bank_full``
 is set for it. It writes each valid row of ``rc_cols_valid`` bytes at
 ``rc_dst_addr + row * rc_dst_pitch``, as one 64-byte window starting at the
 8-byte boundary below. It then pulses ``release_valid`` for the bank and,
-once the scratchpad has accepted the last write, ``pass_done``.
+in the cycle after the ``rqw_wack`` of the pass's last write, ``pass_done``.
+A double-bit error found by the read-modify-write of the last row is
+therefore taken by the error manager before the pass completes. A pass that
+received a residual row with ``rqr_rsp_poison``, or that uses a GELU table
+read with it, never reports ``pass_done`` and keeps its bank's context until
+the abort that the scratchpad's event causes. The requantizer has at most
+eight writes waiting for their acknowledgements, and ``idle`` stays low
+while any is waiting, also during an abort.
 ``sat_inc`` counts the elements written this cycle whose sum or result
 saturated. Only rows below ``rc_rows_valid`` are read, so a drain takes
 two cycles per valid row. ``rc_ready`` stays low for a bank until the previous

@@ -36,9 +36,9 @@ module smn_spad_chk #(
   localparam LANES = `SMN_SPAD_LANES;
   localparam SAW = `SMN_SPAD_AW;
 
-  // a requester first in line waits at most three cycles for a
-  // read-modify-write to release its banks, and at most seven requesters are
-  // served before it
+  // a waiting requester is reserved for at most eight others ahead of it,
+  // one cycle each, and only the three ports that merge can hold its banks
+  // busy, three cycles each; its own reservation adds a cycle
   localparam ARB_BOUND = 32;
 
   genvar port;
@@ -77,7 +77,9 @@ module smn_spad_chk #(
           port_valid[port] && addr[`SMN_SPAD_PARAM_BIT] |->
           addr[`SMN_SPAD_GROUP_MSB:`SMN_PARAM_WORD_MSB+1] == '0);
 
-      // a waiting request stays as it is
+      // a waiting request stays as it is; requesters withdraw one when the
+      // engine aborts, which the scratchpad does not see, and a withdrawn
+      // request leaves its reservation unused
       always_ff @(posedge clk) begin
         held_reg <= rst_n && port_valid[port] && !port_grant[port];
         held_addr_reg <= addr;
@@ -86,8 +88,11 @@ module smn_spad_chk #(
 
       a_request_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          held_reg |-> port_valid[port] && (addr == held_addr_reg) &&
+          held_reg && port_valid[port] |-> (addr == held_addr_reg) &&
           ({port_write[port], port_wide[port]} == held_kind_reg));
+
+      c_request_withdrawn :
+      cover property (@(posedge clk) disable iff (!rst_n) held_reg && !port_valid[port]);
 
       // starvation bound
       always_ff @(posedge clk) begin

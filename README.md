@@ -78,24 +78,24 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,216 (66,123 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,378) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 93.1% (49,152 of 52,790) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,891 (62,128 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
+| layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
-| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 167, 15, 5 and 4 cycles to the log entry, port quiet 11, 166, 227 and 47 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
+| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 139, 8, 5 and 4 cycles to the log entry, port quiet 42, 87, 202 and 63 cycles after it | within 2,000 cycles | `make test`, test `top_recovery` |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
-| softmax of the design against float64, 73,881 probabilities over L of 8 to 512 with random masks | 100.000% within 2 LSB, worst 0.827 LSB | 99.9% within 2 LSB | `make test`, test `top_softmax_accuracy` |
-| layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | 100.000% within 1 LSB, worst 0.500 LSB | 99.9% within 1 LSB | `make test`, test `top_layernorm_accuracy` |
-| target layer (L 64, hidden 256, feed-forward 1,024, 4 heads, 200-cycle memory), one job as software writes it, doorbell to completion record | 60,099 cycles | at most 64,000 | `make test`, test `top_layer_target` |
-| array busy in the projection and feed-forward GEMMs of that job | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
-| QK, SOFTMAX and AV of the target layer's four heads | 6,348 cycles (a job of the 12 steps, 6,988, less an empty job, 640) | about 4,400 in the plan | `make test`, test `top_attn_cycles` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the default build | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns, before softmax and layer norm were placed | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the default build, before softmax and layer norm were placed | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (30 drawn across eight units, 15 in control logic) | 28 killed, 2 survivors waived with reasons | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
 Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
@@ -105,34 +105,29 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Some QK and AV steps whose operands run across a group boundary of the
-  default build, which is legal there, stop the simulation on a checker.
-  This is the window over-read of the next item at the last row of a group.
+- Some QK and AV steps that run across a group boundary of the default
+  build, which is legal there, stop the simulation on a checker.
   `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
   1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
   with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
-  `a_row_exists` on port 0. `top_attn_nofit` with `+step=2` meets the first
-  case. Its other steps, and Q, S, V and O or the operands of SOFTMAX and
-  LAYERNORM across the boundary, match the model.
+  `a_row_exists` on port 0. `top_attn_nofit` fails the first way in its QK
+  with K near the last row of group 3 (`+step=2`). The cause is the window
+  read below. Q, S, V and O across the boundary match the model, and so do
+  SOFTMAX and LAYERNORM across it.
 - The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
   from the 8-byte boundary below each row's address, so it reads up to 60
-  bytes past the head. When a head ends near the end of the last row of a
-  group, the window wraps into a row that a smaller build does not have,
-  which an assertion of the scratchpad reports, and in every build a
-  double-bit error in those extra bytes raises a fault that the step does not
-  depend on. The command processor passes such steps, since the
-  specification allows them.
-- QK, SOFTMAX and AV of the target layer's four heads take 6,348 cycles
-  against about 4,400 in the plan (`top_attn_cycles`). The whole layer
-  still meets its target, at 60,099 cycles (`top_layer_target`).
+  bytes past the head. When a head ends near the end of the last built row
+  of a group, the window wraps into a row that does not exist, which an
+  assertion of the scratchpad reports, and a double-bit error in the extra
+  bytes raises a fault that the step does not depend on. The command
+  processor passes such steps, since the specification allows them.
+- Attention of the target layer takes 6,347 cycles against about 4,400 in
+  the budget, although the whole layer meets its target. The last bank of
+  each GEMM drains in about 150 cycles instead of the planned 85, which a
+  GEMM that depends on the one before it waits for.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
   puts parity faults on the accumulate read and the drain read in one cycle,
   and no test checks that a step independent of a LOAD overlaps it.
-- A fault found after the step it belongs to has completed can still race
-  END: a double-bit error found by the read-modify-write of a GEMM's last
-  output row, with END right after that GEMM, is logged as secondary and the
-  job retires OK. The scratchpad should post that event before the
-  requantizer reports the pass done.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
 - Only the command queue holds its events until the error manager takes
@@ -151,10 +146,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   straddles a boundary between two groups meets this in the requantizer's
   64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
   windows. Nothing rejects such a placement and no test makes one.
-- `top_fetch_abort` fails. After a software abort during a descriptor fetch
-  the block still reads the job's mask once the descriptor has arrived,
-  although the fetch must end with the beats in flight. The job then retires
-  `ABORTED` as it should.
 - `top_rst_n_midjob` fails. With a register access being answered,
   `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
   falls, where every ready and valid output must be low.
@@ -164,19 +155,18 @@ Each line is a failing test, a missed target or a feature not yet built.
   word zeroed. With BOUNDARY after the QK the fault is logged in time, but the
   retry starts after the BOUNDARY, so the zeroed bytes are stored.
 - `top_recovery_ecc` fails. Of 64 double-bit errors planted one by one in
-  GEMMs' X words, the one at 0x40060 (cycle 58463) trips the scratchpad's
-  `a_request_held` assertion on port 1 at cycle 58555, before the fault is
-  logged. `top_recovery` meets the same with seeds 3, 7 and 8.
-- `top_subword_heads` fails. An AV step whose V starts 12 bytes into a row
-  (hidden 192, 16 heads, an odd head) trips the array's `tc_word_aligned`
-  assertion, although V addresses need only be multiples of 4.
-- `top_error_rewrite` fails. The drain does not write zero into a word whose
-  double-bit error the attempt reported, so a retry from a checkpoint after
-  the word's LOAD meets the same error and the job retires `FAILED` with
-  `RETRY_LIMIT` 1.
-- `top_fault_accounting` fails. Of four double-bit errors that the array
-  reads at once, one is logged and the others are neither logged nor counted,
-  and `FAULT_ACK`, `FAULT_LOST` and `FAULT_DROPPED` are not built.
+  GEMMs' X words, the one at 0x40680 (cycle 36447) trips the scratchpad's
+  `a_request_held` assertion on port 1 at cycle 36572, before the fault is
+  logged. `top_recovery` with seed 4 and `top_error_rewrite` with seed 3 meet
+  the same.
+- `top_subword_heads` fails. An AV step with V and O at an odd head's
+  columns (hidden 192, 16 heads, head 11, L 30) meets a double-bit error
+  planted in a partial O word (0x48740) and trips the scratchpad's
+  `a_request_held` assertion on port 3 at cycle 2837, before the fault is
+  logged. Without the error the step matches the model.
+- `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
+  request of the array, one is logged and the other three are neither logged
+  nor counted in `FAULT_DROPPED`.
 - Synthesis slack comes from the tool's layout estimate only. With ideal
   unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
   timed before layout.
