@@ -84,6 +84,8 @@ builds are listed in `rtl/build_*.f`.
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
 | attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
+| layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -103,17 +105,6 @@ been run yet.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- `top_malformed` and `top_d256_malformed` fail. They queue well-formed
-  SOFTMAX and LAYERNORM steps and expect them to be rejected as not built,
-  and the model builds QK and AV only unless a test asks for every step. The
-  test must expect these jobs to run, and the model must build every step.
-- `top_layernorm_accuracy` and `top_d256_layernorm_random` fail. Their
-  generator can place gamma and beta over each other in the parameter store
-  (gamma at 0x2C40 and beta at 0x2FC0 with H of 1,024 in job 0x35000, gamma
-  at 0x1460 and beta at 0x1640 with H of 832 in job 0x34002), so the second
-  load overwrites part of gamma, while the float64 check and the direct
-  computation use the gamma that was loaded first. Design and model agree.
-  The generator must keep the two vectors apart.
 - Some QK and AV steps that run across a group boundary of the default
   build, which is legal there, stop the simulation on a checker.
   `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
