@@ -281,6 +281,12 @@ A step that waits on an entry starts in the cycle after that entry releases
 or completes, and consecutive steps of one port are offered in consecutive
 cycles, so the DMA's command queues receive back-to-back LOADs and STOREs.
 
+A LOAD or LOAD_PARAM also waits until the first sub-stage of every older
+GEMM has passed its checks. The DMA issues load bursts ahead of weight
+bursts, so loads that ran far ahead would otherwise delay the weights of the
+GEMM that runs next. The job's input, which comes ahead of the first GEMM,
+never waits for weights.
+
 BOUNDARY and END take an entry as well. A fence records every entry in the
 window and every later step records the fence, so a fence passes once every
 earlier step has completed, write responses included, and no later step

@@ -257,6 +257,8 @@ module smn_cmdproc #(
   wire half_load;
   wire half_load_half;
   wire [7:0] half_load_blocks;
+  wire half_load_first;
+  wire first_loaded;
   wire half_consume;
   wire half_consume_half;
   wire [1:0] half_empty;
@@ -387,6 +389,32 @@ module smn_cmdproc #(
 
   wire [FENCE_W-1:0] fence_rec = fence_reg[fence_slot];
 
+  // The DMA serves load bursts ahead of weight bursts, so a LOAD waits until
+  // every older GEMM has its first sub-stage loaded. A LOAD that ran ahead
+  // would otherwise hold up the weights of the GEMM that runs first.
+  reg [7:0] gemm_count_reg;
+  reg [7:0] first_count_reg;
+  reg [7:0] need_reg[0:WINDOW-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gemm_count_reg  <= 8'd0;
+      first_count_reg <= 8'd0;
+    end else begin
+      gemm_count_reg  <= gemm_count_reg + {7'd0, wt_push};
+      first_count_reg <= first_count_reg + {7'd0, first_loaded && run_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enter && (step_port == PORT_LD)) begin
+      need_reg[enter_slot] <= gemm_count_reg;
+    end
+  end
+
+  wire [7:0] ld_weights_gap = need_reg[ld_slot] - first_count_reg;
+  wire ld_weights_ok = (ld_weights_gap == 8'd0) || ld_weights_gap[7];
+
   // a job-final event stops every port, except a DMA or row-step port whose
   // command was already offered, which stays valid until taken or aborted
   reg [3:0] offered_reg;
@@ -473,11 +501,11 @@ module smn_cmdproc #(
     end
   end
 
-  assign ld_valid   = start_ok && (!halted_reg || offered_reg[0]) && head_go[PORT_LD];
-  assign st_valid   = start_ok && (!halted_reg || offered_reg[1]) && head_go[PORT_ST];
+  assign ld_valid   = start_ok && (!halted_reg || offered_reg[0]) && head_go[PORT_LD] && ld_weights_ok;
+  assign st_valid = start_ok && (!halted_reg || offered_reg[1]) && head_go[PORT_ST];
   assign tile_valid = start_ok && !halted_reg && head_go[PORT_TILE];
-  assign sx_valid   = start_ok && (!halted_reg || offered_reg[2]) && head_go[PORT_SX];
-  assign ln_valid   = start_ok && (!halted_reg || offered_reg[3]) && head_go[PORT_LN];
+  assign sx_valid = start_ok && (!halted_reg || offered_reg[2]) && head_go[PORT_SX];
+  assign ln_valid = start_ok && (!halted_reg || offered_reg[3]) && head_go[PORT_LN];
 
   wire ld_fire = ld_valid && ld_ready;
   wire st_fire = st_valid && st_ready;
@@ -637,6 +665,7 @@ module smn_cmdproc #(
       .half_load       (half_load),
       .half_load_half  (half_load_half),
       .half_load_blocks(half_load_blocks),
+      .half_load_first (half_load_first),
       .idle            (wtload_idle)
   );
 
@@ -674,6 +703,7 @@ module smn_cmdproc #(
       .half_load        (half_load),
       .half_load_half   (half_load_half),
       .half_load_blocks (half_load_blocks),
+      .half_load_first  (half_load_first),
       .wt_block_ok      (wt_block_ok && run_reg),
       .half_consume     (half_consume),
       .half_consume_half(half_consume_half),
@@ -686,6 +716,7 @@ module smn_cmdproc #(
       .half_ok0         (half_ok0),
       .half_ok1         (half_ok1),
       .halves_idle      (halves_idle),
+      .first_loaded     (first_loaded),
       .pass_start       (pass_start),
       .pass_start_bank  (pass_start_bank),
       .pass_end         (pass_end),

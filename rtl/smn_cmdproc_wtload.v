@@ -24,6 +24,7 @@ module smn_cmdproc_wtload (
     output wire                    half_load,
     output wire                    half_load_half,
     output wire [             7:0] half_load_blocks,
+    output wire                    half_load_first,
     output wire                    idle
 );
 
@@ -125,6 +126,7 @@ module smn_cmdproc_wtload (
   assign half_load        = fire;
   assign half_load_half   = half_reg;
   assign half_load_blocks = this_reg;
+  assign half_load_first  = first_reg == 10'd0;
   assign idle             = !active_reg && (queue_count_reg == {(PTR_W + 1) {1'b0}});
 
 endmodule

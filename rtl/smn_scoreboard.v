@@ -32,6 +32,7 @@ module smn_scoreboard (
     input  wire        half_load,
     input  wire        half_load_half,
     input  wire [ 7:0] half_load_blocks,
+    input  wire        half_load_first,
     input  wire        wt_block_ok,
     input  wire        half_consume,
     input  wire        half_consume_half,
@@ -44,6 +45,7 @@ module smn_scoreboard (
     output wire [ 7:0] half_ok0,
     output wire [ 7:0] half_ok1,
     output wire        halves_idle,
+    output wire        first_loaded,
     input  wire        pass_start,
     input  wire        pass_start_bank,
     input  wire        pass_end,
@@ -304,6 +306,7 @@ module smn_scoreboard (
   reg     [1:0] half_state_reg [0:1];
   reg     [7:0] half_ok_reg    [0:1];
   reg     [7:0] half_blocks_reg[0:1];
+  reg     [1:0] half_first_reg;
   reg     [7:0] mark_reg       [0:1];
   reg     [1:0] mark_valid_reg;
   reg           ok_half_reg;
@@ -355,6 +358,7 @@ module smn_scoreboard (
         half_state_reg[half_load_half]  <= HALF_LOADING;
         half_ok_reg[half_load_half]     <= 8'd0;
         half_blocks_reg[half_load_half] <= half_load_blocks;
+        half_first_reg[half_load_half]  <= half_load_first;
       end
     end
   end
@@ -366,6 +370,10 @@ module smn_scoreboard (
   assign half_ok0 = half_ok_reg[0];
   assign half_ok1 = half_ok_reg[1];
   assign halves_idle = half_empty == 2'b11;
+
+  // the last block of a GEMM's first sub-stage has passed its check
+  assign first_loaded = wt_block_ok && half_first_reg[ok_half_reg]
+                      && (half_ok_reg[ok_half_reg] + 8'd1 == half_blocks_reg[ok_half_reg]);
 
   // partial-sum bank mirror, passes started and not yet drained
   reg [1:0] bank_count_reg[0:1];

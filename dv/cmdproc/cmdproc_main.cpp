@@ -244,7 +244,7 @@ class Harness {
   size_t seen_loads_ = 0, seen_stores_ = 0, seen_weights_ = 0, seen_tiles_ = 0, seen_contexts_ = 0;
   size_t seen_softmax_ = 0, seen_layernorm_ = 0;
   size_t done_contexts_ = 0;
-  std::vector<bool> started_, complete_, read_done_;
+  std::vector<bool> started_, complete_, read_done_, first_loaded_;
   std::vector<StepTimes> times_;
   std::deque<int> load_steps_, store_steps_;
 
@@ -254,6 +254,8 @@ class Harness {
   uint64_t fetch_outstanding_ = 0;
   std::deque<Timed> load_done_, store_read_, store_done_, block_ok_, pass_done_, softmax_done_, layernorm_done_;
   std::deque<int> block_half_;
+  // the step whose first sub-stage a block completes, -1 for other blocks
+  std::deque<int> block_first_;
   uint64_t wt_free_at_ = 0;
   uint64_t last_completion_ = 0;
   bool st_valid_seen_ = false;
@@ -314,6 +316,7 @@ class Harness {
     store_done_.clear();
     block_ok_.clear();
     block_half_.clear();
+    block_first_.clear();
     pass_done_.clear();
     softmax_done_.clear();
     layernorm_done_.clear();
@@ -339,6 +342,7 @@ class Harness {
     started_.assign(program_.size() + 1, false);
     complete_.assign(program_.size() + 1, false);
     read_done_.assign(program_.size() + 1, false);
+    first_loaded_.assign(program_.size() + 1, false);
     times_.assign(program_.size() + 1, StepTimes());
   }
 
@@ -382,6 +386,10 @@ class Harness {
       if (!done) ++waiting_older;
       if (is_work(older) && ref::port_of(older.kind) == ref::port_of(s.kind) && !started_[i])
         report_->fail("%s of instruction %d started ahead of instruction %d of its own port", what, index, i);
+      // load bursts go ahead of weight bursts, so a LOAD waits for the first
+      // sub-stage of every older GEMM
+      if (ref::port_of(s.kind) == ref::Port::kLoad && older.kind == Kind::kGemm && !first_loaded_[i])
+        report_->fail("%s of instruction %d started before the first weights of GEMM %d loaded", what, index, i);
     }
     if (waiting_older >= ref::kWindow)
       report_->fail("%s of instruction %d started behind %d steps not completed, more than the window holds",
@@ -596,6 +604,7 @@ class Harness {
           start += (want.payload + 32) / 32;
           block_ok_.push_back({start, b + 1 == want.blocks});
           block_half_.push_back(h);
+          block_first_.push_back(want.first == 0 && b + 1 == want.blocks ? want.step : -1);
         }
         wt_free_at_ = start;
       }
@@ -603,8 +612,10 @@ class Harness {
     if (dut_->wt_block_ok) {
       int h = block_half_.front();
       ++half_[h].ok;
+      if (block_first_.front() >= 0) first_loaded_[block_first_.front()] = true;
       block_ok_.pop_front();
       block_half_.pop_front();
+      block_first_.pop_front();
     }
 
     // tile commands and the array
