@@ -303,8 +303,9 @@ Weight prefetch
 
 The weight prefetch runs ahead of the window. Decode hands the weight record
 of every GEMM (address, tag, blocks, blocks per sub-stage) to the prefetch
-as the GEMM leaves decode, and the prefetch queues up to eight records, one
-for each step that the window and decode can hold. It walks the records in
+as the GEMM leaves decode. The prefetch queues up to eight records besides
+the one it walks, so it never holds decode back before the window is full.
+It walks the records in
 program order and issues one sub-stage at a time on the ``wt`` port into the
 two weight halves in turn. It is held back only by a half that is not empty
 yet, never by a step that waits in the window, because a job never writes

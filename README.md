@@ -78,9 +78,9 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,378) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 93.1% (49,152 of 52,790) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,891 (62,128 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.6% of GEMM cycles (49,152 of 49,362) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 92.7% (49,152 of 53,042) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 51,827 (60,332 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -127,10 +127,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   `top_d256_attn_nofit` expects `NO_FIT`, which is checked after
   `NOT_BUILT`.
 - The target layer cannot be run, because attention and layer norm are not
-  built. Its six GEMMs with their loads and stores take 53,891 cycles, which
-  leaves 10,109 of the 64,000 for attention (about 4,400 by the budget) and
+  built. Its six GEMMs with their loads and stores take 51,827 cycles, which
+  leaves 12,173 of the 64,000 for attention (about 4,400 by the budget) and
   the layer norms (about 1,100). With X, Y and residual in one group they
-  take 62,128. The last bank of each GEMM drains in about 150 cycles instead
+  take 60,332. The last bank of each GEMM drains in about 150 cycles instead
   of the planned 85, which a GEMM that depends on the one before it waits
   for.
 - Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
