@@ -741,8 +741,8 @@ is legal but exceeds this build: a scratchpad row at or past ``SPAD_DEPTH``, a
 sub-stage larger than a weight half, or ``K`` or ``N`` that is not a multiple
 of ``PE_MULTS`` or ``NUM_PE``. An instruction that is both is ``BAD_INSTR``. A
 legal instruction of a unit not in this build is ``NOT_BUILT``, which is
-checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release SOFTMAX
-and LAYERNORM are ``NOT_BUILT``.
+checked after ``BAD_INSTR`` and before ``NO_FIT``. In this release every
+instruction is built, so no instruction is ``NOT_BUILT``.
 
 A range above is the bytes from a tensor's address to the end of its last
 row's bytes, that is ``addr`` to ``addr + (rows - 1) * pitch + row bytes``.
@@ -759,7 +759,7 @@ reaches the error manager in the cycle in which it is taken. The error
 manager takes every fault presented to it in one cycle, and it logs one
 fault per cycle in the order they were taken. Faults taken in the same cycle
 are logged in the order of their sources: command queue, command processor,
-DMA, scratchpad, accumulator, softmax, layer norm and the watchdog. A fault
+DMA, scratchpad, accumulator and the watchdog. A fault
 of class 1 or higher is logged in the cycle after it is taken when no
 earlier fault is waiting to be logged, and otherwise in the cycle after the
 last of those.
@@ -832,10 +832,10 @@ overwrites the oldest unacknowledged entry and is counted in ``FAULT_LOST``
 as well (see Registers). Corrected errors and saturations are class 0. They
 are counted in ``ECC_CORR`` and ``SAT_TOTAL`` and never logged.
 
-The scratchpad alone may count a fault instead of reporting it. When it finds
-more double-bit errors at once than it can hold as events, and it already
-holds an ``ECC_DOUBLE`` event of the same attempt, it counts the rest in
-``FAULT_DROPPED``. A dropped fault is not logged, never becomes a first fault
+The accumulator alone may count a fault instead of reporting it, because it
+cannot stall the array. It holds two ``PSUM_PARITY`` events, and a parity
+fault that it finds while both are held is counted in ``FAULT_DROPPED``. A
+dropped fault is not logged, never becomes a first fault
 and makes the attempt's error rewrite incomplete. A drop while an attempt
 runs fails that attempt like a class 2 fault. The faults of class 1 or higher
 reported since ``rst_n`` are therefore ``FAULT_COUNT + FAULT_DROPPED``, of

@@ -67,7 +67,7 @@ module smn_npu_top #(
 );
 
   localparam PSUM_W = NUM_PE * `SMN_ACC_W;
-  localparam NUM_EV = 7;
+  localparam NUM_EV = 5;
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam DW = `SMN_AXI_DW;
@@ -79,8 +79,6 @@ module smn_npu_top #(
   localparam EV_DMA = 2;
   localparam EV_SPAD = 3;
   localparam EV_ACCUM = 4;
-  localparam EV_SOFTMAX = 5;
-  localparam EV_LAYERNORM = 6;
 
   // resets and engine control
   wire                          engine_rst_n;
@@ -109,7 +107,8 @@ module smn_npu_top #(
   wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit;
   wire [         NUM_EV*AW-1:0] ev_addr;
   wire [            NUM_EV-1:0] ev_ready;
-  wire [    `SMN_EV_DROP_W-1:0] spad_ev_dropped;
+  wire [    `SMN_EV_DROP_W-1:0] ev_dropped;
+  wire [                   1:0] accum_ev_dropped;
   wire                          spad_idle;
 
   // error rewrite
@@ -161,6 +160,8 @@ module smn_npu_top #(
   wire                          array_idle;
   wire                          accum_idle;
   wire                          requant_idle;
+  wire                          softmax_idle;
+  wire                          layernorm_idle;
 
   // counters
   wire [         SAT_INC_W-1:0] sat_inc;
@@ -378,39 +379,10 @@ module smn_npu_top #(
   wire [                DW-1:0] dmar_rsp_data;
   wire                          dmar_rsp_poison;
 
-  // softmax and layer norm ports idle until those units are placed, and the
-  // command processor rejects their steps
-  assign sx_ready = 1'b0;
-  assign sx_done  = 1'b0;
-  assign ln_ready = 1'b0;
-  assign ln_done  = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_row_steps = ^{sx_valid, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch, sx_rows,
-                            sx_keys, ln_valid, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch,
-                            ln_rows, ln_hidden, ln_gamma, ln_beta, ln_shift};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign smx_req_valid                                  = 1'b0;
-  assign smx_req_write                                  = 1'b0;
-  assign smx_req_addr                                   = {SAW{1'b0}};
-  assign smx_req_wdata                                  = {DW{1'b0}};
-  assign smx_req_wstrb                                  = {(DW / 8) {1'b0}};
-  assign lnm_req_valid                                  = 1'b0;
-  assign lnm_req_write                                  = 1'b0;
-  assign lnm_req_addr                                   = {SAW{1'b0}};
-  assign lnm_req_wdata                                  = {WIDE_W{1'b0}};
-  assign lnm_req_wstrb                                  = {(WIDE_W / 8) {1'b0}};
-  assign ev_valid[EV_SOFTMAX]                           = 1'b0;
-  assign ev_code[EV_SOFTMAX*`SMN_CODE_W+:`SMN_CODE_W]   = `SMN_EV_NONE;
-  assign ev_unit[EV_SOFTMAX*`SMN_UNIT_W+:`SMN_UNIT_W]   = `SMN_UNIT_SOFTMAX;
-  assign ev_addr[EV_SOFTMAX*AW+:AW]                     = {AW{1'b0}};
-  assign ev_valid[EV_LAYERNORM]                         = 1'b0;
-  assign ev_code[EV_LAYERNORM*`SMN_CODE_W+:`SMN_CODE_W] = `SMN_EV_NONE;
-  assign ev_unit[EV_LAYERNORM*`SMN_UNIT_W+:`SMN_UNIT_W] = `SMN_UNIT_LAYERNORM;
-  assign ev_addr[EV_LAYERNORM*AW+:AW]                   = {AW{1'b0}};
 
-  // the scratchpad stalls a port whose events are not taken rather than
-  // count them, so it never drops one
-  assign spad_ev_dropped                                = {`SMN_EV_DROP_W{1'b0}};
+  // the scratchpad stalls a port whose events are not taken, so only the
+  // accumulator, which cannot stall the array, ever counts a fault instead
+  assign ev_dropped = {{(`SMN_EV_DROP_W - 2) {1'b0}}, accum_ev_dropped};
 
   smn_regs u_regs (
       .clk                   (clk),
@@ -471,7 +443,7 @@ module smn_npu_top #(
       .flog_job              (flog_job),
       .flog_attempt          (flog_attempt),
       .flog_secondary        (flog_secondary),
-      .fault_dropped_inc     (spad_ev_dropped),
+      .fault_dropped_inc     (ev_dropped),
       .irq_done              (irq_done),
       .irq_fault             (irq_fault)
   );
@@ -547,7 +519,7 @@ module smn_npu_top #(
       .ev_unit          (ev_unit),
       .ev_addr          (ev_addr),
       .ev_ready         (ev_ready),
-      .ev_dropped       (spad_ev_dropped),
+      .ev_dropped       (ev_dropped),
       .cfg_retry_limit  (cfg_retry_limit),
       .cfg_watchdog     (cfg_watchdog),
       .sw_abort         (sw_abort),
@@ -557,7 +529,7 @@ module smn_npu_top #(
       .job_end          (job_end),
       .job_restart      (job_restart),
       .cmdq_idle        (cmdq_idle),
-      .cmdproc_idle     (cmdproc_idle),
+      .cmdproc_idle     (cmdproc_idle && softmax_idle && layernorm_idle),
       .dma_idle         (dma_idle),
       .array_idle       (array_idle),
       .accum_idle       (accum_idle),
@@ -591,9 +563,11 @@ module smn_npu_top #(
   );
 
   smn_cmdproc #(
-      .NUM_PE    (NUM_PE),
-      .PE_MULTS  (PE_MULTS),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .NUM_PE       (NUM_PE),
+      .PE_MULTS     (PE_MULTS),
+      .SPAD_DEPTH   (SPAD_DEPTH),
+      .HAS_SOFTMAX  (1),
+      .HAS_LAYERNORM(1)
   ) u_cmdproc (
       .clk             (clk),
       .rst_n           (engine_rst_n),
@@ -894,6 +868,62 @@ module smn_npu_top #(
       .idle           (spad_idle)
   );
 
+  smn_softmax u_softmax (
+      .clk           (clk),
+      .rst_n         (engine_rst_n),
+      .abort         (engine_abort),
+      .idle          (softmax_idle),
+      .sx_valid      (sx_valid),
+      .sx_ready      (sx_ready),
+      .sx_src_addr   (sx_src_addr),
+      .sx_dst_addr   (sx_dst_addr),
+      .sx_src_pitch  (sx_src_pitch),
+      .sx_dst_pitch  (sx_dst_pitch),
+      .sx_rows       (sx_rows),
+      .sx_keys       (sx_keys),
+      .sx_done       (sx_done),
+      .job_mask      (job_mask),
+      .smx_req_valid (smx_req_valid),
+      .smx_req_ready (smx_req_ready),
+      .smx_req_write (smx_req_write),
+      .smx_req_addr  (smx_req_addr),
+      .smx_req_wdata (smx_req_wdata),
+      .smx_req_wstrb (smx_req_wstrb),
+      .smx_rsp_valid (smx_rsp_valid),
+      .smx_rsp_data  (smx_rsp_data),
+      .smx_rsp_poison(smx_rsp_poison),
+      .smx_wack      (smx_wack)
+  );
+
+  smn_layernorm u_layernorm (
+      .clk           (clk),
+      .rst_n         (engine_rst_n),
+      .abort         (engine_abort),
+      .idle          (layernorm_idle),
+      .ln_valid      (ln_valid),
+      .ln_ready      (ln_ready),
+      .ln_src_addr   (ln_src_addr),
+      .ln_dst_addr   (ln_dst_addr),
+      .ln_src_pitch  (ln_src_pitch),
+      .ln_dst_pitch  (ln_dst_pitch),
+      .ln_rows       (ln_rows),
+      .ln_hidden     (ln_hidden),
+      .ln_gamma      (ln_gamma),
+      .ln_beta       (ln_beta),
+      .ln_shift      (ln_shift),
+      .ln_done       (ln_done),
+      .lnm_req_valid (lnm_req_valid),
+      .lnm_req_ready (lnm_req_ready),
+      .lnm_req_write (lnm_req_write),
+      .lnm_req_addr  (lnm_req_addr),
+      .lnm_req_wdata (lnm_req_wdata),
+      .lnm_req_wstrb (lnm_req_wstrb),
+      .lnm_rsp_valid (lnm_rsp_valid),
+      .lnm_rsp_data  (lnm_rsp_data),
+      .lnm_rsp_poison(lnm_rsp_poison),
+      .lnm_wack      (lnm_wack)
+  );
+
   smn_array #(
       .NUM_PE  (NUM_PE),
       .PE_MULTS(PE_MULTS)
@@ -969,9 +999,11 @@ module smn_npu_top #(
       .release_valid(ps_release),
       .release_bank (ps_release_bank),
       .ev_valid     (ev_valid[EV_ACCUM]),
+      .ev_ready     (ev_ready[EV_ACCUM]),
       .ev_code      (ev_code[EV_ACCUM*`SMN_CODE_W+:`SMN_CODE_W]),
       .ev_unit      (ev_unit[EV_ACCUM*`SMN_UNIT_W+:`SMN_UNIT_W]),
-      .ev_addr      (ev_addr[EV_ACCUM*AW+:AW])
+      .ev_addr      (ev_addr[EV_ACCUM*AW+:AW]),
+      .ev_dropped   (accum_ev_dropped)
   );
 
   smn_requant #(
