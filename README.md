@@ -78,9 +78,9 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,378) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 93.1% (49,152 of 52,790) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,891 (62,128 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.6% of GEMM cycles (49,152 of 49,362) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 92.7% (49,152 of 53,042) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 51,827 (60,332 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
 | attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
