@@ -905,6 +905,92 @@ void test_drain_events(Env& env) {
   check_windows(env, kRecoveryBound);
 }
 
+// The same with the drain started by a double-bit error in a GEMM's X,
+// while the last two one-beat rows of an independent LOAD are held.
+void test_drain_events_ecc(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  // the held rows wait for the whole GEMM start, longer than the default time-out
+  env.write(kRegAxiTimeout, 20000);
+  unsigned unit = gemm_unit(env.build);
+  std::map<unsigned, JobScript> scripts;
+  uint32_t tag = 0x28100;
+  for (unsigned round = 0; round < 3 && env.running(); ++round) {
+    unsigned seq = 16 + env.random().below(32);
+    GemmCase c = make_gemm(env, seq, 2 * unit, unit);
+    std::vector<Instr> program;
+    PlacedGemm placed = place_gemm(env.build, env.both, layout.inputs, layout.weights, layout.outputs, c, kSpadActBase, program);
+    unsigned rows = 8 + env.random().below(16);
+    std::vector<uint8_t> data(rows * 64);
+    for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+    uint64_t source = layout.inputs.take(data.size());
+    env.poke(source, data.data(), data.size());
+    uint32_t spad = 0x80000 + 0x1000 * round;
+    uint64_t target = layout.outputs.take(rows * 32);
+    program.insert(program.begin() + 1, instr_load(source, spad, 32, rows, 64, 32));
+    program.push_back(instr_store(target, spad, 32, rows, 32, 32));
+    program.push_back(instr_end());
+    Job job = queue_program(env, layout, tag++, seq, program);
+
+    uint64_t late = source + 64 * (rows - 2);
+    uint64_t x = instr_memory(program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    env.mem.error_rules.push_back({false, late, late + 96, 1, -1, 2, 2});
+    env.mem.hold_rules.push_back({false, late, late + 96, 1, 2});
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    size_t held = env.mem.held_addresses.size();
+    size_t windows = env.fault_windows.size();
+    size_t errors = env.mem.errors.size();
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    if (!run_until(env, [&] {
+          return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes &&
+                 env.mem.held_addresses.size() >= held + 2;
+        }, 100000, "X loaded and two rows held")) {
+      return;
+    }
+    env.idle(100);
+    uint32_t word = placed.fields.x_addr + env.random().below(seq) * placed.fields.x_pitch + 8 * env.random().below(c.k / 8);
+    rams.flip_double(word);
+    env.mem.hold_rules.clear();
+    env.mem.release_held(false, placed.weight_addr, placed.weight_addr + placed.weight_bytes);
+    if (!run_until(env, [&] { return env.fault_windows.size() > windows; }, 20000, "double-bit error posted")) return;
+    if (!run_until(env, [&] { return env.mem.outstanding() == 2; }, 20000, "the drain down to the two held rows")) return;
+    env.idle(env.random().below(30));
+    MemSettings normal = env.mem.settings;
+    env.mem.settings.r_gap = 0;
+    env.mem.release_held();
+    run_until(env, [&] { return env.mem.outstanding() == 0; }, 2000, "held rows answered");
+    env.mem.settings = normal;
+    env.wait_idle(200000);
+
+    if (!env.report().check(env.mem.errors.size() == errors + 2, "%zu error responses given, expected 2",
+                            env.mem.errors.size() - errors)) {
+      return;
+    }
+    uint64_t gap = env.mem.errors[errors + 1].cycle - env.mem.errors[errors].cycle;
+    std::printf("round %u: double-bit error at 0x%05x, the two SLVERR beats %" PRIu64 " cycle(s) apart\n", round, word, gap);
+    env.report().check_eq(gap, 1, "cycles between the two SLVERR beats of the drain");
+    expect_entries(env, faults,
+                   {{kEvEccDouble, kUnitArray, word, false, 1, job.tag},
+                    {kEvRdSlverr, kUnitDma, env.mem.errors[errors].address, true, 1, job.tag},
+                    {kEvRdSlverr, kUnitDma, env.mem.errors[errors + 1].address, true, 1, job.tag}},
+                   "SLVERR events at the end of a drain started by a double-bit error");
+    scripts[job.slot].injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word});
+  }
+  gemm_job(env, layout, tag++, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model([&](unsigned slot) { return scripts.count(slot) ? scripts[slot] : JobScript(); });
+  for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
+  for (size_t i = 1; i + 1 < env.results.size(); ++i) env.report().check_eq(env.results[i].retries, 1, "retries");
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
 // SLVERR on a descriptor and on a mask: the retry reads the same slot again
 // and never reruns the previous job's program.
 void test_fetch_retry(Env& env) {
@@ -1651,6 +1737,7 @@ const CaseEntry kLateBoundary("late_boundary", test_late_boundary);
 const CaseEntry kFetchAbort("fetch_abort", test_fetch_abort);
 const CaseEntry kFetchWatchdog("fetch_watchdog", test_fetch_watchdog);
 const CaseEntry kDrainEvents("drain_events", test_drain_events);
+const CaseEntry kDrainEventsEcc("drain_events_ecc", test_drain_events_ecc);
 const CaseEntry kFetchRetry("fetch_retry", test_fetch_retry);
 const CaseEntry kFetchFail("fetch_fail", test_fetch_fail);
 const CaseEntry kEccSingleRandom("ecc_single_random", test_ecc_single_random);

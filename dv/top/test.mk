@@ -28,7 +28,7 @@ TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset
 FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recovery late_end late_boundary \
 	fetch_abort fetch_watchdog drain_events fetch_retry fetch_fail ecc_single_random load_overlap \
 	fault_accounting error_rewrite late_qk_end late_qk_boundary subword_rewrite subword_heads \
-	late_softmax_end late_softmax_boundary
+	late_softmax_end late_softmax_boundary drain_events_ecc
 TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 

@@ -146,9 +146,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   straddles a boundary between two groups meets this in the requantizer's
   64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
   windows. Nothing rejects such a placement and no test makes one.
-- `top_rst_n_midjob` fails. With a register access being answered,
-  `s_axil_bvalid` and `s_axil_rvalid` are still high in the cycle `rst_n`
-  falls, where every ready and valid output must be low.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`.
