@@ -640,6 +640,7 @@ void test_recovery(Env& env) {
   std::printf("recovery, worst of %u placements: log delay from the cause, then port quiet from the log entry (bound %" PRIu64 ")\n",
               placements, kRecoveryBound);
   for (unsigned kind = 0; kind < 4; ++kind) {
+    if (!(kinds & (1u << kind))) continue;
     std::printf("  %-12s logged within %4" PRIu64 " cycles, quiet within %4" PRIu64 " cycles\n", names[kind], worst_log[kind],
                 worst_quiet[kind]);
   }
