@@ -12,19 +12,20 @@ SystemVerilog, for ASAP7 at 400 MHz.
         |                                                      |
    +----+-----+    +-----------+    +-------------+    +-------+-------+
    | smn_regs |----| smn_cmdq  |----| smn_cmdproc |----|    smn_dma    |
-   +----------+    +-----------+    | tile loops, |    | 32 rd, 32 wr, |
-                                    | scoreboard  |    | CRC-32        |
-   +------------+                   +--+-------+--+    +-------+-------+
-   | smn_errmgr |  events, abort,      |       |               |
-   | fault log  |  write gate, retry   |tiles  |contexts       |
-   +------------+               +------+---+ +-+-----------+   |
-                                | smn_array| | smn_requant |   |
-                                | 32 x 32  | +------+------+   |
-                                +----+-----+        |          |
-                                     | rows  +------+----+     |
-                                     +------>| smn_accum |     |
-                                             +-----------+     |
-   +-------------------------------------------------------------+--+
+   +----------+    +-----------+    | step window,|    | 32 rd, 32 wr, |
+                                    | tile loops  |    | CRC-32        |
+   +------------+                   +-+----+----+-+    +-------+-------+
+   | smn_errmgr |  events, abort,     |    |    | row steps    |
+   | fault log  |  write gate,  tiles |    |    +-----------+  |
+   | rewrite    |  retry   +----------+-+  |contexts        |  |
+   +------------+          | smn_array  |  |  +-------------+--+---+
+                           | 32 x 32    | +-+--+-------+ | smn_softmax  |
+                           +-----+------+ |smn_requant | | smn_layernorm|
+                                 | rows   +-----+------+ +------+-------+
+                                 +-->+-----------+  |           |
+                                     | smn_accum +--+           |
+                                     +-----------+  |           |
+   +------------------------------------------------+-----------+--+
    |  smn_spad: 8 groups x 8 banks x 2,048 x (64 + 8) SECDED,       |
    |  16 KiB parameter store with scrubber                          |
    +----------------------------------------------------------------+
@@ -47,8 +48,19 @@ SystemVerilog, for ASAP7 at 400 MHz.
   write-response tracking, response time-outs and orphan handling.
 - Descriptor ring with doorbell, completion records, coalesced done
   interrupt, fault interrupt and a 16-entry fault log.
-- Error manager that classifies every fault, closes the write gate, drains
-  the engine and retries from the last layer boundary.
+- QK^T and attention times V per head, with heads addressed by a 4-byte
+  column offset and slices narrower than a word written by read-modify-write.
+- Softmax unit with a masked row maximum, the 256-entry exponential table, a
+  17-bit sum and a pipelined reciprocal, a 64-key row every 4 cycles.
+- Layer-norm unit with the three-stage pipeline, an exact variance term, a
+  pipelined inverse square root and int8 gamma and beta, 32 elements a cycle.
+- Command processor with an eight-step window and three step queues, so an
+  independent step starts behind a waiting one, weight prefetch ahead of
+  dispatch, row counts for chunked layers and queued DMA transfers.
+- Error manager that classifies every fault, takes events that their units
+  hold until taken, closes the write gate, drains the engine, rewrites the
+  words of reported double-bit errors and retries from the last layer
+  boundary.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst). The
 architecture, the internal unit contracts, the programming model and the
@@ -66,7 +78,7 @@ make lint test elab && make mutants
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build with the checkers; waivers with reasons are in `rtl/lint/verilator.vlt` |
-| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator |
+| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
@@ -94,8 +106,8 @@ builds are listed in `rtl/build_*.f`.
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns, before softmax and layer norm were placed | +26 ps by the layout estimate, -270 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the default build, before softmax and layer norm were placed | 492,501 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (30 drawn across eight units, 15 in control logic) | 28 killed, 2 survivors waived with reasons | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
 Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
@@ -103,52 +115,47 @@ been run yet.
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built.
+Each line is a failing test, a missed target, a weakness found or a feature
+not yet built.
 
-- Some QK and AV steps that run across a group boundary of the default
-  build, which is legal there, stop the simulation on a checker.
-  `top_attn_group_cross` with `+step=4` (QK with K from 0x9FF40, pitch 128,
-  1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
-  with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
-  `a_row_exists` on port 0. `top_attn_nofit` fails the first way in its QK
-  with K near the last row of group 3 (`+step=2`). The cause is the window
-  read below. Q, S, V and O across the boundary match the model, and so do
-  SOFTMAX and LAYERNORM across it.
-- The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
-  from the 8-byte boundary below each row's address, so it reads up to 60
-  bytes past the head. When a head ends near the end of the last built row
-  of a group, the window wraps into a row that does not exist, which an
-  assertion of the scratchpad reports, and a double-bit error in the extra
-  bytes raises a fault that the step does not depend on. The command
-  processor passes such steps, since the specification allows them.
-- Attention of the target layer takes 6,347 cycles against about 4,400 in
-  the budget, although the whole layer meets its target. The last bank of
-  each GEMM drains in about 150 cycles instead of the planned 85, which a
-  GEMM that depends on the one before it waits for.
-- Two mutants survive and are waived in `dv/mutants/waived.txt`. No test yet
-  puts parity faults on the accumulate read and the drain read in one cycle,
-  and no test checks that a step independent of a LOAD overlaps it.
-- Coverage, formal proofs, layout, equivalence checking and the gate-level
-  test are not in place yet, so a release is not possible.
-- Only the command queue holds its events until the error manager takes
-  them. The command processor, DMA, scratchpad and accumulator still raise
-  one-cycle events, so two of them raising events every cycle for more than
-  about five cycles would fill the manager's queue, and an event it refused
-  then would be lost. The top-level checker flags a refused event that its
-  unit does not hold, and no case that does it is known.
-- The scratchpad has no `idle` output, no dropped-event count and no error
-  rewrite port yet. The error manager's inputs for them are tied at the top,
-  so a drain does not wait for the scratchpad's own pipeline and the words of
-  a double-bit error are not rewritten before the retry.
-- A scratchpad request window that crosses a group boundary wraps to row 0
-  of the same group instead of row 0 of the next group, so its bytes past
-  the boundary are read or written in the wrong place. A tensor row that
-  straddles a boundary between two groups meets this in the requantizer's
-  64-byte writes, the layer-norm unit's 64-byte requests and shifted 32-byte
-  windows. Nothing rejects such a placement and no test makes one.
+- `top_attn_group_cross` and `top_attn_nofit` fail. The array reads a
+  head's rows in QK and AV as 32-byte or 64-byte windows from the 8-byte
+  boundary below each row's address, so it reads up to 60 bytes past the
+  head. When a head ends near the end of the last row of a group, the window
+  runs past that row (K from 0x9FF40 with pitch 128, or P from 0x5FF00 with
+  pitch 32), which the scratchpad checker's `a_row_exists` reports, and a
+  double-bit error in the extra bytes raises a fault that the step does not
+  depend on.
+- A scratchpad request window that crosses a group boundary takes its
+  wrapped lanes from the next row of the same group, not from row 0 of the
+  next group. A tensor row that straddles a group boundary can meet this in
+  the requantizer's 64-byte writes, the layer-norm unit's 64-byte requests
+  and shifted 32-byte windows. Nothing rejects such a placement.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
-  nor counted in `FAULT_DROPPED`.
-- Synthesis slack comes from the tool's layout estimate only. With ideal
-  unbuffered nets the requantizer lanes miss by up to 270 ps, and hold is not
-  timed before layout.
+  nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
+  request, while the test counts one fault for each word, and the
+  specification must say which is meant.
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
+  6,350 cycles against about 4,400 in the plan's budget. The whole layer
+  meets its target. The last bank of each GEMM still drains in about 150
+  cycles instead of the planned 85.
+- Spills are specified and run in `top_rows_chunked` and
+  `top_d256_rows_chunked`, but the largest legal layer (sequence 512, hidden
+  1,024, 16 heads, feed-forward 4,096) by a chunked program has not been run
+  on the model against NumPy or on the design, and no test puts a fault in
+  mid-spill.
+- One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
+- An event of one job that its unit still holds when the job retires is
+  taken during the next job and charged to it. The write acknowledgements
+  keep every event of a step ahead of the step's completion, so no case that
+  does it is known. The retirement of every accepted job is checked at each
+  retirement, not at the end of a simulation.
+- Synthesis of the full default build with the softmax and layer-norm units
+  placed has not been run. The last full run, before the units were placed,
+  gave +96 ps by the layout estimate and -230 ps with ideal unbuffered nets,
+  all in the DMA's time-out trackers and write buffers, which have changed
+  since. The layer-norm unit alone misses by 113 ps with ideal unbuffered
+  nets, in its lane products. Hold is not timed before layout.
+- Coverage, formal proofs, layout, equivalence checking and the gate-level
+  test are not in place yet, so a release is not possible.
