@@ -78,9 +78,9 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 97.7% of GEMM cycles (49,152 of 50,286) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 92.8% (49,152 of 52,942) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 61,217 (66,207 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 94.8% of GEMM cycles (49,152 of 51,872) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 90.2% (49,152 of 54,515) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 63,991 (68,976 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -100,13 +100,22 @@ Each line is a failing test, a missed target or a feature not yet built.
   instructions are rejected with `NOT_BUILT`, although the array computes
   both 8x8 modes and the model holds all four steps.
 - The target layer cannot be run, because attention and layer norm are not
-  built. Its six GEMMs with their loads and stores take 61,217 cycles, which
-  leaves 2,783 of the 64,000 for attention (about 4,400 by the budget) and
+  built. Its six GEMMs with their loads and stores take 63,991 cycles, which
+  leaves 9 of the 64,000 for attention (about 4,400 by the budget) and
   the layer norms (about 1,100), so the layer target is expected to be missed
   as the design stands. In-order dispatch holds the next load and weight
   prefetch behind a waiting STORE (about 1,000 cycles at each GEMM boundary),
   the DMA takes one load command at a time, and the last bank of each GEMM
-  drains in about 150 cycles instead of the planned 85.
+  drains in about 150 cycles instead of the planned 85. Since passes wait
+  for their write acknowledgements and the scratchpad decides its grants a
+  cycle ahead, the six GEMMs take 1,586 more GEMM cycles (array busy 97.7%
+  before, 94.8% now) and 2,774 more job cycles. How much of it each change
+  adds, and where the cycles are lost, has not been measured.
+- With ideal unbuffered nets, synthesis of the scratchpad alone shows the
+  path from a request address through the reservation of the next cycle's
+  banks (`u_grant.resv_valid_reg`) missing by up to 591 ps under the 750 ps
+  input budget. The ready outputs themselves miss by at most 61 ps there.
+  The layout estimate meets with 15 ps to spare.
 - `top_gemm_random_seed2` fails. Its generator draws a GEMM whose weight
   sub-stage (four blocks of 42,624 bytes) does not fit a 128 KiB weight half,
   which design and model both reject with `NO_FIT`, while the test expects the
