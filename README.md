@@ -157,5 +157,14 @@ not yet built.
   all in the DMA's time-out trackers and write buffers, which have changed
   since. The layer-norm unit alone misses by 113 ps with ideal unbuffered
   nets, in its lane products. Hold is not timed before layout.
+- With ideal unbuffered nets, synthesis of the scratchpad alone shows the
+  path from a request address through the reservation of the next cycle's
+  banks (`u_grant.resv_valid_reg`) missing by up to 591 ps under the 750 ps
+  input budget. The ready outputs themselves miss by at most 61 ps there.
+  The layout estimate meets with 15 ps to spare.
+- Since passes wait for their write acknowledgements and the scratchpad
+  decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
+  of array time before the step window was merged. How much each change
+  costs, and where the cycles go, has not been measured.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
