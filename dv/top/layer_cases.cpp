@@ -6,6 +6,7 @@
 
 #include "smn_cases.h"
 #include "smn_dump.h"
+#include "smn_fault_env.h"
 
 using namespace smn;
 
@@ -179,6 +180,138 @@ void layer_boundary(Env& env) {
   run_layers(env, jobs, 4000000);
 }
 
+// memory a step reads: the rows of a LOAD or LOAD_PARAM, the weight blocks of a GEMM
+std::pair<uint64_t, uint64_t> read_range(const Build& build, const Instr& instr) {
+  uint8_t opcode = instr.word[0] & 0xff;
+  uint64_t address = instr.word[1] | (static_cast<uint64_t>(instr.word[2] & 0xff) << 32);
+  uint64_t row_bytes = instr.word[4] & 0xffff;
+  if (opcode == kOpLoad) return {address, address + ((instr.word[4] >> 16) - 1) * static_cast<uint64_t>(instr.word[5]) + row_bytes};
+  if (opcode == kOpLoadParam) return {address, address + row_bytes};
+  if (opcode == kOpGemm) {
+    unsigned k = instr.word[6] & 0xffff;
+    unsigned n = instr.word[6] >> 16;
+    return {address, address + (n / build.num_pe) * (32ull + weight_payload_bytes(build, k))};
+  }
+  return {0, 0};
+}
+
+// Two layers behind a BOUNDARY with an SLVERR on the second layer's input
+// LOAD: the retry starts at the checkpoint and never runs the first layer
+// again.
+void layer_boundary_retry(Env& env) {
+  start(env);
+  Images images;
+  LayerShape shape;
+  shape.seq = 24 + env.random().below(40);
+  shape.hidden = 64 * (2 + env.random().below(3));
+  std::vector<unsigned> counts = head_counts(shape.hidden);
+  shape.heads = counts[env.random().below(static_cast<uint32_t>(counts.size()))];
+  shape.ffn = 32 * (8 + env.random().below(9));
+  std::printf("L %u, hidden %u, %u heads, feed-forward %u\n", shape.seq, shape.hidden, shape.heads, shape.ffn);
+  std::vector<LayerParams> params = {random_layer(env.random(), env.build, shape),
+                                     random_layer(env.random(), env.build, shape)};
+  LayerOptions options;
+  options.in_place_layernorm = true;
+  LayerJob layer = layer_job(env, images, 0x32100, params, options, random_valid(env.random(), shape.seq));
+  const std::vector<Instr>& program = layer.job.program;
+  if (!env.report().check(layer.fits, "the layers do not fit the build")) return;
+
+  // the checkpoint and the second layer's input LOAD
+  int boundary = -1, load = -1;
+  for (size_t i = 0; i < program.size(); ++i) {
+    uint8_t opcode = program[i].word[0] & 0xff;
+    if (opcode == kOpBoundary && boundary < 0) boundary = static_cast<int>(i);
+    if (opcode == kOpLoad && boundary >= 0 && load < 0) load = static_cast<int>(i);
+  }
+  if (!env.report().check(boundary > 0 && load > boundary, "BOUNDARY at %d, second layer's LOAD at %d", boundary, load)) return;
+  std::pair<uint64_t, uint64_t> input = read_range(env.build, program[load]);
+  env.report().check(input.first == layer.outputs[0], "the second layer loads the first layer's output");
+
+  // one beat of the input gets the error, once
+  uint64_t beats = (input.second - input.first) / kBeatBytes;
+  uint64_t target = input.first + kBeatBytes * env.random().below(static_cast<uint32_t>(beats));
+  env.mem.error_rules.push_back({false, target, target + kBeatBytes, -1, -1, 2, 1});
+  std::printf("BOUNDARY at instruction %d of %zu, SLVERR on the LOAD at %d, beat 0x%" PRIx64 "\n", boundary,
+              program.size(), load, target);
+
+  // what the first layer reads and writes
+  std::vector<std::pair<uint64_t, uint64_t>> first_reads;
+  for (int i = 0; i < boundary; ++i) {
+    std::pair<uint64_t, uint64_t> range = read_range(env.build, program[i]);
+    if (range.second > range.first) first_reads.push_back(range);
+  }
+  uint64_t output_bytes = static_cast<uint64_t>(shape.seq) * shape.hidden;
+
+  env.mem.log_beats(true);
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  env.wait_idle(4000000);
+  if (!env.report().check(env.mem.errors.size() == 1, "one error response given, not %zu", env.mem.errors.size())) return;
+  const ErrorEvent error = env.mem.errors[0];
+  std::printf("error response at cycle %" PRIu64 " on the burst at 0x%" PRIx64 "\n", error.cycle, error.address);
+
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == layer.job.slot) script.injections.push_back({0, load, kEvRdSlverr, kUnitDma, error.address});
+    return script;
+  });
+
+  // status and retries from the model and the record
+  if (!env.report().check(env.results.size() == 1, "%zu jobs retired in the model", env.results.size())) return;
+  const JobResult& result = env.results[0];
+  env.report().check_eq(result.status, kStatusOk, "model status of the job");
+  env.report().check_eq(result.retries, 1, "model retries of the job");
+  uint32_t record = env.mem.memory.read32(env.slot_address(layer.job.slot) + 0x20);
+  env.report().check_eq(record & 0xff, result.status, "status in the completion record");
+  env.report().check_eq((record >> 8) & 0xff, result.retries, "retries in the completion record");
+  env.report().check_eq((record >> 16) & 0xff, result.first.code, "first fault code in the completion record");
+  env.report().check_eq((record >> 24) & 0xf, result.first.unit, "first fault unit in the completion record");
+  uint64_t record_address = env.mem.memory.read32(env.slot_address(layer.job.slot) + 0x30) |
+                            (static_cast<uint64_t>(env.mem.memory.read32(env.slot_address(layer.job.slot) + 0x34) & 0xff) << 32);
+  env.report().check(record_address == result.first.address, "first fault address 0x%" PRIx64 " in the record, expected 0x%" PRIx64,
+                     record_address, result.first.address);
+
+  // the fault log entry
+  if (env.report().check(env.model.faults().size() == 1, "%zu faults in the model", env.model.faults().size())) {
+    const Fault& want = env.model.faults()[0];
+    env.report().check(want.code == kEvRdSlverr && want.unit == kUnitDma && want.address == error.address,
+                       "model fault code 0x%02x unit %u address 0x%" PRIx64, want.code, want.unit, want.address);
+    fault::expect_entries(env, faults, {{want.code, want.unit, want.address, false, want.attempt, want.job_tag}},
+                          "SLVERR on the second layer's input");
+  }
+
+  // nothing of the first layer after the error response
+  unsigned reread = 0, before = 0;
+  for (const auto& range : first_reads) {
+    for (uint64_t cycle : env.mem.beat_cycles(range.first, range.second)) {
+      if (cycle <= error.cycle) ++before;
+      if (cycle > error.cycle && reread++ < 4) {
+        std::printf("  read beat of 0x%" PRIx64 "..0x%" PRIx64 " at cycle %" PRIu64 "\n", range.first, range.second, cycle);
+      }
+    }
+  }
+  std::printf("%u read beats of the first layer before the fault, %u after\n", before, reread);
+  env.report().check(before > 0, "no read beats of the first layer logged before the fault");
+  env.report().check(reread == 0, "%u read beats of the first layer's inputs and weights after the fault", reread);
+  unsigned rewritten = 0;
+  for (const WriteAddress& write : env.writes) {
+    if (write.cycle > error.cycle && write.address < layer.outputs[0] + output_bytes &&
+        write.address + 8 * kBeatBytes > layer.outputs[0]) {
+      ++rewritten;
+    }
+  }
+  env.report().check(rewritten == 0, "%u writes to the first layer's output after the fault", rewritten);
+
+  // the retry reads the second layer's input again
+  std::vector<uint64_t> input_beats = env.mem.beat_cycles(input.first, input.second);
+  size_t again = std::count_if(input_beats.begin(), input_beats.end(), [&](uint64_t cycle) { return cycle > error.cycle; });
+  env.report().check(again >= beats, "%zu beats of the second layer's input after the fault, %" PRIu64 " in it", again, beats);
+
+  finish(env);
+  check_layer_outputs(env, layer);
+  fault::check_windows(env, 2000);
+}
+
 // A layer split into chunks of rows, the feed-forward half after a STORE
 // and LOAD spill, against the same layer computed whole.
 void rows_chunked(Env& env) {
@@ -350,6 +483,7 @@ void layernorm_accuracy(Env& env) {
 CaseEntry layer_target_entry("layer_target", layer_target);
 CaseEntry layer_random_entry("layer_random", layer_random);
 CaseEntry layer_boundary_entry("layer_boundary", layer_boundary);
+CaseEntry layer_boundary_retry_entry("layer_boundary_retry", layer_boundary_retry);
 CaseEntry rows_chunked_entry("rows_chunked", rows_chunked);
 CaseEntry layernorm_random_entry("layernorm_random", layernorm_random);
 CaseEntry layernorm_accuracy_entry("layernorm_accuracy", layernorm_accuracy);

@@ -82,7 +82,7 @@ $(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_ARGS += +case=$(case)
 # attention, layer norm and whole layers, named by build: top_ is the
 # default build, top_d256_ the smallest and the others their file lists
 ATTN_CASES := qk_av_random attn_group_cross copy_range attn_random attn_heads36 attn_heads4 attn_odd_length softmax_edges softmax_accuracy av_unsigned \
-	attn_cycles attn_nofit layernorm_random layernorm_accuracy layer_target layer_random layer_boundary rows_chunked
+	attn_cycles attn_nofit layernorm_random layernorm_accuracy layer_target layer_random layer_boundary layer_boundary_retry rows_chunked
 D256_ATTN_CASES := qk_av_random copy_range attn_random attn_nofit attn_heads36 attn_heads4 layernorm_random layer_random rows_chunked
 NONLINEAR_CHECK := python3 $(CURDIR)/dv/scripts/check_nonlinear.py
 
