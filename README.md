@@ -90,14 +90,14 @@ builds are listed in `rtl/build_*.f`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.6% of GEMM cycles (49,152 of 49,362) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 92.7% (49,152 of 53,042) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 51,827 (60,332 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 62,371 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 7,005 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
-| array busy in the projection and feed-forward GEMMs of the whole target layer | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -137,7 +137,7 @@ not yet built.
   request, while the test counts one fault for each word, and the
   specification must say which is meant.
 - Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
-  6,350 cycles against about 4,400 in the plan's budget. The whole layer
+  7,000 cycles against about 4,400 in the plan's budget. The whole layer
   meets its target. The last bank of each GEMM still drains in about 150
   cycles instead of the planned 85.
 - Spills are specified and run in `top_rows_chunked` and
