@@ -89,8 +89,14 @@ NONLINEAR_CHECK := python3 $(CURDIR)/dv/scripts/check_nonlinear.py
 TESTS += $(addprefix top_,$(ATTN_CASES)) $(addprefix top_d256_,$(D256_ATTN_CASES))
 $(foreach case,$(ATTN_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case)))
 $(foreach case,$(D256_ATTN_CASES),$(eval top_d256_$(case)_MODEL := top_d256)$(eval top_d256_$(case)_ARGS := +case=$(case)))
+# a seed whose first job's scores span two groups
+TESTS += top_attn_random_seed4
+top_attn_random_seed4_MODEL := top_default
+top_attn_random_seed4_SEED := 4
+top_attn_random_seed4_ARGS := +case=attn_random
+
 # long random runs
-$(foreach test,top_attn_random top_d256_attn_random top_layer_random top_d256_layer_random,$(eval $(test)_ARGS += +max_cycles=12000000))
+$(foreach test,top_attn_random top_attn_random_seed4 top_d256_attn_random top_layer_random top_d256_layer_random,$(eval $(test)_ARGS += +max_cycles=12000000))
 top_softmax_accuracy_POST := $(NONLINEAR_CHECK) --only softmax softmax_rows.txt
 top_layernorm_accuracy_POST := $(NONLINEAR_CHECK) --only layernorm layernorm_rows.txt
 

@@ -81,11 +81,11 @@ builds are listed in `rtl/build_*.f`.
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,378) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 93.1% (49,152 of 52,790) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,891 (62,128 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 60,099 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 6,347 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory | 62,371 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 7,005 cycles (a job of the 12 steps, 7,646, less an empty job, 641) | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
-| array busy in the projection and feed-forward GEMMs of the whole target layer | 98.5% of GEMM cycles (49,152 of 49,905) | at least 85% | `make test`, test `top_layer_target` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
@@ -111,9 +111,13 @@ Each line is a failing test, a missed target or a feature not yet built.
   1 row of Q) fails `a_row_exists` of the scratchpad checker on port 1, and
   with `+step=5` (AV with P from 0x5FF00, pitch 32, 24 rows) fails
   `a_row_exists` on port 0. `top_attn_nofit` fails the first way in its QK
-  with K near the last row of group 3 (`+step=2`). The cause is the window
-  read below. Q, S, V and O across the boundary match the model, and so do
-  SOFTMAX and LAYERNORM across it.
+  with K near the last row of group 3 (`+step=2`). `top_attn_random_seed4`
+  meets the second way in an ordinary program: its first job (L 512, hidden
+  64, one head) keeps its 256 KiB of scores in groups 6 and 7, and the run
+  stops on `a_row_exists` on port 0 during that job. Scores of more than
+  128 KiB (L of 363 and more) always span two groups. The cause is the window read below. Q,
+  S, V and O across the boundary match the model, and so do SOFTMAX and
+  LAYERNORM across it.
 - The array reads a head's rows in QK and AV as 32-byte or 64-byte windows
   from the 8-byte boundary below each row's address, so it reads up to 60
   bytes past the head. When a head ends near the end of the last built row
@@ -121,7 +125,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   assertion of the scratchpad reports, and a double-bit error in the extra
   bytes raises a fault that the step does not depend on. The command
   processor passes such steps, since the specification allows them.
-- Attention of the target layer takes 6,347 cycles against about 4,400 in
+- Attention of the target layer takes 7,005 cycles against about 4,400 in
   the budget, although the whole layer meets its target. The last bank of
   each GEMM drains in about 150 cycles instead of the planned 85, which a
   GEMM that depends on the one before it waits for.
