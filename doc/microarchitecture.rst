@@ -292,6 +292,12 @@ A step that waits on an entry starts in the cycle after that entry releases
 or completes, and consecutive steps of one port are offered in consecutive
 cycles, so the DMA's command queues receive back-to-back LOADs and STOREs.
 
+A LOAD or LOAD_PARAM also waits until the first sub-stage of every older
+GEMM has passed its checks. The DMA issues load bursts ahead of weight
+bursts, so loads that ran far ahead would otherwise delay the weights of the
+GEMM that runs next. The job's input, which comes ahead of the first GEMM,
+never waits for weights.
+
 BOUNDARY and END take an entry as well. A fence records every entry in the
 window and every later step records the fence, so a fence passes once every
 earlier step has completed, write responses included, and no later step
@@ -308,8 +314,9 @@ Weight prefetch
 
 The weight prefetch runs ahead of the window. Decode hands the weight record
 of every GEMM (address, tag, blocks, blocks per sub-stage) to the prefetch
-as the GEMM leaves decode, and the prefetch queues up to eight records, one
-for each step that the window and decode can hold. It walks the records in
+as the GEMM leaves decode. The prefetch queues up to eight records besides
+the one it walks, so it never holds decode back before the window is full.
+It walks the records in
 program order and issues one sub-stage at a time on the ``wt`` port into the
 two weight halves in turn. It is held back only by a half that is not empty
 yet, never by a step that waits in the window, because a job never writes
