@@ -438,7 +438,8 @@ void attn_nofit(Env& env) {
 }
 
 // Every operand of QK, AV, SOFTMAX and LAYERNORM in turn runs from the last
-// rows of one group into the next, which the default build allows.
+// rows of one group into the next, which the default build allows, and
+// rows of LAYERNORM, Q and O straddle the boundary.
 void attn_group_cross(Env& env) {
   start(env);
   Images images;
@@ -469,6 +470,10 @@ void attn_group_cross(Env& env) {
       {instr_softmax(s, across(7, s_pitch), s_pitch, s_pitch)},
       {instr_layernorm({across(4, h), across(4, h), 0x200, 0x200 + h, h, h, 33, 0})},
       {instr_layernorm({q, across(7, h), 0x200, 0x200 + h, h, h, 33, 0})},
+      // a row that straddles the boundary
+      {instr_layernorm({(4 << 17) - 64, (4 << 17) - 64, 0x200, 0x200 + h, h, h, 33, 0})},
+      {instr_qk({(3 << 17) - 32, s, k + dh, dh, h, s_pitch, params.qk_factor, params.qk_shift, 0})},
+      {instr_av({s, (7 << 17) - 32, v + dh, dh, s_pitch, h, params.av_factor, params.av_shift, 0})},
   };
   uint64_t only = plusarg_u64(env.context(), "step", 0);
   if (only) cases = {cases.at(only - 1)};

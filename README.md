@@ -135,6 +135,10 @@ not yet built.
   next group. A tensor row that straddles a group boundary can meet this in
   the requantizer's 64-byte writes, the layer-norm unit's 64-byte requests
   and shifted 32-byte windows. Nothing rejects such a placement.
+  `top_attn_group_cross` with `+step=13` (QK with Q from 0x5FFE0, pitch
+  128, so that Q's first row straddles groups 2 and 3) stops on
+  `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
+  row (`+step=14`) across the boundary match the model.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
