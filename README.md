@@ -86,6 +86,12 @@ make lint test elab && make mutants
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
 
+Each build of a test model is compiled once for all the tests that use it,
+and a mutant rebuilds only the model of its own test. The last timing of
+`.ci/run` on a clean clone was taken on a machine shared with other work, so
+it is an upper bound: lint, test and elab took 31 minutes on six cores. Its
+mutants were not timed, and a run limited to two cores was not completed.
+
 ## Measured results
 
 | figure | result | target | measured by |
