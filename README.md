@@ -87,10 +87,11 @@ The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
 
 Each build of a test model is compiled once for all the tests that use it,
-and a mutant rebuilds only the model of its own test. The last timing of
-`.ci/run` on a clean clone was taken on a machine shared with other work, so
-it is an upper bound: lint, test and elab took 31 minutes on six cores. Its
-mutants were not timed, and a run limited to two cores was not completed.
+and a mutant rebuilds only the model of its own test. From an empty build
+folder, `make -j8 lint elab test` took 11 minutes 45 seconds on eight cores
+and 57 CPU minutes, so two cores need at least about half an hour for the
+same targets. The mutants were not timed, and no run limited to two cores
+was completed.
 
 ## Measured results
 
