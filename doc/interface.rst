@@ -333,7 +333,11 @@ Within groups, bits [19:17] select the group, bits [16:6] the row, bits
 2,048 has rows 0 to ``SPAD_DEPTH - 1`` of each group only. Every word holds
 64 data bits and 8 check bits of a Hsiao SECDED code. A single-bit error is
 corrected on every read. A double-bit error is a fault, and data read with
-one never leaves the block.
+one never leaves the block. Each word read with a double-bit error is one
+``ECC_DOUBLE`` fault, so a request that meets several such words reports
+each of them, in address order. GEMM, QK and AV read only the words that
+hold bytes of their operand rows and head slices, so a double-bit error in
+a word outside them raises no fault.
 
 The parameter store holds the tables and the layer-norm scale and shift.
 

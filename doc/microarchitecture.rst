@@ -58,10 +58,20 @@ port          requester    width   access
 The request address is a scratchpad byte address whose bits [2:0] are zero. A
 32-byte request covers four consecutive lanes starting at the lane in address
 bits [5:3], and a 64-byte request covers eight. Lanes past lane 7 wrap to
-lane 0 of the next row of the same group. Byte ``i`` of the data bus is the
-byte at the request address plus ``i``. A request is granted on all its lanes
-in one cycle, and ``*_req_ready`` may depend on ``*_req_valid`` in the same
-cycle.
+lane 0 of the next row in address order, which for the last row of a group
+is row 0 of the next group. Byte ``i`` of the data bus is the byte at the
+request address plus ``i``. A request is granted on all its lanes in one
+cycle, and ``*_req_ready`` may depend on ``*_req_valid`` in the same cycle.
+No enabled lane of a request lies past the last row of group 7 or of the
+parameter store.
+
+The array's two read ports carry a lane enable (``str_req_lanes``, four bits,
+and ``tld_req_lanes``, eight bits, bit ``i`` for the lane that holds bytes
+``8i`` to ``8i+7`` of the data bus). A lane that is not enabled is not part
+of the request. It is neither granted, read nor checked, it never wraps, and
+its bytes return zero. The stream and the tile loader enable only the lanes
+that hold bytes of the rows and head slices of their step, so a double-bit
+error in a word that the step does not use raises no fault.
 
 Read data returns exactly four cycles after the handshake
 (``SMN_SPAD_RD_LAT``), so ``*_rsp_valid`` is the handshake delayed by four
@@ -103,7 +113,9 @@ served in every cycle.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the
-scrubber, and presents their events oldest first. A port gets a reservation
+scrubber, and presents their events oldest first. An entry holds one request
+with the mask of its lanes that found a double-bit error, and is presented as
+one event for each of those words, lowest address first. A port gets a reservation
 only while its queue has room for an event of every request of that port
 still in the bank pipeline and of two more, and the scrubber issues a check
 only with room in its queue. An event is therefore never dropped, and a port
