@@ -54,8 +54,9 @@ SystemVerilog, for ASAP7 at 400 MHz.
   17-bit sum and a pipelined reciprocal, a 64-key row every 4 cycles.
 - Layer-norm unit with the three-stage pipeline, an exact variance term, a
   pipelined inverse square root and int8 gamma and beta, 32 elements a cycle.
-- Command processor with an eight-step window and three step queues, so an
-  independent step starts behind a waiting one, weight prefetch ahead of
+- Command processor with an eight-step window and five start ports (loads,
+  stores, array steps, softmax and layer norm), so an independent step
+  starts behind a waiting one, weight prefetch ahead of
   dispatch, row counts for chunked layers and queued DMA transfers.
 - Error manager that classifies every fault, takes events that their units
   hold until taken, closes the write gate, drains the engine, rewrites the
