@@ -108,7 +108,11 @@ bool Model::check_descriptor(JobContext& job, Fault& fault) {
     fault = {kEvBadDesc, kUnitCmdq, job.slot_address, 0, d.tag};
     return false;
   }
+  return true;
+}
 
+bool Model::check_mask(JobContext& job, Fault& fault) {
+  const Descriptor& d = job.desc;
   job.valid.assign(d.seq, false);
   bool any = false;
   for (unsigned t = 0; t < d.seq; ++t) {
@@ -590,8 +594,10 @@ Model::Outcome Model::run_attempt(JobContext& job, unsigned attempt, const JobSc
   };
 
   if (!job.started) {
-    if (injected(-1, outcome.fault)) return outcome;
+    if (injected(kDescriptorFetch, outcome.fault)) return outcome;
     if (!check_descriptor(job, outcome.fault)) return outcome;
+    if (injected(kMaskFetch, outcome.fault)) return outcome;
+    if (!check_mask(job, outcome.fault)) return outcome;
     job.started = true;
   }
 
@@ -627,13 +633,16 @@ JobResult Model::run_job(const JobScript& script) {
   JobContext job;
   result.slot = head_;
   job.slot_address = ring_base_ + static_cast<uint64_t>(head_) * kSlotBytes;
-  job.desc.tag = memory.read32(job.slot_address);
+  // the tag stays zero until a descriptor arrives without an error
+  job.desc.tag = 0;
 
   uint8_t status = 0;
   for (unsigned attempt = 0;; ++attempt) {
     if (static_cast<int>(attempt) == script.engine_reset_attempt ||
         static_cast<int>(attempt) == script.abort_attempt) {
       status = static_cast<int>(attempt) == script.abort_attempt ? kStatusAborted : kStatusEngineReset;
+      // an abort during the fetch still receives the descriptor beats in flight
+      if (!job.started) job.desc.tag = memory.read32(job.slot_address);
       result.saturations_exact = false;
       sat_total_exact_ = false;
       break;

@@ -21,9 +21,13 @@ struct Fault {
 
 // a fault caused from outside: an error response, a flipped scratchpad word,
 // a withheld response
+// instr values of a fault raised before the program starts
+constexpr int kDescriptorFetch = -2;
+constexpr int kMaskFetch = -1;
+
 struct Injection {
   unsigned attempt = 0;
-  int instr = 0;  // -1 hits the descriptor and mask fetch
+  int instr = 0;  // an instruction index, kDescriptorFetch or kMaskFetch
   uint8_t code = 0;
   uint8_t unit = 0;
   uint64_t address = 0;
@@ -140,6 +144,7 @@ class Model {
 
   Outcome run_attempt(JobContext& job, unsigned attempt, const JobScript& script);
   bool check_descriptor(JobContext& job, Fault& fault);
+  bool check_mask(JobContext& job, Fault& fault);
   bool check_instr(const JobContext& job, const Instr& instr, uint64_t address, Fault& fault) const;
   bool execute(JobContext& job, unsigned index, const Instr& instr, uint64_t address, Fault& fault);
   bool run_gemm(JobContext& job, unsigned index, const Instr& instr, Fault& fault);

@@ -802,7 +802,7 @@ void fetch_abort(Env& env, bool watchdog) {
       for (uint64_t beat : fetched) again += beat > restart;
       std::printf("%s: the retry read the held range again in %zu beats\n", what, again);
       expect_entries(env, faults, {{kEvWatchdog, kUnitErrmgr, 0, false, 1, mask ? job.tag : 0}}, what);
-      scripts[job.slot].injections.push_back({0, -1, kEvWatchdog, kUnitErrmgr, 0});
+      scripts[job.slot].injections.push_back({0, mask ? kMaskFetch : kDescriptorFetch, kEvWatchdog, kUnitErrmgr, 0});
     } else {
       env.report().check(started.empty(), "%s: %zu beats read for the steps of the aborted job", what, started.size());
       env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a software abort");
@@ -813,7 +813,7 @@ void fetch_abort(Env& env, bool watchdog) {
     env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the phase");
     env.run_model([&](unsigned s) { return scripts.count(s) ? scripts[s] : JobScript(); });
     env.report().check_eq(env.results.back().status, watchdog ? kStatusOk : kStatusAborted, what);
-    check_counters(env);
+    env.check_registers();
   };
 
   run_phase(false);
@@ -824,9 +824,7 @@ void fetch_abort(Env& env, bool watchdog) {
   env.wait_idle(100000);
   env.run_model();
   env.report().check_eq(env.results.back().status, kStatusOk, "job after the aborted fetches");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  finish_checks(env);
 }
 
 void test_fetch_abort(Env& env) { fetch_abort(env, false); }
@@ -1029,16 +1027,14 @@ void test_fetch_retry(Env& env) {
   env.report().check(env.mem.beat_cycles(slot, slot + 32).size() >= 2, "the failed descriptor was not read again");
   env.run_model([&](unsigned s) {
     JobScript script;
-    if (s == desc_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
-    if (s == mask_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[1].address});
+    if (s == desc_error.slot) script.injections.push_back({0, kDescriptorFetch, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+    if (s == mask_error.slot) script.injections.push_back({0, kMaskFetch, kEvRdSlverr, kUnitDma, env.mem.errors[1].address});
     return script;
   });
   for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
   env.report().check_eq(env.results.at(1).retries, 1, "retries after the descriptor error");
   env.report().check_eq(env.results.at(2).retries, 1, "retries after the mask error");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  finish_checks(env);
   check_windows(env, kRecoveryBound);
   (void)last;
 }
@@ -1076,21 +1072,21 @@ void test_fetch_fail(Env& env) {
   // a descriptor that never arrived without an error gives the tag zero
   uint64_t record = slot + kRecordOffset;
   env.report().check_eq(env.mem.memory.read32(record + 4), 0, "record tag of the job whose descriptor never arrived");
-  env.model.dont_care.fill(record + 4, 1, 4);
 
   env.run_model([&](unsigned s) {
     JobScript script;
     for (unsigned attempt = 0; attempt < 3; ++attempt) {
-      if (s == desc_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
-      if (s == mask_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[3].address});
+      if (s == desc_error.slot) {
+        script.injections.push_back({attempt, kDescriptorFetch, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+      }
+      if (s == mask_error.slot) script.injections.push_back({attempt, kMaskFetch, kEvRdSlverr, kUnitDma, env.mem.errors[3].address});
     }
     return script;
   });
   const uint8_t expected[] = {kStatusOk, kStatusFailed, kStatusFailed, kStatusOk};
   for (size_t i = 0; i < env.results.size() && i < 4; ++i) env.report().check_eq(env.results[i].status, expected[i], "job status");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  env.report().check_eq(env.results.at(1).tag, 0, "model tag of the job whose descriptor never arrived");
+  finish_checks(env);
   check_windows(env, kRecoveryBound);
 }
 
