@@ -2,6 +2,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <set>
 
@@ -1195,12 +1196,13 @@ void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
   acked = count;
 }
 
-// Double-bit errors in every word of one K chunk of an X row, which the
-// array reads at once, while the scrubber meets double-bit errors planted in
-// the free part of the parameter store. Each X word is logged exactly once,
-// since only the accumulator may count a fault in FAULT_DROPPED, each
-// parameter word is logged by the scrubber, and software that acknowledges
-// the log as it reads it loses nothing.
+// Double-bit errors in two words, then in every word, of one K chunk of an X
+// row, which the array reads in one request, while the scrubber meets
+// double-bit errors planted in the free part of the parameter store. Each X
+// word is logged exactly once and in address order, since only the
+// accumulator may count a fault in FAULT_DROPPED, each parameter word is
+// logged by the scrubber, and software that acknowledges the log as it reads
+// it loses nothing.
 void test_fault_accounting(Env& env) {
   bring_up(env);
   Layout layout;
@@ -1233,6 +1235,7 @@ void test_fault_accounting(Env& env) {
     std::set<uint32_t> x_words;
     uint32_t row = placed.fields.x_addr + env.random().below(seq) * placed.fields.x_pitch;
     for (unsigned byte = 0; byte < env.build.pe_mults; byte += 8) x_words.insert(row + byte);
+    while (round == 0 && x_words.size() > 2) x_words.erase(std::next(x_words.begin(), env.random().below(static_cast<uint32_t>(x_words.size()))));
     std::set<uint32_t> param_words;
     while (param_words.size() < 4) param_words.insert(kParamFree + 8 * env.random().below((kParamBytes - kParamFree) / 8));
     for (uint32_t word : x_words) rams.flip_double(word);
@@ -1264,6 +1267,7 @@ void test_fault_accounting(Env& env) {
     take_log(env, acked, seen);
 
     std::map<uint32_t, unsigned> x_logged;
+    std::vector<uint32_t> x_order;
     const FaultEntry* first = nullptr;
     for (size_t i = first_seen; i < seen.size(); ++i) {
       const FaultEntry& entry = seen[i];
@@ -1274,6 +1278,7 @@ void test_fault_accounting(Env& env) {
       if (!env.report().check(x_word || param_word, "round %u: entry none of the planted errors", round)) print_entry(entry);
       if (x_word) {
         ++x_logged[static_cast<uint32_t>(entry.address)];
+        x_order.push_back(static_cast<uint32_t>(entry.address));
         env.report().check(entry.unit == kUnitArray && entry.attempt == 1 && entry.job == job.tag,
                            "round %u: X error at 0x%" PRIx64 " logged by unit %u, attempt %u, job 0x%x", round, entry.address,
                            entry.unit, entry.attempt, entry.job);
@@ -1291,6 +1296,8 @@ void test_fault_accounting(Env& env) {
     std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,
                 x_words.size(), x_logged.size(), x_dropped, param_words.size());
     env.report().check_eq(x_logged.size(), x_words.size(), "X words logged");
+    env.report().check(std::is_sorted(x_order.begin(), x_order.end()), "round %u: the X words of one request are not logged in address order",
+                       round);
     env.report().check_eq(x_dropped, 0, "double-bit errors counted in FAULT_DROPPED, which only the accumulator may do");
     for (uint32_t offset : param_words) env.report().check(scrubbed(offset), "round %u: parameter word 0x%x never logged", round, offset);
     if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;

@@ -1,0 +1,479 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <set>
+#include <vector>
+
+#include "smn_cases.h"
+#include "smn_fault_env.h"
+
+namespace smn {
+namespace {
+
+using namespace fault;
+
+constexpr uint32_t kRegFaultDropped = 0x0a0;
+constexpr uint64_t kRecoveryBound = 2000;
+
+uint64_t instr_rows_bytes(const Instr& instr) { return static_cast<uint64_t>(instr.word[4] >> 16) * (instr.word[4] & 0xffff); }
+
+// random rows in memory, packed, and their LOAD
+Instr load_random(Env& env, Layout& layout, uint32_t spad, unsigned rows, unsigned row_bytes, unsigned pitch) {
+  std::vector<uint8_t> data(static_cast<size_t>(rows) * row_bytes);
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t source = layout.inputs.take(data.size());
+  env.poke(source, data.data(), data.size());
+  return instr_load(source, spad, row_bytes, rows, row_bytes, pitch);
+}
+
+Job queue_sized(Env& env, Layout& layout, uint32_t tag, unsigned seq, unsigned hidden, unsigned heads,
+                const std::vector<Instr>& program) {
+  Job job = queue_program(env, layout, tag, seq, program);
+  Descriptor desc;
+  desc.tag = tag;
+  desc.prog = job.prog;
+  desc.prog_len = static_cast<unsigned>(program.size());
+  desc.mask = job.mask;
+  desc.seq = seq;
+  desc.hidden = hidden;
+  desc.heads = heads;
+  auto words = desc.words();
+  for (unsigned i = 0; i < 8; ++i) env.poke32(env.slot_address(job.slot) + 4 * i, words[i]);
+  return job;
+}
+
+bool loaded(Env& env, const Instr& load) {
+  uint64_t low = instr_memory(load);
+  return env.mem.beat_cycles(low, low + instr_rows_bytes(load)).size() >= instr_rows_bytes(load) / kBeatBytes;
+}
+
+// ARRAY_BUSY has risen and then stood still for a while, so the step on the
+// array has taken its last row
+bool wait_array_done(Env& env, uint32_t before, uint64_t still, uint64_t limit) {
+  uint64_t start = env.now();
+  uint32_t last = env.read(kRegArrayBusy);
+  uint64_t since = env.now();
+  while (env.running() && env.now() - start < limit) {
+    env.idle(32);
+    uint32_t busy = env.read(kRegArrayBusy);
+    if (busy != last) {
+      last = busy;
+      since = env.now();
+    } else if (busy != before && env.now() - since >= still) {
+      return true;
+    }
+  }
+  return env.report().check(false, "the array step did not end within %" PRIu64 " cycles", limit);
+}
+
+// a fault of one planted word: primary and first, and any later entry a
+// secondary report of the same word
+bool expect_word(Env& env, uint32_t faults, uint8_t unit, uint32_t word, uint32_t tag, const char* what) {
+  std::vector<FaultEntry> got = entries_since(env, faults);
+  if (!env.report().check(!got.empty(), "%s: nothing logged", what)) return false;
+  bool ok = match_entry(env, got[0], {kEvEccDouble, unit, word, false, 1, tag}, what);
+  for (size_t i = 1; i < got.size(); ++i) {
+    ok = env.report().check(got[i].code == kEvEccDouble && got[i].address == word && got[i].secondary && got[i].attempt == 1,
+                            "%s: entry %zu is not a secondary report of the same word", what, i) && ok;
+  }
+  if (!ok || got.size() > 1) {
+    for (const FaultEntry& entry : got) print_entry(entry);
+  }
+  return ok;
+}
+
+// spills
+
+// A chunked layer whose spill gets an error response, on one STORE's write
+// response or on a read beat of one LOAD that brings a spill back. The job is
+// retried from instruction 0, matches the model and the direct computation,
+// and leaves no transaction outstanding for the job after it.
+void spill_fault(Env& env, bool write) {
+  start(env);
+  Images images;
+  LayerShape shape;
+  shape.seq = 24 + env.random().below(17);
+  shape.hidden = 128;
+  std::vector<unsigned> counts = head_counts(shape.hidden);
+  shape.heads = counts[env.random().below(static_cast<uint32_t>(counts.size()))];
+  shape.ffn = 256;
+  LayerOptions options;
+  options.spill = true;
+  options.chunk = 8 + env.random().below(shape.seq / 2 - 7);
+  if (shape.seq % options.chunk == 0) ++options.chunk;
+  options.in_place_softmax = env.random().chance(50);
+  LayerParams params = random_layer(env.random(), env.build, shape);
+  LayerJob layer = layer_job(env, images, 0x34000, {params}, options, random_valid(env.random(), shape.seq));
+  if (!env.report().check(layer.fits, "the chunks do not fit the build")) return;
+
+  const std::vector<Instr>& program = layer.job.program;
+  uint64_t out_low = layer.outputs[0];
+  uint64_t out_high = out_low + static_cast<uint64_t>(shape.seq) * shape.hidden;
+  std::vector<int> stores;
+  std::vector<int> loads;
+  uint64_t spill_low = ~0ull;
+  uint64_t spill_high = 0;
+  for (size_t i = 0; i < program.size(); ++i) {
+    uint64_t address = instr_memory(program[i]);
+    if ((program[i].word[0] & 0xff) == kOpStore && (address < out_low || address >= out_high)) {
+      stores.push_back(static_cast<int>(i));
+      spill_low = std::min(spill_low, address);
+      spill_high = std::max(spill_high, address + instr_rows_bytes(program[i]));
+    }
+  }
+  for (size_t i = 0; i < program.size(); ++i) {
+    uint64_t address = instr_memory(program[i]);
+    if ((program[i].word[0] & 0xff) == kOpLoad && address >= spill_low && address < spill_high) loads.push_back(static_cast<int>(i));
+  }
+  if (!env.report().check(stores.size() >= 2 && stores.size() == loads.size(), "%zu spill STOREs and %zu spill LOADs", stores.size(),
+                          loads.size())) {
+    return;
+  }
+  unsigned chunk = env.random().below(static_cast<uint32_t>(stores.size()));
+  int target = write ? stores[chunk] : loads[chunk];
+  uint64_t low = instr_memory(program[target]);
+  uint64_t high = low + instr_rows_bytes(program[target]);
+  if (write) {
+    env.mem.error_rules.push_back({true, low, high, 3, -1, 2, 1});
+  } else {
+    env.mem.error_rules.push_back({false, low, high, 1, env.random().chance(50) ? 0 : -1, 2, 1});
+  }
+  std::printf("L %u, %u heads, chunks of %u rows; %s on the spill %s of chunk %u (instruction %d of %zu, 0x%" PRIx64 ")\n",
+              shape.seq, shape.heads, options.chunk, write ? "SLVERR write response" : "SLVERR read beat", write ? "STORE" : "LOAD",
+              chunk, target, program.size(), low);
+
+  env.mem.log_beats(true);
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  env.wait_idle(8000000);
+  env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the layer job");
+  if (!env.report().check(env.mem.errors.size() == 1, "%zu error responses given, expected 1", env.mem.errors.size())) return;
+  const ErrorEvent error = env.mem.errors[0];
+  uint8_t code = write ? kEvWrSlverr : kEvRdSlverr;
+  expect_entries(env, faults, {{code, kUnitDma, error.address, false, 1, layer.job.tag}}, "error response on a spill");
+  if (!write) {
+    std::vector<uint64_t> spill_writes;
+    for (const WriteAddress& address : env.writes) {
+      if (address.address >= spill_low && address.address < spill_high && address.cycle > error.cycle) spill_writes.push_back(address.cycle);
+    }
+    env.report().check(!spill_writes.empty(), "the retry wrote no spill again");
+  }
+
+  Layout layout{images.progs, images.inputs, images.weights, images.outputs};
+  unsigned unit = gemm_unit(env.build);
+  gemm_job(env, layout, 0x34001, {make_gemm(env, 24, 2 * unit, unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == layer.job.slot) script.injections.push_back({0, target, code, kUnitDma, error.address});
+    return script;
+  });
+  if (env.report().check(env.results.size() == 2, "%zu jobs retired in the model", env.results.size())) {
+    env.report().check_eq(env.results[0].status, kStatusOk, "status of the layer job");
+    env.report().check_eq(env.results[0].retries, 1, "retries of the layer job");
+    env.report().check_eq(env.results[1].status, kStatusOk, "status of the job after it");
+  }
+  finish(env);
+  check_layer_outputs(env, layer);
+  check_windows(env, kRecoveryBound);
+}
+
+void test_spill_write_error(Env& env) { spill_fault(env, true); }
+
+void test_spill_read_error(Env& env) { spill_fault(env, false); }
+
+// plain reads of attention operands
+
+enum class Reader { kSoftmax, kQk, kAv };
+
+// One double-bit error a job: in a score row after QK wrote it and before
+// SOFTMAX reads it, in a K row before QK, or in a V row before AV. The
+// reading unit logs the word, the drain rewrites it and the retry from
+// instruction 0 matches the model.
+void test_ecc_attention_reads(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  // the held LOAD waits for a whole QK
+  env.write(kRegAxiTimeout, 50000);
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+  const unsigned dh = 64, pitch = 64;
+  const char* names[] = {"score row read by SOFTMAX", "K row read by QK", "V row read by AV"};
+
+  for (Reader reader : {Reader::kSoftmax, Reader::kQk, Reader::kAv}) {
+    if (!env.running()) break;
+    unsigned kind = static_cast<unsigned>(reader);
+    unsigned seq = 16 + env.random().below(25);
+    uint32_t offset = 0x4000 * kind;
+    uint32_t q = 0x40000 + offset, k = 0x60000 + offset, v = 0x80000 + offset;
+    uint32_t s = 0xa0000 + offset, p = 0xc0000 + offset, o = 0xe0000 + offset;
+    Instr load_k = load_random(env, layout, k, seq, dh, pitch);
+    Instr load_v = load_random(env, layout, v, seq, dh, pitch);
+    Instr load_q = load_random(env, layout, q, seq, dh, pitch);
+    Instr load_p = load_random(env, layout, p, seq, pitch, pitch);
+    int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
+    std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), load_k, load_v, load_q};
+    program.push_back(instr_qk(QkFields{q, s, k, dh, pitch, pitch, env.random().chance(30) ? -factor : factor, 20, 0}));
+    if (reader == Reader::kSoftmax) program.push_back(load_p);
+    program.push_back(instr_softmax(s, p, pitch, pitch));
+    program.push_back(instr_av(AvFields{p, o, v, dh, pitch, pitch, factor, 22, 0}));
+    uint64_t p_out = layout.outputs.take(static_cast<uint64_t>(seq) * pitch);
+    uint64_t o_out = layout.outputs.take(static_cast<uint64_t>(seq) * pitch);
+    program.push_back(instr_store(p_out, p, pitch, seq, pitch, pitch));
+    program.push_back(instr_store(o_out, o, pitch, seq, pitch, pitch));
+    program.push_back(instr_end());
+    Job job = queue_program(env, layout, 0x35000 + kind, seq, program);
+
+    // Q, or the LOAD that SOFTMAX waits for, is held while the error is planted
+    const Instr& held = reader == Reader::kSoftmax ? load_p : load_q;
+    uint64_t held_low = instr_memory(held);
+    env.mem.hold_rules.push_back({false, held_low, held_low + instr_rows_bytes(held), 1, -1});
+    uint32_t busy = env.read(kRegArrayBusy);
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    uint32_t word = 0;
+    uint8_t unit = kUnitArray;
+    uint8_t opcode = kOpQk;
+    unsigned row = env.random().below(seq);
+    if (reader == Reader::kSoftmax) {
+      run_until(env, [&] { return loaded(env, load_q) && loaded(env, load_k); }, 400000, "Q and K loaded");
+      wait_array_done(env, busy, 400, 400000);
+      env.idle(200);
+      word = s + row * pitch + 8 * env.random().below(seq / 8);
+      unit = kUnitSoftmax;
+      opcode = kOpSoftmax;
+    } else {
+      run_until(env, [&] { return loaded(env, load_k) && loaded(env, load_v); }, 400000, "K and V loaded");
+      env.idle(100);
+      word = (reader == Reader::kQk ? k : v) + row * pitch + 8 * env.random().below(dh / 8);
+      opcode = reader == Reader::kQk ? kOpQk : kOpAv;
+    }
+    env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT before the error is planted");
+    rams.flip_double(word);
+    std::printf("L %u: double-bit error planted at 0x%05x, a %s\n", seq, word, names[kind]);
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+    env.wait_idle(400000);
+
+    bool found = expect_word(env, faults, unit, word, job.tag, names[kind]);
+    size_t first = env.results.size();
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (found && slot == job.slot) script.injections.push_back({0, index_of(job, opcode), kEvEccDouble, unit, word});
+      return script;
+    });
+    if (env.results.size() == first + 1) {
+      env.report().check_eq(env.results[first].status, kStatusOk, names[kind]);
+      env.report().check_eq(env.results[first].retries, 1, names[kind]);
+    }
+  }
+
+  unsigned unit = gemm_unit(env.build);
+  gemm_job(env, layout, 0x35010, {make_gemm(env, 24, 2 * unit, unit)});
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model();
+  env.report().check_eq(env.results.back().status, kStatusOk, "job after the attention faults");
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+// several bad words in one request
+
+// Two, four and eight double-bit errors in one 64-byte block of a row that
+// SOFTMAX or LAYERNORM reads, and twelve in two blocks of one row. Each word
+// is one ECC_DOUBLE fault, in address order, the first one primary. Up to
+// eight words are rewritten and the job is retried. With more than eight the
+// rewrite is incomplete and the job retires FAILED although RETRY_LIMIT
+// allows a retry. The twelve sit at the start of a long row, whose reads are
+// issued before the first fault can stop the unit.
+void test_fault_accounting_rows(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  env.write(kRegAxiTimeout, 50000);
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+  const unsigned hidden = 128;
+  std::vector<uint8_t> norms(2 * hidden);
+  for (auto& byte : norms) byte = static_cast<uint8_t>(env.random().next());
+  uint64_t norm_mem = layout.inputs.take(norms.size());
+  env.poke(norm_mem, norms.data(), norms.size());
+  uint32_t dropped = env.read(kRegFaultDropped);
+  uint32_t tag = 0x36000;
+  unsigned round = 0;
+
+  for (bool softmax : {true, false}) {
+    for (unsigned count : {2u, 4u, 8u, 12u}) {
+      if (!env.running()) return;
+      uint32_t base = 0x40000 + 0x20000 * (round % 3) + 0x4000 * (round / 3);
+      uint32_t src = base, dst = base + 0x2000;
+      unsigned seq = softmax ? 128 : 16 + env.random().below(17);
+      unsigned rows = softmax ? 16 + env.random().below(17) : seq;
+      unsigned row_bytes = softmax ? 128 : hidden;
+      Instr load_src = load_random(env, layout, src, rows, row_bytes, row_bytes);
+      Instr load_dst = load_random(env, layout, dst, rows, row_bytes, row_bytes);
+      std::vector<Instr> program;
+      if (softmax) {
+        program = {instr_load_param(exp_mem, kParamExp, 256), load_src, load_dst,
+                   instr_softmax(src, dst, row_bytes, row_bytes, rows)};
+      } else {
+        LayernormFields fields{src, dst, kParamFree, kParamFree + hidden, hidden, hidden, 32 + env.random().below(3), 0};
+        program = {instr_load_param(norm_mem, kParamFree, 2 * hidden), load_src, load_dst, instr_layernorm(fields)};
+      }
+      uint64_t out = layout.outputs.take(static_cast<uint64_t>(rows) * row_bytes);
+      program.push_back(instr_store(out, dst, row_bytes, rows, row_bytes, row_bytes));
+      program.push_back(instr_end());
+      Job job = queue_sized(env, layout, tag++, seq, softmax ? 64 : hidden, 1, program);
+
+      // up to eight words of one aligned 64-byte block of a row, then the next block
+      unsigned row = env.random().below(rows);
+      uint32_t block = src + row * row_bytes + (count > 8 ? 0 : 64 * env.random().below(2));
+      std::vector<uint32_t> candidates;
+      for (unsigned i = 0; i < 8; ++i) candidates.push_back(block + 8 * i);
+      std::set<uint32_t> words;
+      while (words.size() < std::min(count, 8u)) words.insert(candidates[env.random().below(8)]);
+      for (unsigned i = 0; words.size() < count; ++i) words.insert(block + 64 + 8 * i);
+
+      uint64_t held_low = instr_memory(load_dst);
+      env.mem.hold_rules.push_back({false, held_low, held_low + instr_rows_bytes(load_dst), 1, -1});
+      uint32_t faults = env.read(kRegFaultCount);
+      env.ring_doorbell();
+      run_until(env, [&] { return loaded(env, load_src); }, 400000, "source rows loaded");
+      env.idle(100);
+      for (uint32_t word : words) rams.flip_double(word);
+      env.mem.hold_rules.clear();
+      env.mem.release_held();
+      env.wait_idle(400000);
+
+      const char* reader = softmax ? "SOFTMAX" : "LAYERNORM";
+      uint8_t unit = softmax ? kUnitSoftmax : kUnitLayernorm;
+      std::printf("round %u: %u double-bit errors from 0x%05x in a row read by %s\n", round, count, *words.begin(), reader);
+      std::vector<Expected> wanted;
+      for (uint32_t word : words) wanted.push_back({kEvEccDouble, unit, word, !wanted.empty(), 1, job.tag});
+      std::string what = std::to_string(count) + " bad words read by " + reader;
+      expect_entries(env, faults, wanted, what.c_str());
+      env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
+
+      bool complete = words.size() <= 8;
+      if (!complete) env.model.set_retry_limit(0);
+      size_t first = env.results.size();
+      env.run_model([&](unsigned slot) {
+        JobScript script;
+        if (slot == job.slot) {
+          script.injections.push_back({0, index_of(job, softmax ? kOpSoftmax : kOpLayernorm), kEvEccDouble, unit, *words.begin()});
+        }
+        return script;
+      });
+      env.model.set_retry_limit(2);
+      if (env.results.size() == first + 1) {
+        env.report().check_eq(env.results[first].status, complete ? kStatusOk : kStatusFailed, what.c_str());
+        env.report().check_eq(env.results[first].retries, complete ? 1 : 0, what.c_str());
+      }
+      ++round;
+    }
+  }
+  finish_checks(env);
+}
+
+// words outside the operands
+
+// A head of 36 bytes that starts 4 bytes into a word, with the last key's
+// slice ending at the last word of a group. Double-bit errors sit in the
+// word just past the head in rows of Q, K and V, which holds the next head's
+// bytes, and in the head's words of the row after the last key, in the next
+// group. No step reads them, so the job retires OK with nothing logged.
+// With +group_end=0 the last key ends in the middle of a group instead.
+void test_unused_words(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  env.write(kRegAxiTimeout, 50000);
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+
+  const unsigned hidden = 576, heads = 16, dh = hidden / heads, pitch = hidden, s_pitch = 64;
+  // heads 7 and 15 end on a 32-byte boundary, which puts K's base on one
+  const unsigned head = env.random().chance(50) ? 7 : 15;
+  const unsigned seq = 16 + env.random().below(17);
+  const uint32_t keys_end = plusarg_u64(env.context(), "group_end", 1) ? 0x80000 : 0x70000;
+  uint32_t k = keys_end - (seq - 1) * pitch - dh * (head + 1);
+  uint32_t q = 0x40000, v = 0xa0000, s = 0xc0000, o = 0xe0000;
+  Instr load_k = load_random(env, layout, k, seq, pitch, pitch);
+  Instr load_v = load_random(env, layout, v, seq, pitch, pitch);
+  Instr load_q = load_random(env, layout, q, seq, pitch, pitch);
+  Instr load_s = load_random(env, layout, s, seq, s_pitch, s_pitch);
+  std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), load_k, load_v, load_q, load_s};
+  int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
+  program.push_back(instr_qk(QkFields{q + dh * head, s, k + dh * head, dh, pitch, s_pitch, factor, 20, 0}));
+  program.push_back(instr_softmax(s, s, s_pitch, s_pitch));
+  program.push_back(instr_av(AvFields{s, o + dh * head, v + dh * head, dh, s_pitch, pitch, factor, 22, 0}));
+  uint64_t p_out = layout.outputs.take(static_cast<uint64_t>(seq) * s_pitch);
+  uint64_t o_out = layout.outputs.take(static_cast<uint64_t>(seq) * pitch);
+  program.push_back(instr_store(p_out, s, s_pitch, seq, s_pitch, s_pitch));
+  program.push_back(instr_store(o_out, o, pitch, seq, pitch, pitch));
+  program.push_back(instr_end());
+  Job job = queue_sized(env, layout, 0x37000, seq, hidden, heads, program);
+
+  std::set<uint32_t> words;
+  auto past_head = [&](uint32_t base, unsigned row) { return base + row * pitch + dh * (head + 1); };
+  for (uint32_t base : {q, k, v}) {
+    words.insert(past_head(base, seq - 1));
+    for (unsigned i = 0; i < 2; ++i) words.insert(past_head(base, env.random().below(seq - 1)));
+  }
+  uint32_t after_keys = k + seq * pitch + dh * head;
+  words.insert(after_keys & ~7u);
+  words.insert((after_keys + dh - 1) & ~7u);
+  std::printf("L %u, head %u of 36 bytes, K from 0x%05x, last key's slice ends at 0x%05x\n", seq, head, k + dh * head,
+              k + (seq - 1) * pitch + dh * (head + 1));
+
+  env.mem.hold_rules.push_back({false, instr_memory(load_s), instr_memory(load_s) + instr_rows_bytes(load_s), 1, -1});
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  run_until(env, [&] { return loaded(env, load_k) && loaded(env, load_v) && loaded(env, load_q); }, 400000, "Q, K and V loaded");
+  env.idle(100);
+  for (uint32_t word : words) {
+    std::printf("  double-bit error at 0x%05x\n", word);
+    rams.flip_double(word);
+  }
+  env.mem.hold_rules.clear();
+  env.mem.release_held();
+  env.wait_idle(400000);
+
+  std::vector<FaultEntry> got = entries_since(env, faults);
+  for (const FaultEntry& entry : got) print_entry(entry);
+  env.report().check(got.empty(), "%zu faults logged for words that no step uses", got.size());
+  env.run_model();
+  if (env.report().check(!env.results.empty(), "no job retired in the model")) {
+    env.report().check_eq(env.results.back().status, kStatusOk, "job status");
+    env.report().check_eq(env.results.back().retries, 0, "retries");
+  }
+  uint32_t record = env.mem.memory.read32(env.slot_address(job.slot) + kRecordOffset);
+  env.report().check_eq(record, 0x80000000u | kStatusOk, "record word 0");
+  finish_checks(env);
+}
+
+}  // namespace
+
+const CaseEntry kSpillWriteError("spill_write_error", test_spill_write_error);
+const CaseEntry kSpillReadError("spill_read_error", test_spill_read_error);
+const CaseEntry kEccAttentionReads("ecc_attention_reads", test_ecc_attention_reads);
+const CaseEntry kFaultAccountingRows("fault_accounting_rows", test_fault_accounting_rows);
+const CaseEntry kUnusedWords("unused_words", test_unused_words);
+
+}  // namespace smn

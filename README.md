@@ -146,11 +146,22 @@ not yet built.
   128, so that Q's first row straddles groups 2 and 3) stops on
   `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
   row (`+step=14`) across the boundary match the model.
-- `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
-  request of the array, one is logged and the other three are neither logged
-  nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
-  request, while the test counts one fault for each word, and the
-  specification must say which is meant.
+- `top_fault_accounting` and `top_fault_accounting_rows` fail. The
+  specification makes each word read with a double-bit error one
+  `ECC_DOUBLE` fault, but the scratchpad reports one event for each request.
+  Of two, four or eight bad words in one request of the array, the softmax
+  unit or the layer-norm unit, one is logged, and the others are neither
+  logged nor counted in `FAULT_DROPPED`. Twelve bad words at the start of a
+  softmax row give three entries, one for each 32-byte request, so the
+  rewrite counts as complete and the job is retried where it must retire
+  `FAILED`.
+- `top_unused_words` and `top_unused_words_mid_group` fail. QK with a head
+  of 36 bytes that starts 4 bytes into a word reads the word just past the
+  head, which holds only the next head's bytes, and logs the double-bit
+  error planted there (K at 0x6d780 with seed 1), so the job is retried
+  although no operand was bad. With the last key's slice ending at the end
+  of group 3, the window also runs past the group's last row, and
+  `top_unused_words` stops on `a_row_exists` on port 1.
 - Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
   7,000 cycles against about 4,400 in the plan's budget. The whole layer
   meets its target. The last bank of each GEMM still drains in about 150
