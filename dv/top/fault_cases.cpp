@@ -2,6 +2,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <set>
 
@@ -802,7 +803,7 @@ void fetch_abort(Env& env, bool watchdog) {
       for (uint64_t beat : fetched) again += beat > restart;
       std::printf("%s: the retry read the held range again in %zu beats\n", what, again);
       expect_entries(env, faults, {{kEvWatchdog, kUnitErrmgr, 0, false, 1, mask ? job.tag : 0}}, what);
-      scripts[job.slot].injections.push_back({0, -1, kEvWatchdog, kUnitErrmgr, 0});
+      scripts[job.slot].injections.push_back({0, mask ? kMaskFetch : kDescriptorFetch, kEvWatchdog, kUnitErrmgr, 0});
     } else {
       env.report().check(started.empty(), "%s: %zu beats read for the steps of the aborted job", what, started.size());
       env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a software abort");
@@ -813,7 +814,7 @@ void fetch_abort(Env& env, bool watchdog) {
     env.report().check_eq(env.mem.outstanding(), 0, "AXI transactions outstanding after the phase");
     env.run_model([&](unsigned s) { return scripts.count(s) ? scripts[s] : JobScript(); });
     env.report().check_eq(env.results.back().status, watchdog ? kStatusOk : kStatusAborted, what);
-    check_counters(env);
+    env.check_registers();
   };
 
   run_phase(false);
@@ -824,9 +825,7 @@ void fetch_abort(Env& env, bool watchdog) {
   env.wait_idle(100000);
   env.run_model();
   env.report().check_eq(env.results.back().status, kStatusOk, "job after the aborted fetches");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  finish_checks(env);
 }
 
 void test_fetch_abort(Env& env) { fetch_abort(env, false); }
@@ -1029,16 +1028,14 @@ void test_fetch_retry(Env& env) {
   env.report().check(env.mem.beat_cycles(slot, slot + 32).size() >= 2, "the failed descriptor was not read again");
   env.run_model([&](unsigned s) {
     JobScript script;
-    if (s == desc_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
-    if (s == mask_error.slot) script.injections.push_back({0, -1, kEvRdSlverr, kUnitDma, env.mem.errors[1].address});
+    if (s == desc_error.slot) script.injections.push_back({0, kDescriptorFetch, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+    if (s == mask_error.slot) script.injections.push_back({0, kMaskFetch, kEvRdSlverr, kUnitDma, env.mem.errors[1].address});
     return script;
   });
   for (const auto& result : env.results) env.report().check_eq(result.status, kStatusOk, "job status");
   env.report().check_eq(env.results.at(1).retries, 1, "retries after the descriptor error");
   env.report().check_eq(env.results.at(2).retries, 1, "retries after the mask error");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  finish_checks(env);
   check_windows(env, kRecoveryBound);
   (void)last;
 }
@@ -1076,21 +1073,21 @@ void test_fetch_fail(Env& env) {
   // a descriptor that never arrived without an error gives the tag zero
   uint64_t record = slot + kRecordOffset;
   env.report().check_eq(env.mem.memory.read32(record + 4), 0, "record tag of the job whose descriptor never arrived");
-  env.model.dont_care.fill(record + 4, 1, 4);
 
   env.run_model([&](unsigned s) {
     JobScript script;
     for (unsigned attempt = 0; attempt < 3; ++attempt) {
-      if (s == desc_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
-      if (s == mask_error.slot) script.injections.push_back({attempt, -1, kEvRdSlverr, kUnitDma, env.mem.errors[3].address});
+      if (s == desc_error.slot) {
+        script.injections.push_back({attempt, kDescriptorFetch, kEvRdSlverr, kUnitDma, env.mem.errors[0].address});
+      }
+      if (s == mask_error.slot) script.injections.push_back({attempt, kMaskFetch, kEvRdSlverr, kUnitDma, env.mem.errors[3].address});
     }
     return script;
   });
   const uint8_t expected[] = {kStatusOk, kStatusFailed, kStatusFailed, kStatusOk};
   for (size_t i = 0; i < env.results.size() && i < 4; ++i) env.report().check_eq(env.results[i].status, expected[i], "job status");
-  env.compare_memory();
-  check_counters(env);
-  env.check_quiet();
+  env.report().check_eq(env.results.at(1).tag, 0, "model tag of the job whose descriptor never arrived");
+  finish_checks(env);
   check_windows(env, kRecoveryBound);
 }
 
@@ -1199,12 +1196,13 @@ void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
   acked = count;
 }
 
-// Double-bit errors in every word of one K chunk of an X row, which the
-// array reads at once, while the scrubber meets double-bit errors planted in
-// the free part of the parameter store. Each X word is logged exactly once,
-// since only the accumulator may count a fault in FAULT_DROPPED, each
-// parameter word is logged by the scrubber, and software that acknowledges
-// the log as it reads it loses nothing.
+// Double-bit errors in two words, then in every word, of one K chunk of an X
+// row, which the array reads in one request, while the scrubber meets
+// double-bit errors planted in the free part of the parameter store. Each X
+// word is logged exactly once and in address order, since only the
+// accumulator may count a fault in FAULT_DROPPED, each parameter word is
+// logged by the scrubber, and software that acknowledges the log as it reads
+// it loses nothing.
 void test_fault_accounting(Env& env) {
   bring_up(env);
   Layout layout;
@@ -1237,6 +1235,7 @@ void test_fault_accounting(Env& env) {
     std::set<uint32_t> x_words;
     uint32_t row = placed.fields.x_addr + env.random().below(seq) * placed.fields.x_pitch;
     for (unsigned byte = 0; byte < env.build.pe_mults; byte += 8) x_words.insert(row + byte);
+    while (round == 0 && x_words.size() > 2) x_words.erase(std::next(x_words.begin(), env.random().below(static_cast<uint32_t>(x_words.size()))));
     std::set<uint32_t> param_words;
     while (param_words.size() < 4) param_words.insert(kParamFree + 8 * env.random().below((kParamBytes - kParamFree) / 8));
     for (uint32_t word : x_words) rams.flip_double(word);
@@ -1268,6 +1267,7 @@ void test_fault_accounting(Env& env) {
     take_log(env, acked, seen);
 
     std::map<uint32_t, unsigned> x_logged;
+    std::vector<uint32_t> x_order;
     const FaultEntry* first = nullptr;
     for (size_t i = first_seen; i < seen.size(); ++i) {
       const FaultEntry& entry = seen[i];
@@ -1278,6 +1278,7 @@ void test_fault_accounting(Env& env) {
       if (!env.report().check(x_word || param_word, "round %u: entry none of the planted errors", round)) print_entry(entry);
       if (x_word) {
         ++x_logged[static_cast<uint32_t>(entry.address)];
+        x_order.push_back(static_cast<uint32_t>(entry.address));
         env.report().check(entry.unit == kUnitArray && entry.attempt == 1 && entry.job == job.tag,
                            "round %u: X error at 0x%" PRIx64 " logged by unit %u, attempt %u, job 0x%x", round, entry.address,
                            entry.unit, entry.attempt, entry.job);
@@ -1295,6 +1296,8 @@ void test_fault_accounting(Env& env) {
     std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,
                 x_words.size(), x_logged.size(), x_dropped, param_words.size());
     env.report().check_eq(x_logged.size(), x_words.size(), "X words logged");
+    env.report().check(std::is_sorted(x_order.begin(), x_order.end()), "round %u: the X words of one request are not logged in address order",
+                       round);
     env.report().check_eq(x_dropped, 0, "double-bit errors counted in FAULT_DROPPED, which only the accumulator may do");
     for (uint32_t offset : param_words) env.report().check(scrubbed(offset), "round %u: parameter word 0x%x never logged", round, offset);
     if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;
