@@ -115,3 +115,12 @@ endef
 $(eval $(call top_build,pe16_m16_d1024,16,16,1024,3))
 $(eval $(call top_build,pe8_m32_d512,8,32,512,5))
 $(eval $(call top_build,pe32_m8_d2048,32,8,2048,7))
+
+# chunked layers with spills: the largest layer on the model against NumPy,
+# and the same programs on the design
+TESTS += model_layer_max
+model_layer_max_TOP := smn_model_shell
+model_layer_max_RTL := dv/model/smn_model_shell.v
+model_layer_max_CPP := dv/top/spill_model_test.cpp $(MODEL_CPP)
+model_layer_max_FLAGS := $(DV_CFLAGS)
+model_layer_max_POST := python3 $(CURDIR)/dv/scripts/check_layer.py layer_max layer_small_*
