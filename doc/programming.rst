@@ -136,6 +136,58 @@ group (``64 * SPAD_DEPTH`` bytes from the group's base), or the step is
 rejected with ``NO_FIT``. Chunks of fewer rows are the usual way to fit a
 layer into such a build.
 
+Keys and values that do not fit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+K and V of all ``L`` tokens may not fit beside a chunk's tensors. In the
+largest layer (512 tokens, hidden 1,024) each takes 512 KiB, and in a build
+with ``SPAD_DEPTH`` below 2,048 a tensor of more than one group's built rows
+cannot be placed at all. The program then stores K and V to memory as it
+computes them and loads the columns of one head at a time.
+
+A 2-D LOAD of ``L`` rows of ``dh`` bytes, with memory stride ``H`` and
+scratchpad stride ``dh``, places a head's keys in a compact buffer. QK takes
+one pitch for Q and K, and AV one for V and O, so the head's queries and
+attention output are compact as well. The chunk's queries are stored after
+their projection and loaded a head at a time. Each head's output is stored
+into its columns of an attention tensor in memory, which the chunk loads
+back as whole rows before the output projection::
+
+    for each chunk c:
+        LOAD    x + c R H -> X, R rows
+        GEMM    X, W wk, Y Kc, rows R
+        STORE   Kc -> k + c R H, R rows
+        GEMM    X, W wv, Y Vc, rows R
+        STORE   Vc -> v + c R H, R rows
+    for each chunk c:
+        LOAD    x + c R H -> X, R rows
+        GEMM    X, W wq, Y Q, rows R
+        STORE   Q -> q + c R H, R rows
+        for each head h:
+            LOAD    k + h dh -> Kh, L rows of dh bytes, strides H and dh
+            LOAD    v + h dh -> Vh, L rows of dh bytes, strides H and dh
+            LOAD    q + c R H + h dh -> Qh, R rows of dh bytes, strides H and dh
+            QK      Q Qh, K Kh, S, pitches dh and L, rows R
+            SOFTMAX S -> P in place, rows R
+            AV      P, V Vh, O Oh, pitches L and dh, rows R
+            STORE   Oh -> a + c R H + h dh, R rows of dh bytes, strides H and dh
+        LOAD    a + c R H -> A, R rows
+        GEMM    X A, W wo, Y, RESIDUAL X, rows R
+        LAYERNORM and STORE to the spill
+    the feed-forward half of every chunk, as above
+
+LOAD and STORE move whole 32-byte units. When ``dh`` is not a multiple of
+32, heads are therefore moved in groups of ``32 / gcd(dh, 32)`` heads (two
+heads of 48 bytes, four of 24), whose columns start and end on a 32-byte
+boundary. Each head of a group is addressed at its offset in the compact
+buffers, and the group's output is stored once all its AV steps have
+written their columns.
+
+Two sets of head buffers, used in turn, let the next head's loads run while
+the current head computes. The block holds a LOAD only until the older
+steps that read its buffer have finished. In a smaller build a head's K and
+V buffers (``L`` rows of ``dh`` bytes) must each lie within one group.
+
 Preparing weights
 -----------------
 
