@@ -217,6 +217,20 @@ test: $(TEST_STATUS)
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
 
+# The largest legal layer on the default build takes about 8 million
+# cycles, so it runs by hand and not in the test suite.
+# LAYER_MAX_ARGS=+prefix=N runs its first N instructions only.
+LAYER_MAX_ARGS ?=
+.PHONY: layer-max
+layer-max: $(TEST_DIR)/model/top_default/stamp
+	@if [ "$$(cat $<)" != ok ]; then echo "layer-max: build failed, see $(<D)/build.log"; exit 1; fi
+	@mkdir -p $(TEST_DIR)/layer_max
+	@cd $(TEST_DIR)/layer_max && $(abspath $(TEST_DIR))/model/top_default/obj/Vtop_default \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +test=layer_max +case=layer_max \
+	  +max_cycles=40000000 $(LAYER_MAX_ARGS) > run.log 2>&1; \
+	  code=$$?; grep -E '^(L |activation|running|largest|[0-9]+ cycles|error)' run.log; tail -n 1 run.log; \
+	  [ $$code = 0 ] && [ "$$(tail -n 1 run.log)" = "PASS layer_max" ]
+
 # mutants
 
 mutants:
