@@ -124,3 +124,16 @@ model_layer_max_RTL := dv/model/smn_model_shell.v
 model_layer_max_CPP := dv/top/spill_model_test.cpp $(MODEL_CPP)
 model_layer_max_FLAGS := $(DV_CFLAGS)
 model_layer_max_POST := python3 $(CURDIR)/dv/scripts/check_layer.py layer_max layer_small_*
+
+top_default_CPP += dv/top/spill_cases.cpp
+top_d256_CPP += dv/top/spill_cases.cpp
+TESTS += top_layer_chunked top_d256_layer_spill top_d256_layer_spill_chunk12 top_d256_gemm_group_end
+top_layer_chunked_MODEL := top_default
+top_layer_chunked_ARGS := +case=layer_chunked +max_cycles=12000000
+top_d256_layer_spill_MODEL := top_d256
+top_d256_layer_spill_ARGS := +case=layer_spill +max_cycles=12000000
+# a last chunk of 8 rows, and a feed-forward hidden tensor short of a whole group
+top_d256_layer_spill_chunk12_MODEL := top_d256
+top_d256_layer_spill_chunk12_ARGS := +case=layer_spill +chunk=12 +max_cycles=12000000
+top_d256_gemm_group_end_MODEL := top_d256
+top_d256_gemm_group_end_ARGS := +case=gemm_group_end

@@ -155,11 +155,22 @@ not yet built.
   7,000 cycles against about 4,400 in the plan's budget. The whole layer
   meets its target. The last bank of each GEMM still drains in about 150
   cycles instead of the planned 85.
-- Spills are specified and run in `top_rows_chunked` and
-  `top_d256_rows_chunked`, but the largest legal layer (sequence 512, hidden
-  1,024, 16 heads, feed-forward 4,096) by a chunked program has not been run
-  on the model against NumPy or on the design, and no test puts a fault in
-  mid-spill.
+- `top_d256_layer_spill` and `top_d256_gemm_group_end` fail. In the
+  256-deep build a GEMM whose X ends at the last built row of a group stops
+  on the scratchpad checker's `a_row_exists` on port 0, although X lies
+  within the built rows. `top_d256_gemm_group_end` loads 16 rows of 1,024
+  bytes to 0x60000 (rows 0 to 255 of group 3) and runs one GEMM with K
+  1,024 and N 256 from them. It stops at cycle 5,349, while the same LOAD
+  followed by a STORE (`+copy_only=1`) and the same GEMM from 15 rows
+  (`+rows=15`) match the model. `top_d256_layer_spill` meets it in the
+  down projection of its first feed-forward chunk, whose 16-row hidden
+  tensor fills group 3. With 12-row chunks
+  (`top_d256_layer_spill_chunk12`) the layer matches the model.
+- The largest legal layer (sequence 512, hidden 1,024, 16 heads,
+  feed-forward 4,096) by its chunked program matches NumPy on the model
+  (`model_layer_max`). On the design, `make layer-max` has run only its
+  first 161 instructions (the K and V projections and the first query
+  chunk), which matched the model. No test puts a fault in mid-spill.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
 - An event of one job that its unit still holds when the job retires is
   taken during the next job and charged to it. The write acknowledgements
