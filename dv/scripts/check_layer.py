@@ -16,8 +16,9 @@ def rhaz(value, shift):
     value = np.asarray(value, dtype=np.int64)
     if shift == 0:
         return value
-    half = np.int64(1) << np.int64(shift - 1)
-    magnitude = (np.abs(value) + half) >> np.int64(shift)
+    # the rounding bit is added after the shift, so that no sum can overflow
+    size = np.abs(value)
+    magnitude = (size >> np.int64(shift)) + ((size >> np.int64(shift - 1)) & 1)
     return np.where(value < 0, -magnitude, magnitude)
 
 

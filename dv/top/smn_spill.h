@@ -49,13 +49,10 @@ struct SpillPlan {
 // one head is the usual case (head size a multiple of 32).
 inline unsigned heads_per_slice(unsigned head_size) { return 32 / std::gcd(head_size, 32u); }
 
-// The layer by the chunked program of the programming manual. K and V of
-// every token stay in the scratchpad where they fit (resident). Otherwise
-// they are stored to memory, and each head group's K and V columns come back
-// by 2-D LOADs into compact buffers. QK takes one pitch for Q and K and AV
-// one for V and O, so the queries are stored and reloaded by head group too,
-// and each group's attention output goes to memory and returns as whole rows
-// before the output projection.
+// K and V of every token stay in the scratchpad where they fit. Otherwise
+// they go to memory and come back a head group at a time by 2-D LOADs into
+// compact buffers. Since QK takes one pitch for Q and K and AV one for V
+// and O, the queries and the attention output take the same way.
 class SpillBuilder {
  public:
   SpillBuilder(const Build& build, const LayerParams& params, const LayerMemory& weights, const SpillMemory& spill,
@@ -148,7 +145,7 @@ class SpillBuilder {
     feed_forward(program, out_mem);
   }
 
-  // The first layer norm's output of each chunk ends in spill.norm.
+  // output projection and first norm, spilled
   void finish_attention(std::vector<Instr>& program, unsigned c, uint32_t x, uint32_t attn, SpadPlanner& planner) {
     const unsigned h = p_.shape.hidden;
     unsigned rows = chunk_rows(c);
@@ -195,7 +192,7 @@ class SpillBuilder {
     uint32_t q = take(planner, r, h, h, {x});
     uint32_t attn = take(planner, r, h, h, {q});
 
-    // two sets of head buffers, so that one group loads while the other computes
+    // two sets of head buffers, used in turn
     struct HeadBuffers {
       uint32_t k = 0, v = 0, q = 0, scores = 0, probs = 0, out = 0;
     } set[2];

@@ -36,7 +36,7 @@ const char* opcode_name(uint8_t opcode) {
   }
 }
 
-// one line an instruction, with words 1 to 7 and the rows, for +show_program=1
+// words 1 to 7 and the rows of each instruction, for +show_program=1
 void show_program(const std::vector<Instr>& program) {
   for (size_t i = 0; i < program.size(); ++i) {
     const auto& w = program[i].word;

@@ -158,7 +158,7 @@ void small_layers(Report& report) {
     SpillOptions options;
     ModelRun run;
 
-    // a 256-deep build cannot hold the K slice of a long sequence with wide heads, so such draws are drawn again
+    // redraw shapes whose head slices a 256-deep group cannot hold
     for (unsigned draw = 0; draw < 20 && !run.plan.fits; ++draw) {
       shape.seq = 8 + random.below(120);
       shape.hidden = 64 * (1 + random.below(4));
