@@ -172,8 +172,9 @@ back as whole rows before the output projection::
             AV      P, V Vh, O Oh, pitches L and dh, rows R
             STORE   Oh -> a + c R H + h dh, R rows of dh bytes, strides H and dh
         LOAD    a + c R H -> A, R rows
-        GEMM    X A, W wo, Y, RESIDUAL X, rows R
-        LAYERNORM and STORE to the spill
+        GEMM    X A, W wo, Y Z, RESIDUAL X, rows R
+        LAYERNORM Z -> N, rows R
+        STORE   N -> spill + c R H, R rows
     the feed-forward half of every chunk, as above
 
 LOAD and STORE move whole 32-byte units. When ``dh`` is not a multiple of
