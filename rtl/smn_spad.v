@@ -557,10 +557,11 @@ module smn_spad #(
   );
 
   // scrubber
-  wire                   scrub_ev_push;
-  wire [        SAW-1:0] scrub_ev_addr;
-  wire [    NUM_SRC-1:0] ev_push;
-  wire [NUM_SRC*SAW-1:0] ev_push_addr;
+  wire                     scrub_ev_push;
+  wire [          SAW-1:0] scrub_ev_addr;
+  wire [      NUM_SRC-1:0] ev_push;
+  wire [  NUM_SRC*SAW-1:0] ev_push_addr;
+  wire [NUM_SRC*LANES-1:0] ev_push_mask;
 
   smn_scrubber u_scrubber (
       .clk         (clk),
@@ -581,6 +582,7 @@ module smn_spad #(
 
   assign ev_push[SRC_SCRUB] = scrub_ev_push;
   assign ev_push_addr[SRC_SCRUB*SAW+:SAW] = scrub_ev_addr;
+  assign ev_push_mask[SRC_SCRUB*LANES+:LANES] = {{(LANES - 1) {1'b0}}, 1'b1};
 
   // return paths; the requantizer write port has no response
   /* verilator lint_off UNUSEDSIGNAL */
@@ -617,7 +619,8 @@ module smn_spad #(
           .rsp_poison  (port_rsp_poison[port]),
           .inflight    (port_inflight[port*2+:2]),
           .ev_push     (ev_push[port]),
-          .ev_addr     (ev_push_addr[port*SAW+:SAW])
+          .ev_addr     (ev_push_addr[port*SAW+:SAW]),
+          .ev_mask     (ev_push_mask[port*LANES+:LANES])
       );
 
       if (DATA_W < WIDE_W) begin : g_narrow
@@ -705,6 +708,7 @@ module smn_spad #(
       .rst_n    (rst_n),
       .push     (ev_push),
       .push_addr(ev_push_addr),
+      .push_mask(ev_push_mask),
       .count    (evq_count),
       .posted   (ev_posted),
       .taken    (ev_taken),

@@ -11,6 +11,7 @@ module smn_spad_events #(
     input  wire                                 rst_n,
     input  wire [                  NUM_SRC-1:0] push,
     input  wire [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
+    input  wire [  NUM_SRC*`SMN_SPAD_LANES-1:0] push_mask,
     output wire [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
     output wire [                    SEQ_W-1:0] posted,
     output wire [                    SEQ_W-1:0] taken,
@@ -22,15 +23,18 @@ module smn_spad_events #(
 );
 
   localparam SAW = `SMN_SPAD_AW;
+  localparam LANES = `SMN_SPAD_LANES;
+  localparam SLOT_W = $clog2(LANES);
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
   localparam SRC_W = $clog2(NUM_SRC);
 
   wire    [      NUM_SRC-1:0] nonempty;
   wire    [  NUM_SRC*SAW-1:0] head_addr;
+  wire    [      NUM_SRC-1:0] head_last;
   wire    [NUM_SRC*SEQ_W-1:0] head_seq;
   reg     [NUM_SRC*SEQ_W-1:0] push_seq;
-  reg     [      NUM_SRC-1:0] pop;
+  reg     [      NUM_SRC-1:0] present;
   reg     [        SRC_W-1:0] select;
   reg                         select_found;
 
@@ -38,11 +42,12 @@ module smn_spad_events #(
   reg     [        SEQ_W-1:0] next_reg;
   reg     [        SEQ_W-1:0] taken_reg;
   reg                         ev_valid_reg;
+  reg                         ev_last_reg;
   reg     [  `SMN_CODE_W-1:0] ev_code_reg;
   reg     [  `SMN_UNIT_W-1:0] ev_unit_reg;
   reg     [          SAW-1:0] ev_addr_reg;
 
-  // events are numbered as they are posted, lower sources first in a cycle
+  // entries are numbered as they are posted, lower sources first in a cycle
   integer                     source_index;
   reg     [        SEQ_W-1:0] seq;
   always @(*) begin
@@ -65,28 +70,55 @@ module smn_spad_events #(
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_queue
-      reg [    SAW-1:0] entry_reg  [0:DEPTH-1];
-      reg [  SEQ_W-1:0] seq_reg    [0:DEPTH-1];
-      reg [  PTR_W-1:0] wr_ptr_reg;
-      reg [  PTR_W-1:0] rd_ptr_reg;
-      reg [COUNT_W-1:0] count_reg;
+      reg  [    SAW-1:0] entry_reg  [0:DEPTH-1];
+      reg  [  LANES-1:0] mask_reg   [0:DEPTH-1];
+      reg  [  SEQ_W-1:0] seq_reg    [0:DEPTH-1];
+      reg  [  PTR_W-1:0] wr_ptr_reg;
+      reg  [  PTR_W-1:0] rd_ptr_reg;
+      reg  [COUNT_W-1:0] count_reg;
+      reg  [  LANES-1:0] shown_reg;
+      wire [  LANES-1:0] remaining;
+      wire [  LANES-1:0] lowest;
+      wire               pop;
+      reg  [ SLOT_W-1:0] slot;
+
+      // words of the head entry not yet presented, lowest address first
+      assign remaining = mask_reg[rd_ptr_reg] & ~shown_reg;
+      assign lowest = remaining & (~remaining + {{(LANES - 1) {1'b0}}, 1'b1});
+
+      integer lane;
+      always @(*) begin
+        slot = {SLOT_W{1'b0}};
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          slot = slot | (lowest[lane] ? lane[SLOT_W-1:0] : {SLOT_W{1'b0}});
+        end
+      end
+
+      // the entry leaves its queue with its last word
+      assign pop = present[source] && head_last[source];
 
       always @(posedge clk) begin
         if (!rst_n) begin
           wr_ptr_reg <= {PTR_W{1'b0}};
           rd_ptr_reg <= {PTR_W{1'b0}};
           count_reg  <= {COUNT_W{1'b0}};
+          shown_reg  <= {LANES{1'b0}};
         end else begin
           if (push[source]) begin
             wr_ptr_reg <= wr_ptr_reg + 1'b1;
           end
-          if (pop[source]) begin
+          if (pop) begin
             rd_ptr_reg <= rd_ptr_reg + 1'b1;
           end
-          if (push[source] && !pop[source]) begin
+          if (push[source] && !pop) begin
             count_reg <= count_reg + 1'b1;
-          end else if (!push[source] && pop[source]) begin
+          end else if (!push[source] && pop) begin
             count_reg <= count_reg - 1'b1;
+          end
+          if (pop) begin
+            shown_reg <= {LANES{1'b0}};
+          end else if (present[source]) begin
+            shown_reg <= shown_reg | lowest;
           end
         end
       end
@@ -94,19 +126,24 @@ module smn_spad_events #(
       always @(posedge clk) begin
         if (push[source]) begin
           entry_reg[wr_ptr_reg] <= push_addr[source*SAW+:SAW];
+          mask_reg[wr_ptr_reg]  <= push_mask[source*LANES+:LANES];
           seq_reg[wr_ptr_reg]   <= push_seq[source*SEQ_W+:SEQ_W];
         end
       end
 
+      // a word lies 8 bytes per lane past the request address, so a window
+      // that wraps carries into the next row or group
+      assign head_addr[source*SAW+:SAW] = entry_reg[rd_ptr_reg] +
+          {{(SAW - SLOT_W - 3) {1'b0}}, slot, 3'b000};
+      assign head_last[source] = (remaining & ~lowest) == {LANES{1'b0}};
       assign nonempty[source] = count_reg != {COUNT_W{1'b0}};
-      assign head_addr[source*SAW+:SAW] = entry_reg[rd_ptr_reg];
       assign head_seq[source*SEQ_W+:SEQ_W] = seq_reg[rd_ptr_reg];
       assign count[source*COUNT_W+:COUNT_W] = count_reg;
     end
   endgenerate
 
-  // the oldest event goes next, into the output register, which holds it
-  // until the error manager takes it
+  // the oldest entry goes next, one word a cycle, into the output register,
+  // which holds each word until the error manager takes it
   wire out_free = !ev_valid_reg || ev_ready;
   wire load = select_found && out_free;
 
@@ -114,7 +151,7 @@ module smn_spad_events #(
   always @(*) begin
     select = {SRC_W{1'b0}};
     select_found = 1'b0;
-    pop = {NUM_SRC{1'b0}};
+    present = {NUM_SRC{1'b0}};
     for (step = 0; step < NUM_SRC; step = step + 1) begin
       if (nonempty[step] && (head_seq[step*SEQ_W+:SEQ_W] == next_reg)) begin
         select_found = 1'b1;
@@ -122,7 +159,7 @@ module smn_spad_events #(
       end
     end
     if (load) begin
-      pop[select] = 1'b1;
+      present[select] = 1'b1;
     end
   end
 
@@ -131,19 +168,23 @@ module smn_spad_events #(
       next_reg     <= {SEQ_W{1'b0}};
       taken_reg    <= {SEQ_W{1'b0}};
       ev_valid_reg <= 1'b0;
+      ev_last_reg  <= 1'b0;
       ev_code_reg  <= `SMN_EV_NONE;
       ev_unit_reg  <= {`SMN_UNIT_W{1'b0}};
     end else begin
-      if (ev_valid_reg && ev_ready) begin
+      if (ev_valid_reg && ev_ready && ev_last_reg) begin
         taken_reg <= taken_reg + 1'b1;
       end
       if (out_free) begin
         ev_valid_reg <= select_found;
       end
       if (load) begin
-        next_reg    <= next_reg + 1'b1;
+        ev_last_reg <= head_last[select];
         ev_code_reg <= SRC_CODE[select*`SMN_CODE_W+:`SMN_CODE_W];
         ev_unit_reg <= SRC_UNIT[select*`SMN_UNIT_W+:`SMN_UNIT_W];
+        if (head_last[select]) begin
+          next_reg <= next_reg + 1'b1;
+        end
       end
     end
   end

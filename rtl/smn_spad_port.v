@@ -21,7 +21,8 @@ module smn_spad_port #(
     output wire                                           rsp_poison,
     output wire [                                    1:0] inflight,
     output wire                                           ev_push,
-    output reg  [                       `SMN_SPAD_AW-1:0] ev_addr
+    output reg  [                       `SMN_SPAD_AW-1:0] ev_addr,
+    output wire [                    `SMN_SPAD_LANES-1:0] ev_mask
 );
 
   localparam LANES = `SMN_SPAD_LANES;
@@ -48,7 +49,6 @@ module smn_spad_port #(
   wire [     LANES-1:0] group_double;
   wire [    DATA_W-1:0] slot_data;
   wire [     LANES-1:0] slot_double;
-  wire [     LANES-1:0] slot_wraps;
 
   // request information, three stages to the check stage
   always @(posedge clk) begin
@@ -83,7 +83,6 @@ module smn_spad_port #(
       wire [2:0] lane;
 
       assign lane = lane3 + slot[2:0];
-      assign slot_wraps[slot] = lane < lane3;
 
       if (slot == 0) begin : g_first
         assign slot_double[0] = slots3[0] && (param_reg[2] ? param_double : group_double[lane]);
@@ -99,26 +98,20 @@ module smn_spad_port #(
     end
   endgenerate
 
-  // byte address of the first failing word
-  integer index;
-  reg found;
+  // request address and the slots that found a double-bit error
   always @(*) begin
-    found   = 1'b0;
     ev_addr = {`SMN_SPAD_AW{1'b0}};
-    for (index = 0; index < LANES; index = index + 1) begin
-      if (slot_double[index] && !found) begin
-        found = 1'b1;
-        if (param_reg[2]) begin
-          ev_addr[`SMN_SPAD_PARAM_BIT]   = 1'b1;
-          ev_addr[`SMN_PARAM_WORD_MSB:3] = row3;
-        end else begin
-          ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] = group3;
-          ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = row3 + {10'd0, slot_wraps[index]};
-          ev_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = lane3 + index[2:0];
-        end
-      end
+    if (param_reg[2]) begin
+      ev_addr[`SMN_SPAD_PARAM_BIT]   = 1'b1;
+      ev_addr[`SMN_PARAM_WORD_MSB:3] = row3;
+    end else begin
+      ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] = group3;
+      ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = row3;
+      ev_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = lane3;
     end
   end
+
+  assign ev_mask = slot_double;
 
   assign ev_push = valid_reg[2] && (|slot_double);
 

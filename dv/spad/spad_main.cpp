@@ -435,6 +435,8 @@ class Bench {
     context_->timeInc(1);
     ++cycle_;
     if (context_->gotError()) fail("assertion failed at cycle " + std::to_string(cycle_));
+    if (top_->rst_n && top_->idle && !events_.empty())
+      fail("idle high with " + std::to_string(events_.size()) + " events still to be reported");
     check_outputs();
     if (traffic_.flip_rate > 0 && unit(rng_) < traffic_.flip_rate) random_flip();
   }
@@ -449,8 +451,8 @@ class Bench {
     }
     Outcome outcome = model_.apply(request);
     if (!request.write) expected_[port].push_back({cycle_ + kReadLatency, request, outcome});
-    if (outcome.has_event) {
-      events_.push_back({outcome.event, next_event_id_++, ready_cycles_});
+    for (const Event& event : outcome.events) {
+      events_.push_back({event, next_event_id_++, ready_cycles_});
       event_quiet_until_ = cycle_ + 64;
     }
     if (request.write && has_wack(port)) wacks_[port].push_back({cycle_, outcome.merged, {}, {}});
@@ -510,9 +512,13 @@ class Bench {
     } else if (traffic_.ev_hold > 0 && unit(rng_) < traffic_.ev_hold) {
       hold_left_ = 1 + static_cast<int>(rng_() % traffic_.ev_hold_max);
     }
-    top_->ev_ready = hold_left_ == 0;
+    top_->ev_ready = hold_left_ == 0 && !events_stopped_;
     if (top_->ev_ready) ++ready_cycles_;
   }
+
+  // keeps ev_ready low until released
+  void stop_events(bool stopped) { events_stopped_ = stopped; }
+  size_t events_due() const { return events_.size(); }
 
   // an event is taken in a cycle with ev_valid and ev_ready, and one that
   // waits stays as it is
@@ -533,13 +539,19 @@ class Bench {
     if (!top_->ev_valid || !top_->ev_ready) return;
     ++events_seen_;
     if ((top_->ev_addr >> 21) != 0) fail("event address not zero-extended");
-    auto match = std::find_if(events_.begin(), events_.end(), [&](const PendingEvent& item) {
-      return item.event.code == seen.code && item.event.unit == seen.unit && item.event.addr == seen.addr;
-    });
-    if (match == events_.end()) {
-      if (!accept_scrub_event(seen))
+    // requests report in handshake order, lower ports first within a cycle,
+    // and the words of one request in address order
+    auto match = events_.begin();
+    bool same = match != events_.end() && match->event.code == seen.code && match->event.unit == seen.unit &&
+                match->event.addr == seen.addr;
+    if (!same) {
+      if (accept_scrub_event(seen)) return;
+      if (match == events_.end())
         fail("unexpected event code " + hex(seen.code) + " unit " + std::to_string(seen.unit) + " addr " +
              hex(seen.addr));
+      fail("event code " + hex(seen.code) + " unit " + std::to_string(seen.unit) + " addr " + hex(seen.addr) +
+           " taken where code " + hex(match->event.code) + " unit " + std::to_string(match->event.unit) + " addr " +
+           hex(match->event.addr) + " was due");
     } else {
       ++taken_count_[key_of(seen)];
       last_taken_[key_of(seen)] = cycle_;
@@ -750,6 +762,7 @@ class Bench {
   uint64_t events_held_cycles_ = 0;
   uint64_t wacks_seen_ = 0;
   int hold_left_ = 0;
+  bool events_stopped_ = false;
   bool held_valid_ = false;
   Event held_;
   std::unordered_map<uint32_t, uint64_t> last_touch_;
@@ -932,6 +945,7 @@ void test_reset(Bench& bench, uint64_t cycles) {
 
 void test_scrub(Bench& bench);
 void test_events(Bench& bench, uint64_t cycles);
+void test_words(Bench& bench);
 void test_erw(Bench& bench);
 void test_stream(Bench& bench);
 
@@ -963,6 +977,8 @@ int main(int argc, char** argv) {
     test_scrub(bench);
   } else if (kind == "spad_events") {
     test_events(bench, 60000);
+  } else if (kind == "spad_words") {
+    test_words(bench);
   } else if (kind == "spad_erw") {
     test_erw(bench);
   } else if (kind == "spad_stream") {
@@ -1424,4 +1440,190 @@ void test_stream(Bench& bench) {
   expect_rate(streams[2], "tld beside four other ports");
   expect_rate(streams[3], "dmaw beside four other ports");
   expect_rate(streams[4], "dmar on the parameter store");
+}
+
+namespace {
+
+// a request of the given port and width whose slots in bad_slots hold
+// double-bit errors; writes carry partial strobes on those slots, so their
+// read halves meet the errors, and random strobes elsewhere
+Request words_request(Bench& bench, int port, bool wide, uint32_t addr, const std::vector<int>& bad_slots) {
+  auto& rng = bench.rng();
+  Request request;
+  request.port = port;
+  request.wide = wide;
+  request.addr = addr;
+  request.write = port == spad_ref::kRqw;
+  if (port == spad_ref::kSmx || port == spad_ref::kLnm) request.write = rng() % 2;
+  if (!request.write) return request;
+  int slots = Bench::port_bytes(port) / 8;
+  for (int index = 0; index < 64; ++index) request.data[index] = static_cast<uint8_t>(rng());
+  for (int slot = 0; slot < slots; ++slot) {
+    bool bad = std::find(bad_slots.begin(), bad_slots.end(), slot) != bad_slots.end();
+    uint64_t strobes = bad ? (0x0full << (4 * (rng() % 2))) : ((rng() % 2) ? 0xffull : 0x00ull);
+    request.strobes |= strobes << (8 * slot);
+  }
+  return request;
+}
+
+// start address of a window of the given lanes in a random group and row,
+// wrapping into the next row when the start lane asks for it
+uint32_t window_start(Bench& bench, int lanes, bool wrap) {
+  auto& rng = bench.rng();
+  uint32_t group = 2 + rng() % 6;
+  uint32_t row = rng() % (SPAD_DEPTH - 1);
+  uint32_t lane = wrap ? 8 - 1 - rng() % (lanes - 1) : rng() % (9 - lanes);
+  return (group << 17) | (row << 6) | (lane << 3);
+}
+
+int window_slots(int port, bool wide) { return (port == spad_ref::kTld && !wide) ? 4 : Bench::port_bytes(port) / 8; }
+
+std::vector<int> pick_slots(Bench& bench, int slots, int count) {
+  std::vector<int> all(slots);
+  for (int slot = 0; slot < slots; ++slot) all[slot] = slot;
+  std::shuffle(all.begin(), all.end(), bench.rng());
+  all.resize(count);
+  std::sort(all.begin(), all.end());
+  return all;
+}
+
+// two flipped bits in each word of bad_slots
+void plant_slots(Bench& bench, const Request& request, const std::vector<int>& bad_slots) {
+  std::vector<uint32_t> words = bench.model().words_of(request);
+  for (int slot : bad_slots) {
+    while (bench.model().flips_of(words[slot]) < 2) plant(bench, words[slot], 1);
+  }
+}
+
+// no word of the window holds an error yet
+bool window_clean(Bench& bench, const Request& request) {
+  for (uint32_t word : bench.model().words_of(request)) {
+    if (bench.model().flips_of(word) != 0) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
+// several words of one request with double-bit errors, each reported once,
+// in address order, with full event queues and ev_ready held low
+void test_words(Bench& bench) {
+  bench.reset_and_sweep(3);
+  auto& rng = bench.rng();
+
+  // 2, 4 and 8 bad words, each port alone, with and without a wrap
+  struct Shape {
+    int port;
+    bool wide;
+  };
+  const Shape shapes[] = {{spad_ref::kStr, false}, {spad_ref::kTld, false}, {spad_ref::kTld, true},
+                          {spad_ref::kRqr, false}, {spad_ref::kRqw, true},  {spad_ref::kSmx, false},
+                          {spad_ref::kLnm, true},  {spad_ref::kDmar, false}};
+  uint64_t events_before = bench.events_seen();
+  uint64_t expected = 0;
+  for (int round = 0; round < 6; ++round) {
+    for (const Shape& shape : shapes) {
+      int slots = window_slots(shape.port, shape.wide);
+      for (int count : {2, 4, 8}) {
+        if (count > slots) continue;
+        bench.quiesce();
+        std::vector<int> bad_slots = pick_slots(bench, slots, count);
+        Request request;
+        do {
+          request = words_request(bench, shape.port, shape.wide, window_start(bench, slots, round % 2), bad_slots);
+        } while (!window_clean(bench, request));
+        plant_slots(bench, request, bad_slots);
+        bench.hold_port(shape.port, request);
+        bench.drain();
+        expected += count;
+      }
+    }
+  }
+  if (bench.events_seen() - events_before != expected)
+    fail(std::to_string(bench.events_seen() - events_before) + " events for " + std::to_string(expected) +
+         " bad words");
+  std::printf("single requests: %llu events\n", static_cast<unsigned long long>(expected));
+
+  // every reading port in the same cycle on a group of its own
+  for (int round = 0; round < 16; ++round) {
+    bench.quiesce();
+    std::vector<int> ports;
+    int group = 2;
+    for (const Shape& shape : shapes) {
+      if (shape.port == spad_ref::kTld && shape.wide != (round % 2 == 1)) continue;
+      if (group > 7) break;
+      int slots = window_slots(shape.port, shape.wide);
+      uint32_t row = rng() % (SPAD_DEPTH - 1);
+      uint32_t lane = rng() % 8;
+      uint32_t addr = (static_cast<uint32_t>(group++) << 17) | (row << 6) | (lane << 3);
+      std::vector<int> bad_slots = pick_slots(bench, slots, 2 + rng() % (slots - 1));
+      Request request = words_request(bench, shape.port, shape.wide, addr, bad_slots);
+      plant_slots(bench, request, bad_slots);
+      bench.hold_port(shape.port, request);
+      ports.push_back(shape.port);
+    }
+    bench.step(false);
+    for (int port : ports) {
+      if (!bench.take_accepted(port)) fail(std::string(kPortName[port]) + " not accepted beside the others");
+    }
+    bench.drain();
+  }
+
+  // a full queue on one port while its head entry presents word by word
+  bench.quiesce();
+  const uint32_t base = (5u << 17) | (8u << 6);
+  const int requests = 24;
+  for (int index = 0; index < requests; ++index) {
+    uint32_t addr = base + 64 * static_cast<uint32_t>(index / 2) + 32 * static_cast<uint32_t>(index % 2);
+    Request request;
+    request.port = spad_ref::kStr;
+    request.addr = addr;
+    plant_slots(bench, request, {0, 1, 2, 3});
+  }
+  bench.stop_events(true);
+  bench.take_accepted(spad_ref::kStr);
+  int sent = 0;
+  int accepted = 0;
+  int most = 0;
+  uint64_t last_accept = bench.cycle();
+  while (bench.cycle() - last_accept < 64) {
+    if (!bench.port_busy(spad_ref::kStr) && sent < requests) {
+      Request request;
+      request.port = spad_ref::kStr;
+      request.addr = base + 64 * static_cast<uint32_t>(sent / 2) + 32 * static_cast<uint32_t>(sent % 2);
+      bench.hold_port(spad_ref::kStr, request);
+      ++sent;
+    }
+    bench.step(false);
+    if (bench.take_accepted(spad_ref::kStr)) {
+      ++accepted;
+      last_accept = bench.cycle();
+    }
+    most = std::max(most, static_cast<int>(bench.top()->evq_most));
+  }
+  if (!bench.top()->ev_valid) fail("no event presented while ev_ready was low");
+  if (accepted >= requests) fail("the port was never held off by its full event queue");
+  std::printf("full queue: %d requests accepted, fullest queue %d\n", accepted, most);
+  if (most < 8) fail("the event queue held at most " + std::to_string(most) + " entries");
+
+  // take two words of the head entry, which stays and keeps the port held off
+  for (int take = 0; take < 2; ++take) {
+    bench.stop_events(false);
+    bench.step(false);
+    bench.stop_events(true);
+    bench.step(false);
+  }
+  for (int wait = 0; wait < 32; ++wait) {
+    bench.step(false);
+    if (bench.take_accepted(spad_ref::kStr)) fail("str accepted while its queue was full");
+    if (bench.top()->evq_most < 8) fail("the head entry left its queue before its last word");
+    if (bench.top()->idle) fail("idle high while an entry presents");
+  }
+  bench.stop_events(false);
+  bench.traffic().ev_hold = 0.2;
+  bench.traffic().ev_hold_max = 4;
+  bench.drain();
+  bench.traffic().ev_hold = 0;
+  bench.drain();
+  std::printf("full queue drained, %llu events in all\n", static_cast<unsigned long long>(bench.events_seen()));
 }

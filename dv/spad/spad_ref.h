@@ -65,8 +65,7 @@ struct Outcome {
   uint8_t known[64] = {};  // byte is checked
   int bytes = 0;
   bool poison = false;
-  bool has_event = false;
-  Event event;
+  std::vector<Event> events;  // one for each word with a double-bit error, in address order
   int corrections = 0;
   std::vector<uint32_t> corrected_words;
 };
@@ -178,11 +177,11 @@ class Model {
 
  private:
   void note_event(Outcome& outcome, int port, uint32_t word) {
-    if (outcome.has_event) return;
-    outcome.has_event = true;
-    outcome.event.code = kEvEccDouble;
-    outcome.event.unit = unit_of(port);
-    outcome.event.addr = word;
+    Event event;
+    event.code = kEvEccDouble;
+    event.unit = unit_of(port);
+    event.addr = word;
+    outcome.events.push_back(event);
   }
 
   void note_correction(Outcome& outcome, uint32_t word) {

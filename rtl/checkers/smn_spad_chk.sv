@@ -19,6 +19,7 @@ module smn_spad_chk #(
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
     input logic [                   NUM_SRC-1:0] ev_push,
+    input logic [   NUM_SRC*`SMN_SPAD_LANES-1:0] ev_push_mask,
     input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
     input logic                                  scrub_grant,
     input logic [                 NUM_PORTS-1:0] param_grant,
@@ -155,6 +156,15 @@ module smn_spad_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           ev_push[source] |-> evq_count[source*EVQ_COUNT_W+:EVQ_COUNT_W] < EVQ_DEPTH);
 
+      a_entry_has_word :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_push[source] |-> ev_push_mask[source*LANES+:LANES] != '0);
+
+      c_entry_words :
+      cover property (@(posedge clk) disable iff (!rst_n) ev_push[source] && $countones(
+          ev_push_mask[source*LANES+:LANES]
+      ) >= 2);
+
       c_queue_backlog :
       cover property (@(posedge clk) disable iff (!rst_n) evq_count[source*EVQ_COUNT_W+:EVQ_COUNT_W] >= 2);
     end
@@ -217,6 +227,7 @@ bind smn_spad smn_spad_chk #(
     .group_grant     (group_grant),
     .port_lanes      (port_lanes),
     .ev_push         (ev_push),
+    .ev_push_mask    (ev_push_mask),
     .evq_count       (evq_count),
     .scrub_grant     (scrub_grant),
     .param_grant     (param_grant),
