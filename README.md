@@ -146,11 +146,6 @@ not yet built.
   128, so that Q's first row straddles groups 2 and 3) stops on
   `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
   row (`+step=14`) across the boundary match the model.
-- `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
-  request of the array, one is logged and the other three are neither logged
-  nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
-  request, while the test counts one fault for each word, and the
-  specification must say which is meant.
 - Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
   7,000 cycles against about 4,400 in the plan's budget. The whole layer
   meets its target. The last bank of each GEMM still drains in about 150
