@@ -222,6 +222,10 @@ test: $(TEST_STATUS)
 mutants:
 	@dv/mutants/run --enabled
 
+# formal proofs
+
+include $(wildcard dv/formal/*.mk)
+
 clean:
 	rm -rf $(BUILD)
 

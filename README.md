@@ -82,6 +82,7 @@ make lint test elab && make mutants
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
+| `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -115,10 +116,10 @@ was completed.
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
-| one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
+| one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
-been run yet.
+Layout (`make pnr`), equivalence checking, coverage and formal proofs, other
+than the one for mutant m26, have not been run yet.
 
 ## Known issues
 
@@ -156,6 +157,9 @@ not yet built.
   on the model against NumPy or on the design, and no test puts a fault in
   mid-spill.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
+  `make formal-m26` proves it equivalent by k-induction, for the scoreboard
+  alone with the ranges that the decode gives stated as assumptions. The
+  decode itself is not part of the proof.
 - An event of one job that its unit still holds when the job retires is
   taken during the next job and charged to it. The write acknowledgements
   keep every event of a step ahead of the step's completion, so no case that
