@@ -1339,6 +1339,105 @@ void test_fault_accounting(Env& env) {
   env.check_quiet();
 }
 
+// Double-bit errors in every word of the first K chunk of two and then three
+// consecutive X rows, which the array reads as requests one after another.
+// Every word is logged once, and the words of one request in address order.
+// Eight distinct words fit the error manager's rewrite list, so the first job
+// retries and ends OK. More than eight leave the rewrite incomplete, so the
+// second job retires FAILED.
+void test_ecc_words(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  unsigned unit = gemm_unit(env.build);
+  unsigned chunk = env.build.pe_mults;
+  const unsigned row_counts[] = {2, 3};
+  for (unsigned round = 0; round < 2 && env.running(); ++round) {
+    unsigned seq = 16 + env.random().below(32);
+    Job job = gemm_job(env, layout, 0x2e000 + round, {make_gemm(env, seq, 4 * unit, unit)});
+    const PlacedGemm& placed = job.gemms[0];
+    uint64_t x = instr_memory(job.program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    uint32_t faults = env.read(kRegFaultCount);
+    env.write(kRegFaultAck, faults);
+    env.ring_doorbell();
+    run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
+    env.idle(100);
+
+    unsigned rows = row_counts[round];
+    uint32_t first_row = env.random().below(seq - rows + 1);
+    std::map<uint32_t, unsigned> x_words;
+    for (unsigned row = 0; row < rows; ++row) {
+      uint32_t start = placed.fields.x_addr + (first_row + row) * placed.fields.x_pitch;
+      for (unsigned byte = 0; byte < chunk; byte += 8) x_words[start + byte] = row;
+    }
+    for (const auto& word : x_words) rams.flip_double(word.first);
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+    env.wait_idle(400000);
+    env.idle(200);
+
+    std::vector<FaultEntry> log = entries_since(env, faults);
+    std::map<uint32_t, unsigned> logged;
+    std::map<unsigned, uint32_t> last_in_request;
+    for (const FaultEntry& entry : log) {
+      print_entry(entry);
+      uint32_t address = static_cast<uint32_t>(entry.address);
+      bool planted = entry.code == kEvEccDouble && x_words.count(address);
+      if (!env.report().check(planted && entry.unit == kUnitArray && entry.attempt == 1 && entry.job == job.tag,
+                              "round %u: entry at 0x%x is none of the planted X words of attempt 1", round, address))
+        continue;
+      ++logged[address];
+      unsigned request = x_words[address];
+      auto previous = last_in_request.find(request);
+      env.report().check(previous == last_in_request.end() || previous->second < address,
+                         "round %u: word 0x%x logged after 0x%x of the same request", round, address,
+                         previous == last_in_request.end() ? 0u : previous->second);
+      last_in_request[request] = address;
+    }
+    for (const auto& word : logged) {
+      env.report().check(word.second == 1, "round %u: X word 0x%x logged %u times", round, word.first, word.second);
+    }
+    bool complete = logged.size() <= 8;
+    std::printf("round %u: %zu X words in %u requests planted, %zu logged, rewrite %s\n", round, x_words.size(), rows,
+                logged.size(), complete ? "complete" : "incomplete");
+    env.report().check(logged.size() >= chunk / 8, "round %u: only %zu X words logged", round, logged.size());
+    if (round == 0) env.report().check(logged.size() == 8, "round %u: %zu X words logged, not the eight that fill the rewrite list", round, logged.size());
+    if (round == 1) env.report().check(!complete, "round %u: %zu X words logged, too few to pass the rewrite list", round, logged.size());
+    env.write(kRegFaultAck, env.read(kRegFaultCount));
+
+    const FaultEntry* first = nullptr;
+    for (const FaultEntry& entry : log) {
+      if (!entry.secondary && !first) first = &entry;
+    }
+    if (!env.report().check(first != nullptr, "round %u: no primary X error logged", round)) return;
+    uint64_t record = env.slot_address(job.slot) + kRecordOffset;
+    uint32_t want = 0x80000000u | (complete ? kStatusOk | (1u << 8) : kStatusFailed) |
+                    (static_cast<uint32_t>(first->code) << 16) | (static_cast<uint32_t>(first->unit) << 24) |
+                    (static_cast<uint32_t>(first->fault_class) << 28);
+    env.report().check_eq(env.mem.memory.read32(record), want, "record word 0 of the job with the planted errors");
+    env.report().check_eq(env.mem.memory.read32(record + 0x10), static_cast<uint32_t>(first->address), "record fault address");
+    env.model.dont_care.fill(record, 1, 4);
+    env.model.dont_care.fill(record + 0x10, 1, 8);
+    uint32_t address = static_cast<uint32_t>(first->address);
+    if (!complete) env.model.set_retry_limit(0);
+    size_t results = env.results.size();
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
+      return script;
+    });
+    env.model.set_retry_limit(2);
+    if (env.results.size() == results + 1) {
+      env.report().check_eq(env.results[results].status, complete ? kStatusOk : kStatusFailed, "job with the planted errors");
+    }
+  }
+  finish_checks(env);
+}
+
 // The drain writes zero into a word whose double-bit error its attempt
 // reported, so a retry from a checkpoint after the word's LOAD meets a clean
 // word and succeeds with RETRY_LIMIT 1. The GEMM then reads zeros there.
@@ -1745,6 +1844,7 @@ const CaseEntry kEccSingleRandom("ecc_single_random", test_ecc_single_random);
 const CaseEntry kLoadOverlap("load_overlap", test_load_overlap);
 const CaseEntry kFaultAccounting("fault_accounting", test_fault_accounting);
 const CaseEntry kErrorRewrite("error_rewrite", test_error_rewrite);
+const CaseEntry kEccWords("ecc_words", test_ecc_words);
 const CaseEntry kLateQkEnd("late_qk_end", test_late_qk_end);
 const CaseEntry kLateQkBoundary("late_qk_boundary", test_late_qk_boundary);
 const CaseEntry kSubwordRewrite("subword_rewrite", test_subword_rewrite);

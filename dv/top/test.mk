@@ -29,6 +29,7 @@ FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recove
 	fetch_abort fetch_watchdog drain_events fetch_retry fetch_fail ecc_single_random load_overlap \
 	fault_accounting error_rewrite late_qk_end late_qk_boundary subword_rewrite subword_heads \
 	late_softmax_end late_softmax_boundary drain_events_ecc
+FAULT_CASES += ecc_words
 TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
