@@ -47,14 +47,16 @@ module smn_spad_events #(
   reg     [  `SMN_UNIT_W-1:0] ev_unit_reg;
   reg     [          SAW-1:0] ev_addr_reg;
 
-  // entries are numbered as they are posted, lower sources first in a cycle
+  // entries are numbered as they are posted, lower sources first in a cycle;
+  // the pushes of the lower sources are counted apart and added once, which
+  // keeps the late push bits off a chain of wide adders
   integer                     source_index;
-  reg     [        SEQ_W-1:0] seq;
+  reg     [          SRC_W:0] ahead;
   always @(*) begin
-    seq = posted_reg;
+    ahead = {(SRC_W + 1) {1'b0}};
     for (source_index = 0; source_index < NUM_SRC; source_index = source_index + 1) begin
-      push_seq[source_index*SEQ_W+:SEQ_W] = seq;
-      seq = seq + {{(SEQ_W - 1) {1'b0}}, push[source_index]};
+      push_seq[source_index*SEQ_W+:SEQ_W] = posted_reg + {{(SEQ_W - SRC_W - 1) {1'b0}}, ahead};
+      ahead = ahead + {{SRC_W{1'b0}}, push[source_index]};
     end
   end
 
@@ -62,7 +64,7 @@ module smn_spad_events #(
     if (!rst_n) begin
       posted_reg <= {SEQ_W{1'b0}};
     end else begin
-      posted_reg <= seq;
+      posted_reg <= posted_reg + {{(SEQ_W - SRC_W - 1) {1'b0}}, ahead};
     end
   end
 

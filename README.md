@@ -173,9 +173,10 @@ not yet built.
   nets, in its lane products. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone shows the
   path from a request address through the reservation of the next cycle's
-  banks (`u_grant.resv_valid_reg`) missing by up to 591 ps under the 750 ps
-  input budget. The ready outputs themselves miss by at most 61 ps there.
-  The layout estimate meets with 15 ps to spare.
+  banks (`u_grant.resv_valid_reg`) missing by up to 508 ps under the 750 ps
+  input budget. The ready outputs themselves miss by up to 132 ps there, and
+  the event queues' entry numbers, from the banks' check bits, by 70 ps. The
+  layout estimate meets with 10 ps to spare.
 - Since passes wait for their write acknowledgements and the scratchpad
   decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
   of array time before the step window was merged. How much each change
