@@ -236,6 +236,10 @@ layer-max: $(TEST_DIR)/model/top_default/stamp
 mutants:
 	@dv/mutants/run --enabled
 
+# formal proofs
+
+include $(wildcard dv/formal/*.mk)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -83,6 +83,7 @@ make lint test elab && make mutants
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
+| `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -117,10 +118,10 @@ was completed.
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
-| one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
+| one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
-been run yet.
+Layout (`make pnr`), equivalence checking, coverage and formal proofs, other
+than the one for mutant m26, have not been run yet.
 
 ## Known issues
 
@@ -148,15 +149,6 @@ not yet built.
   128, so that Q's first row straddles groups 2 and 3) stops on
   `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
   row (`+step=14`) across the boundary match the model.
-- `top_fault_accounting` and `top_fault_accounting_rows` fail. The
-  specification makes each word read with a double-bit error one
-  `ECC_DOUBLE` fault, but the scratchpad reports one event for each request.
-  Of two, four or eight bad words in one request of the array, the softmax
-  unit or the layer-norm unit, one is logged, and the others are neither
-  logged nor counted in `FAULT_DROPPED`. Twelve bad words at the start of a
-  softmax row give three entries, one for each 32-byte request, so the
-  rewrite counts as complete and the job is retried where it must retire
-  `FAILED`.
 - `top_unused_words` and `top_unused_words_mid_group` fail. QK with a head
   of 36 bytes that starts 4 bytes into a word reads the word just past the
   head, which holds only the next head's bytes, and logs the double-bit
@@ -185,6 +177,9 @@ not yet built.
   first 161 instructions (the K and V projections and the first query
   chunk), which matched the model.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
+  `make formal-m26` proves it equivalent by k-induction, for the scoreboard
+  alone with the ranges that the decode gives stated as assumptions. The
+  decode itself is not part of the proof.
 - An event of one job that its unit still holds when the job retires is
   taken during the next job and charged to it. The write acknowledgements
   keep every event of a step ahead of the step's completion, so no case that
@@ -198,9 +193,10 @@ not yet built.
   nets, in its lane products. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone shows the
   path from a request address through the reservation of the next cycle's
-  banks (`u_grant.resv_valid_reg`) missing by up to 591 ps under the 750 ps
-  input budget. The ready outputs themselves miss by at most 61 ps there.
-  The layout estimate meets with 15 ps to spare.
+  banks (`u_grant.resv_valid_reg`) missing by up to 508 ps under the 750 ps
+  input budget. The ready outputs themselves miss by up to 132 ps there, and
+  the event queues' entry numbers, from the banks' check bits, by 70 ps. The
+  layout estimate meets with 10 ps to spare.
 - Since passes wait for their write acknowledgements and the scratchpad
   decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
   of array time before the step window was merged. How much each change
