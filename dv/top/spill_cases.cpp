@@ -171,7 +171,11 @@ void layer_max(Env& env) {
   Images images;
   const LayerShape shape{512, 1024, 16, 4096};
   LayerParams params = random_layer(env.random(), env.build, shape);
-  for (GemmCase* gemm : {&params.q, &params.k, &params.v, &params.out, &params.up, &params.down}) gemm->blocks_per_stage = 2;
+  // two blocks a sub-stage where two fit a weight half
+  for (GemmCase* gemm : {&params.q, &params.k, &params.v, &params.out, &params.up, &params.down}) {
+    uint64_t block = 32 + weight_payload_bytes(env.build, gemm->k);
+    gemm->blocks_per_stage = 2 * block <= 64ull * env.build.spad_depth ? 2 : 1;
+  }
   SpillOptions options;
   options.chunk = 64;
   SpillJob job = spill_job(env, images, 0x36200, params, options);

@@ -149,6 +149,13 @@ not yet built.
   128, so that Q's first row straddles groups 2 and 3) stops on
   `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
   row (`+step=14`) across the boundary match the model.
+- `top_fault_accounting_rows` fails. With four double-bit errors planted in
+  one 64-byte block of a score row that SOFTMAX reads (L 128), two faults
+  are logged where the test expects four. Whether the softmax unit's second
+  32-byte request of the block was never issued before the abort, which is
+  allowed, or its words were read and their events lost, which is not, has
+  not been found yet. Every word of a request is now reported
+  (`top_fault_accounting`, `top_ecc_words` and `spad_words` pass).
 - `top_unused_words` and `top_unused_words_mid_group` fail. QK with a head
   of 36 bytes that starts 4 bytes into a word reads the word just past the
   head, which holds only the next head's bytes, and logs the double-bit
