@@ -128,6 +128,9 @@ KNOWN_FAILURES := dv/known_failures.txt
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
+# formal proofs
+include $(wildcard dv/formal/*.mk)
+
 TEST_DIR := $(BUILD)/$(SIM)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \

@@ -11,3 +11,8 @@ rtl/checkers/smn_spad_bank_chk.sv
 rtl/checkers/smn_spad_chk.sv
 rtl/checkers/smn_layernorm_chk.sv
 rtl/checkers/smn_npu_top_chk.sv
+rtl/checkers/smn_dma_fifo_chk.sv
+rtl/checkers/smn_spad_events_chk.sv
+rtl/checkers/smn_spad_arb_chk.sv
+rtl/checkers/smn_spad_grant_chk.sv
+rtl/checkers/smn_scoreboard_chk.sv

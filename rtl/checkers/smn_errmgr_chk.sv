@@ -7,6 +7,10 @@ module smn_errmgr_chk #(
     input wire                     rst_n,
     input wire [       NUM_EV-1:0] in_drain_fault,
     input wire                     watchdog_fire,
+    input wire                     watchdog_taken,
+    input wire [       NUM_EV:0] in_loggable,
+    input wire [(NUM_EV+1)*(`SMN_CODE_W+`SMN_UNIT_W+`SMN_AXI_AW)-1:0] in_entry,
+    input wire [  `SMN_CODE_W+`SMN_UNIT_W+`SMN_AXI_AW-1:0] flog_entry,
     input wire                     job_running,
     input wire                     job_active,
     input wire                     job_restart,
@@ -95,6 +99,10 @@ module smn_errmgr_chk #(
   gate_stays_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !write_gate_open ##1 write_gate_open |-> job_restart || retire_valid);
+  gate_closed_until_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_running && (|in_drain_fault || watchdog_taken) |=>
+      !write_gate_open until (job_restart || retire_valid));
   gate_reopens :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_restart || retire_valid |-> write_gate_open);
@@ -111,6 +119,45 @@ module smn_errmgr_chk #(
       queue_push |-> queue_count_reg < LOG_DEPTH || queue_pop);
   logged_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) in_any && !cur_any |=> flog_valid);
+
+  // every event taken is logged once, in order
+  localparam ENTRY_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
+  localparam LOG_CAPACITY = (LOG_DEPTH + 2) * (NUM_EV + 1);
+
+  logic [ENTRY_W-1:0] log_model_reg[LOG_CAPACITY];
+  int log_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_count_reg <= 0;
+    end else begin
+      logic [ENTRY_W-1:0] list[LOG_CAPACITY+NUM_EV+1];
+      int length;
+      length = 0;
+      for (int index = 0; index < log_count_reg; index++) begin
+        if (!(flog_valid && index == 0)) begin
+          list[length] = log_model_reg[index];
+          length++;
+        end
+      end
+      for (int source = 0; source <= NUM_EV; source++) begin
+        if (in_loggable[source]) begin
+          list[length] = in_entry[source*ENTRY_W+:ENTRY_W];
+          length++;
+        end
+      end
+      for (int index = 0; index < LOG_CAPACITY; index++) begin
+        if (index < length) log_model_reg[index] <= list[index];
+      end
+      log_count_reg <= length;
+    end
+  end
+
+  logged_once_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flog_valid |-> log_count_reg != 0 && flog_entry == log_model_reg[0]);
+  logged_without_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count_reg != 0 |-> flog_valid);
 
   // events wait in their units while the queue is full, never long
   queue_frees :
@@ -160,6 +207,10 @@ bind smn_errmgr smn_errmgr_chk #(
     .rst_n                 (rst_n),
     .in_drain_fault        (in_drain_fault),
     .watchdog_fire         (watchdog_fire),
+    .watchdog_taken        (in_valid[NUM_EV]),
+    .in_loggable           (in_loggable),
+    .in_entry              (in_entry),
+    .flog_entry            (flog_entry_reg),
     .job_running           (job_running),
     .job_active            (job_active),
     .job_restart           (job_restart),

@@ -1,0 +1,15 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang smn_scoreboard.v smn_scoreboard_formal.sv --top smn_scoreboard_formal
+prep -top smn_scoreboard_formal
+setundef -anyseq
+
+[files]
+../../rtl/smn_scoreboard.v
+smn_scoreboard_formal.sv

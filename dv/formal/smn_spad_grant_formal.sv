@@ -1,0 +1,182 @@
+module smn_spad_grant_formal (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sweep_end,
+    input logic [ 2:0] port_valid,
+    input logic [ 2:0] port_room,
+    input logic [ 2:0] port_param,
+    input logic [ 8:0] port_group,
+    input logic [ 8:0] port_start,
+    input logic [23:0] port_lanes,
+    input logic [23:0] port_merge,
+    input logic        scrub_req,
+    input logic        scrub_fix
+);
+
+  localparam NUM_PORTS = 3;
+  localparam GROUPS = 2;
+  localparam LANES = 8;
+  localparam BANKS = GROUPS * LANES;
+
+  // the scratchpad's stated bound
+  localparam WAIT_BOUND = 32;
+
+  logic                        open_reg;
+  logic                        open_now;
+  logic                        open_next;
+  logic [           BANKS-1:0] bank_busy_next;
+  logic                        param_busy_next;
+  logic [       NUM_PORTS-1:0] port_grant;
+  logic [NUM_PORTS*GROUPS-1:0] group_grant;
+  logic [       NUM_PORTS-1:0] param_grant;
+  logic                        scrub_grant;
+  logic [       NUM_PORTS-1:0] port_eligible;
+
+  smn_spad_grant #(
+      .NUM_PORTS(NUM_PORTS),
+      .GROUPS   (GROUPS),
+      .LANES    (LANES)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .open_now       (open_now),
+      .open_next      (open_next),
+      .port_valid     (port_valid),
+      .port_room      (port_room),
+      .port_param     (port_param),
+      .port_group     (port_group),
+      .port_start     (port_start),
+      .port_lanes     (port_lanes),
+      .port_merge     (port_merge),
+      .bank_busy_next (bank_busy_next),
+      .param_busy_next(param_busy_next),
+      .scrub_req      (scrub_req),
+      .scrub_fix      (scrub_fix),
+      .port_grant     (port_grant),
+      .group_grant    (group_grant),
+      .param_grant    (param_grant),
+      .scrub_grant    (scrub_grant),
+      .port_eligible  (port_eligible)
+  );
+
+  // reset first
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+  always_ff @(posedge clk) if (init_reg) assume (!rst_n);
+
+  // ports open the cycle after the initialization sweep ends
+  always_ff @(posedge clk) open_reg <= rst_n && (open_reg || sweep_end);
+  assign open_now  = rst_n && open_reg;
+  assign open_next = open_reg || sweep_end;
+
+  // a bank is held by a read-modify-write in its first two stages, as the
+  // bank controller reports it
+  logic [BANKS-1:0] merge1_reg;
+  logic [BANKS-1:0] merge2_reg;
+  logic             param_merge1_reg;
+  logic             param_merge2_reg;
+  logic [BANKS-1:0] merge_now;
+  logic             param_merge_now;
+
+  always_comb begin
+    merge_now = '0;
+    param_merge_now = scrub_grant && scrub_fix;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (group_grant[port*GROUPS+group]) begin
+          merge_now[group*LANES+:LANES] = merge_now[group*LANES+:LANES] |
+              port_merge[port*LANES+:LANES];
+        end
+      end
+      if (param_grant[port] && port_merge[port*LANES]) param_merge_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge1_reg       <= '0;
+      merge2_reg       <= '0;
+      param_merge1_reg <= 1'b0;
+      param_merge2_reg <= 1'b0;
+    end else begin
+      merge1_reg       <= merge_now;
+      merge2_reg       <= merge1_reg;
+      param_merge1_reg <= param_merge_now;
+      param_merge2_reg <= param_merge1_reg;
+    end
+  end
+
+  assign bank_busy_next  = merge1_reg | merge2_reg;
+  assign param_busy_next = param_merge1_reg || param_merge2_reg;
+
+  // requests: a waiting request is held unchanged until it is accepted; a
+  // requester withdraws one only when the engine aborts, which is left out
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      logic                 held_reg;
+      logic [         22:0] held_request_reg;
+      logic [          5:0] wait_reg;
+      wire  [         22:0] request = {
+        port_param[port],
+        port_group[port*3+:3],
+        port_start[port*3+:3],
+        port_lanes[port*LANES+:LANES],
+        port_merge[port*LANES+:LANES]
+      };
+
+      always_ff @(posedge clk) begin
+        held_reg <= rst_n && port_valid[port] && !port_grant[port];
+        held_request_reg <= request;
+        if (!rst_n || !port_eligible[port] || port_grant[port]) wait_reg <= '0;
+        else if (wait_reg != 6'd63) wait_reg <= wait_reg + 1'b1;
+      end
+
+      always_ff @(posedge clk) begin
+        if (held_reg) assume (port_valid[port] && request == held_request_reg);
+        if (port_valid[port]) begin
+          assume (port_lanes[port*LANES+:LANES] != '0);
+          assume ((port_merge[port*LANES+:LANES] & ~port_lanes[port*LANES+:LANES]) == '0);
+          assume (port_group[port*3+:3] < GROUPS);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!init_reg) begin
+          a_accepted_in_time : assert (wait_reg < WAIT_BOUND);
+        end
+      end
+    end
+  endgenerate
+
+  // every bank and the parameter store have one owner in a cycle
+  wire [NUM_PORTS:0] param_owners = {param_grant, scrub_grant};
+
+  logic [BANKS-1:0] seen;
+  logic [BANKS-1:0] overlap;
+
+  always_comb begin
+    seen = '0;
+    overlap = '0;
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (group_grant[index*GROUPS+group]) begin
+          overlap[group*LANES+:LANES] = overlap[group*LANES+:LANES] |
+              (seen[group*LANES+:LANES] & port_lanes[index*LANES+:LANES]);
+          seen[group*LANES+:LANES] = seen[group*LANES+:LANES] | port_lanes[index*LANES+:LANES];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!init_reg) begin
+      a_one_owner : assert (overlap == '0);
+      a_not_held : assert ((seen & (merge1_reg | merge2_reg)) == '0);
+      a_param_one_owner : assert ((param_owners & (param_owners - 1'b1)) == '0);
+      a_param_not_held : assert (!(|param_grant || scrub_grant) ||
+          !(param_merge1_reg || param_merge2_reg));
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/smn_spad_events.v
+rtl/checkers/smn_spad_events_chk.sv
+dv/formal/smn_spad_events_formal.sv
+dv/formal/tb_spad_events.sv

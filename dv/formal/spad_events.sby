@@ -1,0 +1,16 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . smn_spad_events.v smn_spad_events_formal.sv --top smn_spad_events_formal
+prep -top smn_spad_events_formal
+setundef -anyseq
+
+[files]
+../../rtl/smn_defs.vh
+../../rtl/smn_spad_events.v
+smn_spad_events_formal.sv

@@ -1,0 +1,103 @@
+`include "smn_defs.vh"
+
+module smn_spad_events_chk #(
+    parameter NUM_SRC = 8,
+    parameter DEPTH = 8,
+    parameter SEQ_W = 8,
+    parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
+    parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [                  NUM_SRC-1:0] push,
+    input logic [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
+    input logic [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
+    input logic [                    SEQ_W-1:0] posted,
+    input logic [                    SEQ_W-1:0] taken,
+    input logic                                 ev_valid,
+    input logic                                 ev_ready,
+    input logic [              `SMN_CODE_W-1:0] ev_code,
+    input logic [              `SMN_UNIT_W-1:0] ev_unit,
+    input logic [              `SMN_AXI_AW-1:0] ev_addr
+);
+
+  localparam SAW = `SMN_SPAD_AW;
+  localparam ENTRY_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
+  localparam CAPACITY = NUM_SRC * DEPTH + 1;
+
+  wire take = ev_valid && ev_ready;
+
+  // reference list of posted events, lower sources first within a cycle
+  logic [ENTRY_W-1:0] model_reg[CAPACITY];
+  int                 model_count_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_count_reg <= 0;
+    end else begin
+      logic [ENTRY_W-1:0] list[CAPACITY+NUM_SRC];
+      int length;
+      length = 0;
+      for (int index = 0; index < model_count_reg; index++) begin
+        if (!(take && index == 0)) begin
+          list[length] = model_reg[index];
+          length++;
+        end
+      end
+      for (int source = 0; source < NUM_SRC; source++) begin
+        if (push[source]) begin
+          list[length] = {
+            SRC_CODE[source*`SMN_CODE_W+:`SMN_CODE_W],
+            SRC_UNIT[source*`SMN_UNIT_W+:`SMN_UNIT_W],
+            {(`SMN_AXI_AW - SAW) {1'b0}},
+            push_addr[source*SAW+:SAW]
+          };
+          length++;
+        end
+      end
+      for (int index = 0; index < CAPACITY; index++) begin
+        if (index < length) model_reg[index] <= list[index];
+      end
+      model_count_reg <= length;
+    end
+  end
+
+  // nothing lost or duplicated, oldest first
+  a_events_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      posted - taken == SEQ_W'(model_count_reg));
+
+  a_events_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid |-> model_count_reg != 0 && {ev_code, ev_unit, ev_addr} == model_reg[0]);
+
+  // a queued event reaches the output register as soon as it is free
+  a_events_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ev_valid || ev_ready) && count != '0 |=> ev_valid);
+
+  c_events_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) model_count_reg >= 3);
+
+endmodule
+
+bind smn_spad_events smn_spad_events_chk #(
+    .NUM_SRC (NUM_SRC),
+    .DEPTH   (DEPTH),
+    .SEQ_W   (SEQ_W),
+    .SRC_UNIT(SRC_UNIT),
+    .SRC_CODE(SRC_CODE)
+) u_events_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_addr(push_addr),
+    .count    (count),
+    .posted   (posted),
+    .taken    (taken),
+    .ev_valid (ev_valid),
+    .ev_ready (ev_ready),
+    .ev_code  (ev_code),
+    .ev_unit  (ev_unit),
+    .ev_addr  (ev_addr)
+);

@@ -1,0 +1,79 @@
+module smn_spad_grant_chk #(
+    parameter NUM_PORTS = 9,
+    parameter GROUPS    = 8,
+    parameter LANES     = 8
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [ NUM_PORTS*LANES-1:0] port_lanes,
+    input logic [ NUM_PORTS*LANES-1:0] port_merge,
+    input logic [NUM_PORTS*GROUPS-1:0] group_grant,
+    input logic [       NUM_PORTS-1:0] param_grant,
+    input logic                        scrub_grant,
+    input logic                        scrub_fix
+);
+
+  localparam BANKS = GROUPS * LANES;
+
+  // banks that a read-modify-write granted in the last two cycles still holds
+  logic [BANKS-1:0] granted;
+  logic [BANKS-1:0] merged;
+  logic             param_merged;
+  logic [BANKS-1:0] merge1_reg;
+  logic [BANKS-1:0] merge2_reg;
+  logic             param_merge1_reg;
+  logic             param_merge2_reg;
+
+  always_comb begin
+    granted = '0;
+    merged = '0;
+    param_merged = scrub_grant && scrub_fix;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (group_grant[port*GROUPS+group]) begin
+          granted[group*LANES+:LANES] |= port_lanes[port*LANES+:LANES];
+          merged[group*LANES+:LANES] |= port_merge[port*LANES+:LANES];
+        end
+      end
+      if (param_grant[port] && port_merge[port*LANES]) param_merged = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge1_reg       <= '0;
+      merge2_reg       <= '0;
+      param_merge1_reg <= 1'b0;
+      param_merge2_reg <= 1'b0;
+    end else begin
+      merge1_reg       <= merged;
+      merge2_reg       <= merge1_reg;
+      param_merge1_reg <= param_merged;
+      param_merge2_reg <= param_merge1_reg;
+    end
+  end
+
+  a_grant_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (granted & (merge1_reg | merge2_reg)) == '0);
+
+  a_grant_param_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|param_grant || scrub_grant) |-> !(param_merge1_reg || param_merge2_reg));
+
+endmodule
+
+bind smn_spad_grant smn_spad_grant_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .GROUPS   (GROUPS),
+    .LANES    (LANES)
+) u_grant_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_lanes (port_lanes),
+    .port_merge (port_merge),
+    .group_grant(group_grant),
+    .param_grant(param_grant),
+    .scrub_grant(scrub_grant),
+    .scrub_fix  (scrub_fix)
+);
