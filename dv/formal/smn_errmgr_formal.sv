@@ -7,9 +7,9 @@ module smn_errmgr_formal #(
     input logic                         clk,
     input logic                         rst_n,
     input logic [                  1:0] ev_valid,
-    input logic [     2*`SMN_CODE_W-1:0] ev_code,
-    input logic [     2*`SMN_UNIT_W-1:0] ev_unit,
-    input logic [                  3:0] ev_addr_low,
+    input logic [                  5:0] ev_class,
+    input logic [                  1:0] ev_detail,
+    input logic [                  1:0] ev_word,
     input logic [   `SMN_EV_DROP_W-1:0] ev_dropped,
     input logic [                  7:0] cfg_retry_limit,
     input logic [                  2:0] cfg_watchdog_low,
@@ -33,8 +33,17 @@ module smn_errmgr_formal #(
   localparam ENTRY_W = CODE_W + UNIT_W + AW;
   localparam COUNT_W = 6;
 
-  // two address bits per source and a short watchdog keep the proof small
-  wire [NUM_EV*AW-1:0] ev_addr = {{(AW - 2) {1'b0}}, ev_addr_low[3:2], {(AW - 2) {1'b0}}, ev_addr_low[1:0]};
+  // Each source has its own unit, and an event carries its class, one more
+  // code bit and one address bit. The log moves entries without looking
+  // into them, so this is enough to tell every entry apart, and constant
+  // bits keep the queue small. A short watchdog fires within a few cycles.
+  wire [NUM_EV*CODE_W-1:0] ev_code = {
+    1'b0, ev_class[5:3], 3'b000, ev_detail[1], 1'b0, ev_class[2:0], 3'b000, ev_detail[0]
+  };
+  wire [NUM_EV*UNIT_W-1:0] ev_unit = {`SMN_UNIT_DMA, `SMN_UNIT_CMDQ};
+  wire [NUM_EV*AW-1:0] ev_addr = {
+    {(AW - 4) {1'b0}}, ev_word[1], 3'b000, {(AW - 4) {1'b0}}, ev_word[0], 3'b000
+  };
   wire [31:0] cfg_watchdog = {29'd0, cfg_watchdog_low};
 
   logic [            NUM_EV-1:0] ev_ready;

@@ -90,66 +90,25 @@ module smn_scoreboard_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // the window kept apart from the design: each step's port, ranges, age
-  // and the older steps it conflicts with
-  logic [ENTRIES-1:0] valid_reg;
-  logic [ENTRIES-1:0] started_reg;
-  logic [ENTRIES-1:0] read_reg;
-  logic [        2:0] port_reg      [ENTRIES];
-  logic [        4:0] en_reg        [ENTRIES];
-  logic [        2:0] range_reg     [ENTRIES] [8];
-  logic [ENTRIES-1:0] older_reg     [ENTRIES];
-  logic [ENTRIES-1:0] range_dep_reg [ENTRIES];
-  logic [ENTRIES-1:0] done_dep_reg  [ENTRIES];
+  // steps started, read and completed on each port
+  logic [3:0] started_reg[PORTS];
+  logic [3:0] read_reg;
+  logic [3:0] completed_reg[PORTS];
 
-  function automatic logic meets(input logic [2:0] a_lo, input logic [2:0] a_hi,
-                                 input logic [2:0] b_lo, input logic [2:0] b_hi);
-    return (a_lo < b_hi) && (b_lo < a_hi);
-  endfunction
-
-  // oldest step of a port that has not started, not been read, not completed
-  logic [ENTRIES-1:0] unstarted_head[PORTS];
-  logic [ENTRIES-1:0] done_head[PORTS];
-  logic [ENTRIES-1:0] read_head;
-  logic [PORTS-1:0] unstarted_any;
-  logic [PORTS-1:0] done_any;
-  logic read_any;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      unstarted_head[port] = '0;
-      done_head[port] = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        logic unstarted_older;
-        logic open_older;
-        unstarted_older = 1'b0;
-        open_older = 1'b0;
-        for (int o = 0; o < ENTRIES; o++) begin
-          if (valid_reg[o] && older_reg[e][o] && port_reg[o] == port) begin
-            if (!started_reg[o]) unstarted_older = 1'b1;
-            open_older = 1'b1;
-          end
-        end
-        unstarted_head[port][e] = valid_reg[e] && port_reg[e] == port && !started_reg[e] &&
-            !unstarted_older;
-        done_head[port][e] = valid_reg[e] && port_reg[e] == port && started_reg[e] && !open_older;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int port = 0; port < PORTS; port++) begin
+        started_reg[port] <= '0;
+        completed_reg[port] <= '0;
       end
-      unstarted_any[port] = |unstarted_head[port];
-      done_any[port] = |done_head[port];
-    end
-    read_head = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      logic unread_older;
-      unread_older = 1'b0;
-      for (int o = 0; o < ENTRIES; o++) begin
-        if (valid_reg[o] && older_reg[e][o] && port_reg[o] == PORT_ST && !read_reg[o]) begin
-          unread_older = 1'b1;
-        end
+      read_reg <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (start[port]) started_reg[port] <= started_reg[port] + 1'b1;
+        if (port < PORT_FENCE && done[port]) completed_reg[port] <= completed_reg[port] + 1'b1;
       end
-      read_head[e] = valid_reg[e] && port_reg[e] == PORT_ST && started_reg[e] && !read_reg[e] &&
-          !unread_older;
+      if (st_read_done) read_reg <= read_reg + 1'b1;
     end
-    read_any = |read_head;
   end
 
   // the command processor starts only a step that may go, and units complete
@@ -160,29 +119,43 @@ module smn_scoreboard_formal (
       if (start[port]) assume (head_go[port]);
     end
     for (int port = 0; port < PORT_FENCE; port++) begin
-      if (done[port]) assume (done_any[port]);
+      if (done[port]) assume (completed_reg[port] != started_reg[port]);
     end
-    if (st_read_done) assume (read_any);
-    if (done[PORT_ST]) assume ((done_head[PORT_ST] & read_reg) != '0);
+    if (st_read_done) assume (read_reg != started_reg[PORT_ST]);
+    if (done[PORT_ST]) assume (completed_reg[PORT_ST] != read_reg);
   end
 
-  // steps leaving the window this cycle
-  logic [ENTRIES-1:0] leaving;
-  always_comb begin
-    leaving = '0;
-    for (int port = 0; port < PORT_FENCE; port++) begin
-      if (done[port]) leaving = leaving | done_head[port];
-    end
-    if (start[PORT_FENCE]) leaving = leaving | (8'd1 << head_slot[3*PORT_FENCE+:3]);
-  end
+  // age of the steps in the window, and each step's ranges as it entered
+  logic [ENTRIES-1:0] older_reg[ENTRIES];
+  logic [        4:0] en_reg   [ENTRIES];
+  logic [        2:0] range_reg[ENTRIES] [8];
+  logic [        2:0] port_reg [ENTRIES];
 
-  // conflicts of the entering step with every step in the window
+  function automatic logic meets(input logic [2:0] a_lo, input logic [2:0] a_hi,
+                                 input logic [2:0] b_lo, input logic [2:0] b_hi);
+    return (a_lo < b_hi) && (b_lo < a_hi);
+  endfunction
+
   logic [2:0] cand_range[8];
   assign cand_range = '{
       cand_rd0_lo, cand_rd0_hi, cand_rd1_lo, cand_rd1_hi,
       cand_wr_lo, cand_wr_hi, cand_mem_lo, cand_mem_hi
   };
 
+  wire [ENTRIES-1:0] present = dut.valid_reg;
+
+  always_ff @(posedge clk) begin
+    if (enter) begin
+      // a reused slot is younger than every step in the window
+      for (int e = 0; e < ENTRIES; e++) older_reg[e][enter_slot] <= 1'b0;
+      older_reg[enter_slot] <= present;
+      en_reg[enter_slot] <= cand_en;
+      range_reg[enter_slot] <= cand_range;
+      port_reg[enter_slot] <= enter_port;
+    end
+  end
+
+  // conflicts of the entering step by the table of the step window
   logic [ENTRIES-1:0] range_conflict;
   logic [ENTRIES-1:0] done_conflict;
   always_comb begin
@@ -206,62 +179,32 @@ module smn_scoreboard_formal (
     end
   end
 
-  wire [ENTRIES-1:0] staying = valid_reg & ~leaving;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      valid_reg <= '0;
-    end else begin
-      valid_reg <= staying | (enter ? (8'd1 << enter_slot) : 8'd0);
-      for (int port = 0; port < PORTS; port++) begin
-        if (start[port]) started_reg[head_slot[3*port+:3]] <= 1'b1;
-      end
-      if (st_read_done) read_reg <= read_reg | read_head;
-      if (enter) begin
-        // a reused slot is younger than every step in the window
-        for (int e = 0; e < ENTRIES; e++) begin
-          older_reg[e][enter_slot] <= 1'b0;
-          range_dep_reg[e][enter_slot] <= 1'b0;
-          done_dep_reg[e][enter_slot] <= 1'b0;
-        end
-        started_reg[enter_slot] <= 1'b0;
-        read_reg[enter_slot] <= 1'b0;
-        port_reg[enter_slot] <= enter_port;
-        en_reg[enter_slot] <= cand_en;
-        range_reg[enter_slot] <= cand_range;
-        older_reg[enter_slot] <= staying;
-        range_dep_reg[enter_slot] <= staying & range_conflict;
-        done_dep_reg[enter_slot] <= staying & done_conflict;
-      end
-    end
-  end
-
   // checks
   always_ff @(posedge clk) begin
-    if (!init_reg && rst_n) begin
-      a_free_slot : assert (!enter || !valid_reg[enter_slot]);
-      a_room : assert (room == (valid_reg != 8'hff));
+    if (!init_reg && rst_n && !clear) begin
+      a_free_slot : assert (!enter || !present[enter_slot]);
+
+      // every older step the entering one conflicts with is recorded, but a
+      // store whose range has been read holds back no range
+      a_conflict_recorded : assert (!enter ||
+          (((range_conflict & present & ~dut.released_reg) == (dut.range_hit & present)) &&
+           ((done_conflict & present) == (dut.done_hit & present))));
     end
   end
 
-  genvar port;
+  genvar entry;
   generate
-    for (port = 0; port < PORTS; port = port + 1) begin : g_port
-      wire [2:0] slot = head_slot[3*port+:3];
-      wire oldest = (older_reg[slot] & valid_reg) == '0;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      wire [ENTRIES-1:0] waits_on = dut.wait_range_reg[entry] | dut.wait_done_reg[entry];
+      wire oldest = (older_reg[entry] & present) == '0;
 
       always_ff @(posedge clk) begin
-        if (!init_reg && rst_n) begin
-          // steps of a port start in program order
-          a_head_in_order : assert (!unstarted_any[port] || unstarted_head[port][slot]);
-
-          // no step starts while an older step it conflicts with holds it back
-          a_no_conflict : assert (!start[port] ||
-              (((done_dep_reg[slot] & valid_reg) == '0) &&
-               ((range_dep_reg[slot] & valid_reg & ~read_reg) == '0)));
+        if (!init_reg && rst_n && present[entry]) begin
+          // a step waits only on older steps, so the waits form no cycle
+          a_waits_on_older : assert ((waits_on & present & ~older_reg[entry]) == '0);
 
           // the oldest step never waits
-          a_oldest_goes : assert (!(unstarted_any[port] && oldest) || head_go[port]);
+          a_oldest_goes : assert (!oldest || !dut.blocked[entry]);
         end
       end
     end

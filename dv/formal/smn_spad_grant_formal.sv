@@ -1,4 +1,6 @@
-module smn_spad_grant_formal (
+module smn_spad_grant_formal #(
+    parameter ROOM_KEPT = 1
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        sweep_end,
@@ -110,7 +112,8 @@ module smn_spad_grant_formal (
   assign param_busy_next = param_merge1_reg || param_merge2_reg;
 
   // requests: a waiting request is held unchanged until it is accepted; a
-  // requester withdraws one only when the engine aborts, which is left out
+  // requester withdraws one only when the engine aborts, which is left out.
+  // Without ROOM_KEPT the room of every port may change in any cycle.
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
@@ -134,6 +137,7 @@ module smn_spad_grant_formal (
 
       always_ff @(posedge clk) begin
         if (held_reg) assume (port_valid[port] && request == held_request_reg);
+        if (ROOM_KEPT) assume (port_room[port]);
         if (port_valid[port]) begin
           assume (port_lanes[port*LANES+:LANES] != '0);
           assume ((port_merge[port*LANES+:LANES] & ~port_lanes[port*LANES+:LANES]) == '0);

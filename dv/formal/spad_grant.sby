@@ -1,9 +1,10 @@
 [options]
 mode prove
-timeout 300
+depth 24
+timeout 600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang smn_spad_arb.v smn_spad_grant.v smn_spad_grant_formal.sv --top smn_spad_grant_formal

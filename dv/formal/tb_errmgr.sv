@@ -5,9 +5,9 @@ module tb_errmgr;
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
   logic [              1:0] ev_valid = '0;
-  logic [2*`SMN_CODE_W-1:0] ev_code = '0;
-  logic [2*`SMN_UNIT_W-1:0] ev_unit = '0;
-  logic [              3:0] ev_addr_low = '0;
+  logic [              5:0] ev_class = '0;
+  logic [              1:0] ev_detail = '0;
+  logic [              1:0] ev_word = '0;
   logic [`SMN_EV_DROP_W-1:0] ev_dropped = '0;
   logic [              7:0] cfg_retry_limit = 8'd2;
   logic [              2:0] cfg_watchdog_low = '0;
@@ -28,18 +28,6 @@ module tb_errmgr;
   smn_errmgr_formal u_formal (.*);
 
   always #5 clk = !clk;
-
-  // event codes of every class, the corrected class included
-  function automatic logic [7:0] random_code();
-    case ($urandom_range(5))
-      0: return `SMN_EV_ECC_DOUBLE;
-      1: return `SMN_EV_SCRUB_DOUBLE;
-      2: return 8'h01;
-      3: return 8'h30;
-      4: return 8'h40;
-      default: return 8'h21;
-    endcase
-  endfunction
 
   // a job stays active from its start until its retirement is done, and
   // an event is held until it is taken
@@ -63,9 +51,9 @@ module tb_errmgr;
       for (int source = 0; source < 2; source++) begin
         if (!ev_valid[source] || u_formal.ev_ready[source]) begin
           ev_valid[source] = $urandom_range(15) == 0;
-          ev_code[source*8+:8] = random_code();
-          ev_unit[source*4+:4] = 4'($urandom);
-          ev_addr_low[source*2+:2] = 2'($urandom);
+          ev_class[source*3+:3] = 3'($urandom_range(4));
+          ev_detail[source] = $urandom_range(1);
+          ev_word[source] = $urandom_range(1);
         end
       end
       ev_dropped = ($urandom_range(255) == 0) ? 4'd1 : 4'd0;

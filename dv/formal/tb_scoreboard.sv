@@ -41,10 +41,11 @@ module tb_scoreboard;
         if (start[port]) started++;
       end
       for (int port = 0; port < 5; port++) begin
-        done[port] = u_formal.done_any[port] && $urandom_range(3) == 0;
+        done[port] = u_formal.completed_reg[port] != u_formal.started_reg[port] &&
+            $urandom_range(3) == 0;
       end
-      done[1] = done[1] && (u_formal.done_head[1] & u_formal.read_reg) != '0;
-      st_read_done = u_formal.read_any && $urandom_range(1);
+      done[1] = done[1] && u_formal.completed_reg[1] != u_formal.read_reg;
+      st_read_done = u_formal.read_reg != u_formal.started_reg[1] && $urandom_range(1);
     end
     if (started < 5000) $error("only %0d steps started", started);
     $display("PASS tb_scoreboard");

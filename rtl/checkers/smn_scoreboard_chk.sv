@@ -27,7 +27,12 @@ module smn_scoreboard_chk (
     input logic        st_done,
     input logic        tile_done,
     input logic        sx_done,
-    input logic        ln_done
+    input logic        ln_done,
+    input logic [ 7:0] range_hit,
+    input logic [ 7:0] done_hit,
+    input logic [ 7:0] wait_range     [8],
+    input logic [ 7:0] wait_done      [8],
+    input logic [ 7:0] blocked
 );
 
   localparam ENTRIES = 8;
@@ -172,6 +177,27 @@ module smn_scoreboard_chk (
   a_window_room :
   assert property (@(posedge clk) disable iff (!rst_n || clear) room == (valid_reg != '1));
 
+  a_window_conflict_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      enter |-> (range_conflict & valid_reg & ~read_reg) == (range_hit & valid_reg) &&
+      (done_conflict & valid_reg) == (done_hit & valid_reg));
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      wire [ENTRIES-1:0] waits_on = wait_range[entry] | wait_done[entry];
+
+      // a step waits only on older steps, so the waits form no cycle
+      a_window_waits_on_older :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          valid_reg[entry] |-> (waits_on & valid_reg & ~older_reg[entry]) == '0);
+
+      a_window_oldest_unblocked :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          valid_reg[entry] && (older_reg[entry] & valid_reg) == '0 |-> !blocked[entry]);
+    end
+  endgenerate
+
   genvar port;
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
@@ -226,5 +252,10 @@ bind smn_scoreboard smn_scoreboard_chk u_scoreboard_chk (
     .st_done       (st_done),
     .tile_done     (tile_done),
     .sx_done       (sx_done),
-    .ln_done       (ln_done)
+    .ln_done       (ln_done),
+    .range_hit     (range_hit),
+    .done_hit      (done_hit),
+    .wait_range    (wait_range_reg),
+    .wait_done     (wait_done_reg),
+    .blocked       (blocked)
 );

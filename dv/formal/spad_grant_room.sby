@@ -1,0 +1,16 @@
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G ROOM_KEPT=0 smn_spad_arb.v smn_spad_grant.v smn_spad_grant_formal.sv --top smn_spad_grant_formal
+prep -top smn_spad_grant_formal
+setundef -anyseq
+
+[files]
+../../rtl/smn_spad_arb.v
+../../rtl/smn_spad_grant.v
+smn_spad_grant_formal.sv
