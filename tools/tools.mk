@@ -76,3 +76,27 @@ check-tools:
 	  fi; \
 	done; \
 	exit $$status
+
+# formal properties in the simulator: every formal wrapper under random
+# stimulus in four states, with the bound checkers of its unit
+FORMAL_SIM_JOBS ?= dma_fifo spad_arb spad_events spad_grant errmgr scoreboard
+FORMAL_SIM_SEEDS ?= 1 2 3
+
+.PHONY: formal-sim
+formal-sim:
+	@mkdir -p $(BUILD)/formal-sim
+	@passed=0; failed=0; \
+	for job in $(FORMAL_SIM_JOBS); do \
+	  for seed in $(FORMAL_SIM_SEEDS); do \
+	    log=$(BUILD)/formal-sim/$${job}_s$$seed.log; \
+	    $(POPPY) sim -f dv/formal/$$job.f --top tb_$$job --seed $$seed > $$log 2>&1; \
+	    code=$$?; \
+	    if [ $$code = 0 ] && [ "$$(tail -n 1 $$log)" = "PASS tb_$$job" ]; then \
+	      passed=$$((passed + 1)); echo "PASS tb_$$job seed $$seed"; \
+	    else \
+	      failed=$$((failed + 1)); echo "FAIL tb_$$job seed $$seed: exit code $$code, see $$log"; \
+	    fi; \
+	  done; \
+	done; \
+	echo "formal-sim: $$passed passed, $$failed failed"; \
+	[ $$failed = 0 ]
