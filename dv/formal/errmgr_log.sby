@@ -1,9 +1,10 @@
 [options]
-mode prove
+mode bmc
+depth 24
 timeout 600
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I . -G CHECK_GATE=0 smn_errmgr.v smn_errmgr_formal.sv --top smn_errmgr_formal

@@ -1,14 +1,17 @@
 # formal proofs
 #
-# Each job is dv/formal/<job>.sby, a wrapper with the unit at a small size,
-# its input contract as assumptions and the properties as assertions. A job
+# Each job is dv/formal/<job>.sby, run from dv/formal since its files are
+# named from there, on a harness with the unit at a small size, its input
+# contract as assumptions and the properties as assertions. A job
 # passes only when the prover returns PASS; a failure, an error, a time-out
 # or an undecided run fails it. A job named in dv/known_failures.txt as
 # formal_<job> still runs and is reported, but does not fail the target.
 
 SBY ?= sby
 
-FORMAL_JOBS += dma_fifo spad_arb spad_events spad_grant errmgr_gate errmgr_log scoreboard
+# longest first, so that a parallel run ends sooner
+FORMAL_JOBS += spad_events scoreboard spad_grant spad_grant_room errmgr_log errmgr_gate \
+	dma_fifo spad_arb
 
 FORMAL_DIR = $(BUILD)/formal
 
@@ -17,13 +20,15 @@ $(FORMAL_DIR)/$(1)/result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $$@
 	@begin=$$$$(date +%s); \
-	if TMPDIR=/tmp $(SBY) -f dv/formal/$(1).sby -d $(FORMAL_DIR)/$(1) > $(FORMAL_DIR)/$(1).log 2>&1 \
+	if ( cd dv/formal && TMPDIR=/tmp $(SBY) -f $(1).sby -d $(abspath $(FORMAL_DIR))/$(1) ) \
+	    > $(FORMAL_DIR)/$(1).log 2>&1 \
 	    && [ -f $(FORMAL_DIR)/$(1)/PASS ]; then \
 	  kind=pass; \
 	else \
 	  kind=fail; \
 	fi; \
 	seconds=$$$$(( $$$$(date +%s) - begin )); \
+	mkdir -p $(FORMAL_DIR)/$(1); \
 	verdict=$$$$(grep -o 'DONE ([A-Z]*' $(FORMAL_DIR)/$(1).log | tail -n 1 | cut -c7-); \
 	echo "$$$$kind formal_$(1): $$$${verdict:-no verdict} in $$$$seconds s" > $$@; \
 	cat $$@

@@ -38,8 +38,8 @@ module smn_dma_fifo_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  wire              push = in_valid && in_ready;
+  wire              pop = out_valid && out_ready;
 
   // entries held, and one watched entry with the number of entries ahead of it
   logic [CNT_W-1:0] held_reg;

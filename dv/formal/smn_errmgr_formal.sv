@@ -4,25 +4,25 @@ module smn_errmgr_formal #(
     parameter CHECK_LOG  = 1,
     parameter CHECK_GATE = 1
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [                  1:0] ev_valid,
-    input logic [                  5:0] ev_class,
-    input logic [                  1:0] ev_detail,
-    input logic [                  1:0] ev_word,
-    input logic [   `SMN_EV_DROP_W-1:0] ev_dropped,
-    input logic [                  7:0] cfg_retry_limit,
-    input logic [                  2:0] cfg_watchdog_low,
-    input logic                         sw_abort,
-    input logic                         sw_engine_reset,
-    input logic                         job_active,
-    input logic                         job_end,
-    input logic [                  6:0] unit_idle,
-    input logic                         sweep_done,
-    input logic                         erw_req_ready,
-    input logic                         retire_done,
-    input logic                         watch,
-    input logic [                  1:0] watch_source
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               1:0] ev_valid,
+    input logic [               5:0] ev_class,
+    input logic [               1:0] ev_detail,
+    input logic [               1:0] ev_word,
+    input logic [`SMN_EV_DROP_W-1:0] ev_dropped,
+    input logic [               7:0] cfg_retry_limit,
+    input logic [               2:0] cfg_watchdog_low,
+    input logic                      sw_abort,
+    input logic                      sw_engine_reset,
+    input logic                      job_active,
+    input logic                      job_end,
+    input logic [               6:0] unit_idle,
+    input logic                      sweep_done,
+    input logic                      erw_req_ready,
+    input logic                      retire_done,
+    input logic                      watch,
+    input logic [               1:0] watch_source
 );
 
   localparam NUM_EV = 2;
@@ -46,30 +46,30 @@ module smn_errmgr_formal #(
   };
   wire [31:0] cfg_watchdog = {29'd0, cfg_watchdog_low};
 
-  logic [            NUM_EV-1:0] ev_ready;
-  logic                          job_restart;
-  logic                          erw_req_valid;
-  logic [      `SMN_SPAD_AW-1:0] erw_req_addr;
-  logic                          engine_abort;
-  logic                          write_gate_open;
-  logic                          engine_rst_n;
-  logic                          engine_halted;
-  logic                          engine_resetting;
-  logic                          retire_valid;
-  logic [     `SMN_STATUS_W-1:0] retire_status;
-  logic [                   7:0] retire_attempts;
-  logic                          retire_record;
-  logic [            UNIT_W-1:0] retire_fault_unit;
-  logic [            CODE_W-1:0] retire_fault_code;
-  logic [                AW-1:0] retire_fault_addr;
-  logic                          flog_valid;
-  logic [            UNIT_W-1:0] flog_unit;
-  logic [     `SMN_CLASS_W-1:0] flog_class;
-  logic [            CODE_W-1:0] flog_code;
-  logic [                AW-1:0] flog_addr;
-  logic [        `SMN_TAG_W-1:0] flog_job;
-  logic [                   7:0] flog_attempt;
-  logic                          flog_secondary;
+  logic [NUM_EV-1:0] ev_ready;
+  logic job_restart;
+  logic erw_req_valid;
+  logic [`SMN_SPAD_AW-1:0] erw_req_addr;
+  logic engine_abort;
+  logic write_gate_open;
+  logic engine_rst_n;
+  logic engine_halted;
+  logic engine_resetting;
+  logic retire_valid;
+  logic [`SMN_STATUS_W-1:0] retire_status;
+  logic [7:0] retire_attempts;
+  logic retire_record;
+  logic [UNIT_W-1:0] retire_fault_unit;
+  logic [CODE_W-1:0] retire_fault_code;
+  logic [AW-1:0] retire_fault_addr;
+  logic flog_valid;
+  logic [UNIT_W-1:0] flog_unit;
+  logic [`SMN_CLASS_W-1:0] flog_class;
+  logic [CODE_W-1:0] flog_code;
+  logic [AW-1:0] flog_addr;
+  logic [`SMN_TAG_W-1:0] flog_job;
+  logic [7:0] flog_attempt;
+  logic flog_secondary;
 
   smn_errmgr #(
       .NUM_EV(NUM_EV)
@@ -132,14 +132,13 @@ module smn_errmgr_formal #(
   // events taken this cycle with the entry each is logged with; an engine
   // fault taken during an engine reset is logged as a reset fault
   logic [SOURCES-1:0] taken;
-  logic [ENTRY_W-1:0] entry[SOURCES];
+  logic [ENTRY_W-1:0] entry [SOURCES];
 
   always_comb begin
     for (int source = 0; source < NUM_EV; source++) begin
       logic [CODE_W-1:0] code;
       code = ev_code[source*CODE_W+:CODE_W];
-      taken[source] = ev_valid[source] && ev_ready[source] &&
-          (code[6:4] != `SMN_CLASS_CORRECTED);
+      taken[source] = ev_valid[source] && ev_ready[source] && (code[6:4] != `SMN_CLASS_CORRECTED);
       if (engine_resetting && code[6:4] >= `SMN_CLASS_ENGINE) code = `SMN_EV_RESET_FAULT;
       entry[source] = {code, ev_unit[source*UNIT_W+:UNIT_W], ev_addr[source*AW+:AW]};
     end
@@ -186,6 +185,21 @@ module smn_errmgr_formal #(
     end
   end
 
+  // events held in the log pipeline: the entry on the output, the bundle
+  // being emitted and the bundles queued behind it
+  logic [COUNT_W-1:0] held;
+  logic               bundles_full;
+  always_comb begin
+    bundles_full = 1'b1;
+    held = COUNT_W'(flog_valid) + COUNT_W'($countones(dut.cur_valid_reg));
+    for (int index = 0; index < 4; index++) begin
+      if (index < int'(dut.queue_count_reg)) begin
+        held = held + COUNT_W'($countones(dut.queue_valid_reg[2'(dut.queue_read_reg+index)]));
+        if (dut.queue_valid_reg[2'(dut.queue_read_reg+index)] == '0) bundles_full = 1'b0;
+      end
+    end
+  end
+
   // write gate of a faulted attempt
   logic faulted_reg;
   always_ff @(posedge clk) begin
@@ -200,9 +214,16 @@ module smn_errmgr_formal #(
         if (!init_reg && rst_n) begin
           a_none_invented : assert (!flog_valid || pending_reg != '0);
           a_no_gap : assert (pending_reg == '0 || flog_valid);
-          a_logged_once : assert (!(armed_reg && ahead_reg == '0 && flog_valid) ||
+          a_logged_once :
+          assert (!(armed_reg && ahead_reg == '0 && flog_valid) ||
               {flog_code, flog_unit, flog_addr} == watched_reg);
           a_kept : assert (!armed_reg || ahead_reg < pending_reg);
+          a_held : assert (held == pending_reg);
+          a_queue_behind : assert (dut.queue_count_reg == '0 || dut.cur_valid_reg != '0);
+          a_bundles_full : assert (bundles_full);
+          a_queue_pointers :
+          assert (dut.queue_count_reg <= 3'd4 &&
+              dut.queue_write_reg == 2'(dut.queue_read_reg + dut.queue_count_reg));
         end
       end
     end

@@ -31,58 +31,58 @@ module smn_scoreboard_formal (
 
   // ranges of three bits, widened to the design's fields
   smn_scoreboard dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (clear),
-      .enter           (enter),
-      .enter_port      (enter_port),
-      .cand_rd0_en     (cand_en[0]),
-      .cand_rd0_lo     ({13'd0, cand_rd0_lo}),
-      .cand_rd0_hi     ({13'd0, cand_rd0_hi}),
-      .cand_rd1_en     (cand_en[1]),
-      .cand_rd1_lo     ({13'd0, cand_rd1_lo}),
-      .cand_rd1_hi     ({13'd0, cand_rd1_hi}),
-      .cand_wr_en      (cand_en[2]),
-      .cand_wr_lo      ({13'd0, cand_wr_lo}),
-      .cand_wr_hi      ({13'd0, cand_wr_hi}),
-      .cand_mem_en     (cand_en[3]),
-      .cand_mem_write  (cand_en[4]),
-      .cand_mem_lo     ({33'd0, cand_mem_lo}),
-      .cand_mem_hi     ({33'd0, cand_mem_hi}),
-      .room            (room),
-      .enter_slot      (enter_slot),
-      .empty           (empty),
-      .start           (start),
-      .head_go         (head_go),
-      .head_slot       (head_slot),
-      .ld_done         (done[0]),
-      .st_read_done    (st_read_done),
-      .st_done         (done[1]),
-      .tile_done       (done[2]),
-      .sx_done         (done[3]),
-      .ln_done         (done[4]),
-      .half_load       (1'b0),
-      .half_load_half  (1'b0),
-      .half_load_blocks(8'd0),
-      .half_load_first (1'b0),
-      .wt_block_ok     (1'b0),
-      .half_consume    (1'b0),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .enter            (enter),
+      .enter_port       (enter_port),
+      .cand_rd0_en      (cand_en[0]),
+      .cand_rd0_lo      ({13'd0, cand_rd0_lo}),
+      .cand_rd0_hi      ({13'd0, cand_rd0_hi}),
+      .cand_rd1_en      (cand_en[1]),
+      .cand_rd1_lo      ({13'd0, cand_rd1_lo}),
+      .cand_rd1_hi      ({13'd0, cand_rd1_hi}),
+      .cand_wr_en       (cand_en[2]),
+      .cand_wr_lo       ({13'd0, cand_wr_lo}),
+      .cand_wr_hi       ({13'd0, cand_wr_hi}),
+      .cand_mem_en      (cand_en[3]),
+      .cand_mem_write   (cand_en[4]),
+      .cand_mem_lo      ({33'd0, cand_mem_lo}),
+      .cand_mem_hi      ({33'd0, cand_mem_hi}),
+      .room             (room),
+      .enter_slot       (enter_slot),
+      .empty            (empty),
+      .start            (start),
+      .head_go          (head_go),
+      .head_slot        (head_slot),
+      .ld_done          (done[0]),
+      .st_read_done     (st_read_done),
+      .st_done          (done[1]),
+      .tile_done        (done[2]),
+      .sx_done          (done[3]),
+      .ln_done          (done[4]),
+      .half_load        (1'b0),
+      .half_load_half   (1'b0),
+      .half_load_blocks (8'd0),
+      .half_load_first  (1'b0),
+      .wt_block_ok      (1'b0),
+      .half_consume     (1'b0),
       .half_consume_half(1'b0),
-      .tc_fire         (1'b0),
-      .tc_release      (1'b0),
-      .tc_half         (1'b0),
-      .tc_loaded       (1'b0),
-      .half_empty      (),
-      .half_ready      (),
-      .half_ok0        (),
-      .half_ok1        (),
-      .halves_idle     (),
-      .first_loaded    (),
-      .pass_start      (1'b0),
-      .pass_start_bank (1'b0),
-      .pass_end        (1'b0),
-      .pass_end_bank   (1'b0),
-      .bank_busy       ()
+      .tc_fire          (1'b0),
+      .tc_release       (1'b0),
+      .tc_half          (1'b0),
+      .tc_loaded        (1'b0),
+      .half_empty       (),
+      .half_ready       (),
+      .half_ok0         (),
+      .half_ok1         (),
+      .halves_idle      (),
+      .first_loaded     (),
+      .pass_start       (1'b0),
+      .pass_start_bank  (1'b0),
+      .pass_end         (1'b0),
+      .pass_end_bank    (1'b0),
+      .bank_busy        ()
   );
 
   // reset first
@@ -91,14 +91,14 @@ module smn_scoreboard_formal (
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
   // steps started, read and completed on each port
-  logic [3:0] started_reg[PORTS];
+  logic [3:0] started_reg  [PORTS];
   logic [3:0] read_reg;
   logic [3:0] completed_reg[PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       for (int port = 0; port < PORTS; port++) begin
-        started_reg[port] <= '0;
+        started_reg[port]   <= '0;
         completed_reg[port] <= '0;
       end
       read_reg <= '0;
@@ -138,9 +138,15 @@ module smn_scoreboard_formal (
 
   logic [2:0] cand_range[8];
   assign cand_range = '{
-      cand_rd0_lo, cand_rd0_hi, cand_rd1_lo, cand_rd1_hi,
-      cand_wr_lo, cand_wr_hi, cand_mem_lo, cand_mem_hi
-  };
+          cand_rd0_lo,
+          cand_rd0_hi,
+          cand_rd1_lo,
+          cand_rd1_hi,
+          cand_wr_lo,
+          cand_wr_hi,
+          cand_mem_lo,
+          cand_mem_hi
+      };
 
   wire [ENTRIES-1:0] present = dut.valid_reg;
 
@@ -186,7 +192,8 @@ module smn_scoreboard_formal (
 
       // every older step the entering one conflicts with is recorded, but a
       // store whose range has been read holds back no range
-      a_conflict_recorded : assert (!enter ||
+      a_conflict_recorded :
+      assert (!enter ||
           (((range_conflict & present & ~dut.released_reg) == (dut.range_hit & present)) &&
            ((done_conflict & present) == (dut.done_hit & present))));
     end

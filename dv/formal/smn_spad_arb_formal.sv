@@ -38,7 +38,7 @@ module smn_spad_arb_formal (
     first = '0;
     first_found = 1'b0;
     for (int distance = 0; distance < NUM_REQ; distance++) begin
-      if (!first_found && req[2'(pointer_reg + distance)]) begin
+      if (!first_found && req[2'(pointer_reg+distance)]) begin
         first = 2'(pointer_reg + distance);
         first_found = 1'b1;
       end

@@ -117,10 +117,10 @@ module smn_spad_grant_formal #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      logic                 held_reg;
-      logic [         22:0] held_request_reg;
-      logic [          5:0] wait_reg;
-      wire  [         22:0] request = {
+      logic held_reg;
+      logic [22:0] held_request_reg;
+      logic [5:0] wait_reg;
+      wire [22:0] request = {
         port_param[port],
         port_group[port*3+:3],
         port_start[port*3+:3],
@@ -154,10 +154,10 @@ module smn_spad_grant_formal #(
   endgenerate
 
   // every bank and the parameter store have one owner in a cycle
-  wire [NUM_PORTS:0] param_owners = {param_grant, scrub_grant};
+  wire  [NUM_PORTS:0] param_owners = {param_grant, scrub_grant};
 
-  logic [BANKS-1:0] seen;
-  logic [BANKS-1:0] overlap;
+  logic [  BANKS-1:0] seen;
+  logic [  BANKS-1:0] overlap;
 
   always_comb begin
     seen = '0;
@@ -178,8 +178,8 @@ module smn_spad_grant_formal #(
       a_one_owner : assert (overlap == '0);
       a_not_held : assert ((seen & (merge1_reg | merge2_reg)) == '0);
       a_param_one_owner : assert ((param_owners & (param_owners - 1'b1)) == '0);
-      a_param_not_held : assert (!(|param_grant || scrub_grant) ||
-          !(param_merge1_reg || param_merge2_reg));
+      a_param_not_held :
+      assert (!(|param_grant || scrub_grant) || !(param_merge1_reg || param_merge2_reg));
     end
   end
 

@@ -2,28 +2,28 @@
 
 module tb_errmgr;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  logic [              1:0] ev_valid = '0;
-  logic [              5:0] ev_class = '0;
-  logic [              1:0] ev_detail = '0;
-  logic [              1:0] ev_word = '0;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic [               1:0] ev_valid = '0;
+  logic [               5:0] ev_class = '0;
+  logic [               1:0] ev_detail = '0;
+  logic [               1:0] ev_word = '0;
   logic [`SMN_EV_DROP_W-1:0] ev_dropped = '0;
-  logic [              7:0] cfg_retry_limit = 8'd2;
-  logic [              2:0] cfg_watchdog_low = '0;
-  logic                     sw_abort = 1'b0;
-  logic                     sw_engine_reset = 1'b0;
-  logic                     job_active = 1'b0;
-  logic                     job_end = 1'b0;
-  logic [              6:0] unit_idle = '1;
-  logic                     sweep_done = 1'b1;
-  logic                     erw_req_ready = 1'b0;
-  logic                     retire_done = 1'b0;
-  logic                     watch = 1'b0;
-  logic [              1:0] watch_source = '0;
-  logic                     retiring = 1'b0;
-  int                       logged = 0;
-  int                       retired = 0;
+  logic [               7:0] cfg_retry_limit = 8'd2;
+  logic [               2:0] cfg_watchdog_low = '0;
+  logic                      sw_abort = 1'b0;
+  logic                      sw_engine_reset = 1'b0;
+  logic                      job_active = 1'b0;
+  logic                      job_end = 1'b0;
+  logic [               6:0] unit_idle = '1;
+  logic                      sweep_done = 1'b1;
+  logic                      erw_req_ready = 1'b0;
+  logic                      retire_done = 1'b0;
+  logic                      watch = 1'b0;
+  logic [               1:0] watch_source = '0;
+  logic                      retiring = 1'b0;
+  int                        logged = 0;
+  int                        retired = 0;
 
   smn_errmgr_formal u_formal (.*);
 
@@ -41,7 +41,7 @@ module tb_errmgr;
       @(negedge clk);
       retire_done = retiring && !retire_done && $urandom_range(1);
       if (retire_done) begin
-        retiring = 1'b0;
+        retiring   = 1'b0;
         job_active = 1'b0;
         retired++;
       end else if (!job_active) begin
@@ -66,7 +66,8 @@ module tb_errmgr;
       watch = $urandom_range(7) == 0;
       watch_source = 2'($urandom_range(2));
     end
-    if (logged < 500 || retired < 50) $error("only %0d events logged and %0d jobs retired", logged, retired);
+    if (logged < 500 || retired < 50)
+      $error("only %0d events logged and %0d jobs retired", logged, retired);
     $display("PASS tb_errmgr");
     $finish;
   end

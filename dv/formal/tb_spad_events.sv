@@ -4,14 +4,14 @@ module tb_spad_events;
 
   localparam SAW = `SMN_SPAD_AW;
 
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
-  logic [    1:0] push = '0;
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  logic [      1:0] push = '0;
   logic [2*SAW-1:0] push_addr = '0;
-  logic           ev_ready = 1'b0;
-  logic           watch = 1'b0;
-  logic           watch_source = 1'b0;
-  int             taken = 0;
+  logic             ev_ready = 1'b0;
+  logic             watch = 1'b0;
+  logic             watch_source = 1'b0;
+  int               taken = 0;
 
   smn_spad_events_formal u_formal (.*);
 

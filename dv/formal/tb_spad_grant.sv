@@ -4,7 +4,7 @@ module tb_spad_grant;
   logic        rst_n = 1'b0;
   logic        sweep_end = 1'b0;
   logic [ 2:0] port_valid = '0;
-  logic [ 2:0] port_room = '0;
+  logic [ 2:0] port_room = '1;
   logic [ 2:0] port_param = '0;
   logic [ 8:0] port_group = '0;
   logic [ 8:0] port_start = '0;
@@ -39,7 +39,8 @@ module tb_spad_grant;
           logic [7:0] lanes;
           logic [2:0] start;
           start = 3'($urandom);
-          lanes = ($urandom_range(1) ? 8'h0f : 8'hff) << start | ($urandom_range(1) ? 8'h0f : 8'hff) >> (8 - start);
+          lanes = ($urandom_range(1) ? 8'h0f : 8'hff) << start |
+              ($urandom_range(1) ? 8'h0f : 8'hff) >> (8 - start);
           port_valid[port] = $urandom_range(3) != 0;
           port_param[port] = $urandom_range(7) == 0;
           port_group[port*3+:3] = 3'($urandom_range(1));

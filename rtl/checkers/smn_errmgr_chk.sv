@@ -1,16 +1,18 @@
 `include "smn_defs.vh"
 
 module smn_errmgr_chk #(
-    parameter NUM_EV = 7
+    parameter NUM_EV   = 7,
+    parameter ENTRY_W  = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW,
+    parameter BUNDLE_W = (NUM_EV + 1) * ENTRY_W
 ) (
     input wire                     clk,
     input wire                     rst_n,
     input wire [       NUM_EV-1:0] in_drain_fault,
     input wire                     watchdog_fire,
     input wire                     watchdog_taken,
-    input wire [       NUM_EV:0] in_loggable,
-    input wire [(NUM_EV+1)*(`SMN_CODE_W+`SMN_UNIT_W+`SMN_AXI_AW)-1:0] in_entry,
-    input wire [  `SMN_CODE_W+`SMN_UNIT_W+`SMN_AXI_AW-1:0] flog_entry,
+    input wire [         NUM_EV:0] in_loggable,
+    input wire [     BUNDLE_W-1:0] in_entry,
+    input wire [      ENTRY_W-1:0] flog_entry,
     input wire                     job_running,
     input wire                     job_active,
     input wire                     job_restart,
@@ -121,7 +123,6 @@ module smn_errmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) in_any && !cur_any |=> flog_valid);
 
   // every event taken is logged once, in order
-  localparam ENTRY_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
   localparam LOG_CAPACITY = (LOG_DEPTH + 2) * (NUM_EV + 1);
 
   logic [ENTRY_W-1:0] log_model_reg[LOG_CAPACITY];

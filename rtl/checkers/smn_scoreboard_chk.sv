@@ -30,8 +30,8 @@ module smn_scoreboard_chk (
     input logic        ln_done,
     input logic [ 7:0] range_hit,
     input logic [ 7:0] done_hit,
-    input logic [ 7:0] wait_range     [8],
-    input logic [ 7:0] wait_done      [8],
+    input logic [ 7:0] wait_range    [8],
+    input logic [ 7:0] wait_done     [8],
     input logic [ 7:0] blocked
 );
 
@@ -45,19 +45,26 @@ module smn_scoreboard_chk (
   logic [ENTRIES-1:0] valid_reg;
   logic [ENTRIES-1:0] started_reg;
   logic [ENTRIES-1:0] read_reg;
-  logic [        2:0] port_reg      [ENTRIES];
-  logic [        4:0] en_reg        [ENTRIES];
-  logic [       35:0] range_reg     [ENTRIES] [8];
-  logic [ENTRIES-1:0] older_reg     [ENTRIES];
-  logic [ENTRIES-1:0] range_dep_reg [ENTRIES];
-  logic [ENTRIES-1:0] done_dep_reg  [ENTRIES];
+  logic [2:0] port_reg[ENTRIES];
+  logic [4:0] en_reg[ENTRIES];
+  logic [35:0] range_reg[ENTRIES][8];
+  logic [ENTRIES-1:0] older_reg[ENTRIES];
+  logic [ENTRIES-1:0] range_dep_reg[ENTRIES];
+  logic [ENTRIES-1:0] done_dep_reg[ENTRIES];
 
   wire [4:0] done = {ln_done, sx_done, tile_done, st_done, ld_done};
   wire [4:0] cand_en = {cand_mem_write, cand_mem_en, cand_wr_en, cand_rd1_en, cand_rd0_en};
-  wire [35:0] cand_range[8] = '{
-      {20'd0, cand_rd0_lo}, {20'd0, cand_rd0_hi}, {20'd0, cand_rd1_lo}, {20'd0, cand_rd1_hi},
-      {20'd0, cand_wr_lo}, {20'd0, cand_wr_hi}, cand_mem_lo, cand_mem_hi
-  };
+  logic [35:0] cand_range[8];
+  assign cand_range = '{
+          {20'd0, cand_rd0_lo},
+          {20'd0, cand_rd0_hi},
+          {20'd0, cand_rd1_lo},
+          {20'd0, cand_rd1_hi},
+          {20'd0, cand_wr_lo},
+          {20'd0, cand_wr_hi},
+          cand_mem_lo,
+          cand_mem_hi
+      };
 
   function automatic logic meets(input logic [35:0] a_lo, input logic [35:0] a_hi,
                                  input logic [35:0] b_lo, input logic [35:0] b_hi);
@@ -129,7 +136,8 @@ module smn_scoreboard_chk (
           ((cand_en[0] && meets(cand_range[0], cand_range[1], range_reg[o][4], range_reg[o][5])) ||
            (cand_en[1] && meets(cand_range[2], cand_range[3], range_reg[o][4], range_reg[o][5])));
       write_after_read = cand_en[2] &&
-          ((en_reg[o][0] && meets(cand_range[4], cand_range[5], range_reg[o][0], range_reg[o][1])) ||
+          ((en_reg[o][0] &&
+            meets(cand_range[4], cand_range[5], range_reg[o][0], range_reg[o][1])) ||
            (en_reg[o][1] && meets(cand_range[4], cand_range[5], range_reg[o][2], range_reg[o][3])));
       write_after_write = cand_en[2] && en_reg[o][2] &&
           meets(cand_range[4], cand_range[5], range_reg[o][4], range_reg[o][5]);

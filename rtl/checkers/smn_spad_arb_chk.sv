@@ -12,9 +12,9 @@ module smn_spad_arb_chk #(
 
   // round-robin order, kept apart from the design: the pointer moves past
   // the first requester once it is served
-  int         pointer_reg;
-  int         first;
-  logic       first_found;
+  int               pointer_reg;
+  int               first;
+  logic             first_found;
   logic [LANES-1:0] owned;
   logic [LANES-1:0] overlap;
 
@@ -27,12 +27,12 @@ module smn_spad_arb_chk #(
         first_found = 1'b1;
       end
     end
-    owned = '0;
+    owned   = '0;
     overlap = '0;
     for (int index = 0; index < NUM_REQ; index++) begin
       if (grant[index]) begin
         overlap = overlap | (owned & req_lanes[index*LANES+:LANES]);
-        owned = owned | req_lanes[index*LANES+:LANES];
+        owned   = owned | req_lanes[index*LANES+:LANES];
       end
     end
   end

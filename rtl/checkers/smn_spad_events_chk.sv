@@ -25,10 +25,10 @@ module smn_spad_events_chk #(
   localparam ENTRY_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
   localparam CAPACITY = NUM_SRC * DEPTH + 1;
 
-  wire take = ev_valid && ev_ready;
+  wire                take = ev_valid && ev_ready;
 
   // reference list of posted events, lower sources first within a cycle
-  logic [ENTRY_W-1:0] model_reg[CAPACITY];
+  logic [ENTRY_W-1:0] model_reg                   [CAPACITY];
   int                 model_count_reg;
 
   always_ff @(posedge clk) begin
@@ -64,8 +64,7 @@ module smn_spad_events_chk #(
 
   // nothing lost or duplicated, oldest first
   a_events_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      posted - taken == SEQ_W'(model_count_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) posted - taken == SEQ_W'(model_count_reg));
 
   a_events_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n)

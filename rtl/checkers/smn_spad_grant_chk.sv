@@ -54,8 +54,7 @@ module smn_spad_grant_chk #(
   end
 
   a_grant_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (granted & (merge1_reg | merge2_reg)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (granted & (merge1_reg | merge2_reg)) == '0);
 
   a_grant_param_free :
   assert property (@(posedge clk) disable iff (!rst_n)
