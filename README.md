@@ -81,6 +81,8 @@ make lint test elab && make mutants
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
+| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the microarchitecture manual under Formal properties; a proof that fails, errors or runs out of time fails the target |
+| `make formal-sim` | the same properties as concurrent assertions in the project's simulator, on a random testbench of each formal harness |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
@@ -117,8 +119,8 @@ was completed.
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
-been run yet.
+Layout (`make pnr`), equivalence checking and coverage have not been run
+yet.
 
 ## Known issues
 
@@ -181,5 +183,13 @@ not yet built.
   decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
   of array time before the step window was merged. How much each change
   costs, and where the cycles go, has not been measured.
-- Coverage, formal proofs, layout, equivalence checking and the gate-level
-  test are not in place yet, so a release is not possible.
+- The scratchpad's grant bound of 32 cycles is proved only while every port
+  has room. The formal job `spad_grant_room`, which lets each port's room
+  change in any cycle, fails: a port that is first in round-robin order and
+  loses its room in some cycles lets a second port keep its banks busy
+  with read-modify-writes, the arbiter's pointer does not move while the
+  first port's banks are held, and a third port with overlapping lanes
+  waits 32 cycles or more. Whether the ports' room can change that way in
+  the whole block has not been checked.
+- Coverage, layout, equivalence checking and the gate-level test are not in
+  place yet, so a release is not possible.
