@@ -1,9 +1,10 @@
 [options]
-mode prove
+mode bmc
+depth 60
 timeout 600
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -G ROOM_KEPT=0 smn_spad_arb.v smn_spad_grant.v smn_spad_grant_formal.sv --top smn_spad_grant_formal
