@@ -9,6 +9,8 @@ module smn_spad_grant_chk #(
     input logic [ NUM_PORTS*LANES-1:0] port_merge,
     input logic [NUM_PORTS*GROUPS-1:0] group_grant,
     input logic [       NUM_PORTS-1:0] param_grant,
+    input logic [       NUM_PORTS-1:0] port_eligible,
+    input logic [       NUM_PORTS-1:0] port_grant,
     input logic                        scrub_grant,
     input logic                        scrub_fix
 );
@@ -24,13 +26,17 @@ module smn_spad_grant_chk #(
   logic             param_merge1_reg;
   logic             param_merge2_reg;
 
+  logic [BANKS-1:0] overlap;
+
   always_comb begin
+    overlap = '0;
     granted = '0;
     merged = '0;
     param_merged = scrub_grant && scrub_fix;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int group = 0; group < GROUPS; group++) begin
         if (group_grant[port*GROUPS+group]) begin
+          overlap[group*LANES+:LANES] |= granted[group*LANES+:LANES] & port_lanes[port*LANES+:LANES];
           granted[group*LANES+:LANES] |= port_lanes[port*LANES+:LANES];
           merged[group*LANES+:LANES] |= port_merge[port*LANES+:LANES];
         end
@@ -53,12 +59,35 @@ module smn_spad_grant_chk #(
     end
   end
 
+  a_grant_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) overlap == '0 && $onehot0(
+      {param_grant, scrub_grant}
+  ));
+
   a_grant_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) (granted & (merge1_reg | merge2_reg)) == '0);
 
   a_grant_param_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|param_grant || scrub_grant) |-> !(param_merge1_reg || param_merge2_reg));
+
+  // an eligible request is accepted within the scratchpad's bound
+  localparam WAIT_BOUND = 32;
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      logic [5:0] wait_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !port_eligible[port] || port_grant[port]) wait_reg <= '0;
+        else if (wait_reg != '1) wait_reg <= wait_reg + 1'b1;
+      end
+
+      a_grant_in_time :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_reg < WAIT_BOUND);
+    end
+  endgenerate
 
 endmodule
 
@@ -67,12 +96,14 @@ bind smn_spad_grant smn_spad_grant_chk #(
     .GROUPS   (GROUPS),
     .LANES    (LANES)
 ) u_grant_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .port_lanes (port_lanes),
-    .port_merge (port_merge),
-    .group_grant(group_grant),
-    .param_grant(param_grant),
-    .scrub_grant(scrub_grant),
-    .scrub_fix  (scrub_fix)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_lanes   (port_lanes),
+    .port_merge   (port_merge),
+    .group_grant  (group_grant),
+    .param_grant  (param_grant),
+    .port_eligible(port_eligible),
+    .port_grant   (port_grant),
+    .scrub_grant  (scrub_grant),
+    .scrub_fix    (scrub_fix)
 );
