@@ -696,6 +696,13 @@ room returns, and keeps the arbiter's pointer from moving, so a third port
 with overlapping lanes waits 32 cycles or more. That job
 (``spad_grant_room``) is listed as a known failure.
 
+The rule that the write gate closes in the cycle after the watchdog fires
+is checked by the job ``errmgr_watchdog``, which fails. When the fault-log
+queue is full, the error manager holds the watchdog's event until the queue
+has room, and the drain, with the closing of the gate, starts only when the
+event is taken. The write gate proof above therefore counts from the cycle
+in which the watchdog's event is taken.
+
 The step window proof takes the presence of each entry and the release of
 a STORE's ranges from the design's own state, so it does not check that
 completions retire the right entry. The bound checker of the step window

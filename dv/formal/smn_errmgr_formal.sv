@@ -1,8 +1,9 @@
 `include "smn_defs.vh"
 
 module smn_errmgr_formal #(
-    parameter CHECK_LOG  = 1,
-    parameter CHECK_GATE = 1
+    parameter CHECK_LOG = 1,
+    parameter CHECK_GATE = 1,
+    parameter CHECK_WATCHDOG = 0
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -231,6 +232,17 @@ module smn_errmgr_formal #(
       always_ff @(posedge clk) begin
         if (!init_reg && rst_n) begin
           a_gate_closed : assert (!faulted_reg || job_restart || retire_valid || !write_gate_open);
+        end
+      end
+    end
+    // the manual closes the gate in the cycle after the watchdog fires,
+    // also while the log has no room for its event
+    if (CHECK_WATCHDOG) begin : g_watchdog
+      logic fired_reg;
+      always_ff @(posedge clk) fired_reg <= rst_n && dut.job_running && dut.watchdog_fire;
+      always_ff @(posedge clk) begin
+        if (!init_reg && rst_n) begin
+          a_watchdog_closes : assert (!fired_reg || !write_gate_open);
         end
       end
     end
