@@ -34,10 +34,9 @@ module smn_errmgr_formal #(
   localparam ENTRY_W = CODE_W + UNIT_W + AW;
   localparam COUNT_W = 6;
 
-  // Each source has its own unit, and an event carries its class, one more
-  // code bit and one address bit. The log moves entries without looking
-  // into them, so this is enough to tell every entry apart, and constant
-  // bits keep the queue small. A short watchdog fires within a few cycles.
+  // each source has its own unit, and an event carries only its class, one
+  // more code bit and one address bit; the log moves entries without looking
+  // into them, and the constant bits keep the queue small in the proof
   wire [NUM_EV*CODE_W-1:0] ev_code = {
     1'b0, ev_class[5:3], 3'b000, ev_detail[1], 1'b0, ev_class[2:0], 3'b000, ev_detail[0]
   };

@@ -111,9 +111,9 @@ module smn_spad_grant_formal #(
   assign bank_busy_next  = merge1_reg | merge2_reg;
   assign param_busy_next = param_merge1_reg || param_merge2_reg;
 
-  // requests: a waiting request is held unchanged until it is accepted; a
-  // requester withdraws one only when the engine aborts, which is left out.
-  // Without ROOM_KEPT the room of every port may change in any cycle.
+  // a waiting request is held unchanged until it is accepted, since a
+  // requester withdraws one only when the engine aborts; without ROOM_KEPT
+  // the room of every port may change in any cycle
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
