@@ -95,7 +95,7 @@ and 57 CPU minutes, so two cores need at least about half an hour for the
 same targets. The mutants were not timed, and no run limited to two cores
 was completed.
 
-`make -j2 formal` took 2 minutes 29 seconds on the shared machine, with
+`make -j2 formal` took 2 minutes 30 seconds on the shared machine, with
 seven proofs passing and the known failures `formal_spad_grant_room` and
 `formal_errmgr_watchdog`, and
 `make formal-sim` takes about five seconds.
