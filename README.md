@@ -82,6 +82,8 @@ make lint test elab && make mutants
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
+| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the microarchitecture manual under Formal properties; a proof that fails, errors or runs out of time fails the target |
+| `make formal-sim` | the same properties as concurrent assertions in the project's simulator, on a random testbench of each formal harness |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
 
@@ -94,6 +96,11 @@ folder, `make -j8 lint elab test` took 11 minutes 45 seconds on eight cores
 and 57 CPU minutes, so two cores need at least about half an hour for the
 same targets. The mutants were not timed, and no run limited to two cores
 was completed.
+
+`make -j2 formal` took 2 minutes 30 seconds on the shared machine, with
+seven proofs passing and the known failures `formal_spad_grant_room` and
+`formal_errmgr_watchdog`, and
+`make formal-sim` takes about five seconds.
 
 ## Measured results
 
@@ -121,8 +128,8 @@ was completed.
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs, other
-than the one for mutant m26, have not been run yet.
+Layout (`make pnr`), equivalence checking and coverage have not been run
+yet.
 
 ## Known issues
 
@@ -204,5 +211,26 @@ not yet built.
   decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
   of array time before the step window was merged. How much each change
   costs, and where the cycles go, has not been measured.
-- Coverage, formal proofs, layout, equivalence checking and the gate-level
-  test are not in place yet, so a release is not possible.
+- The scratchpad's grant bound of 32 cycles is proved only while every port
+  has room. The formal job `spad_grant_room`, which lets each port's room
+  change in any cycle, fails: a port that is first in round-robin order and
+  loses its room in some cycles lets a second port keep its banks busy
+  with read-modify-writes, the arbiter's pointer does not move while the
+  first port's banks are held, and a third port with overlapping lanes
+  waits 32 cycles or more. Whether the ports' room can change that way in
+  the whole block has not been checked.
+- When the watchdog fires while the fault-log queue is full, the error
+  manager holds the watchdog's event until the queue has room and starts the
+  drain only then, so the write gate closes a cycle or more after the
+  watchdog, not in the next cycle as the microarchitecture manual says. The
+  formal job `errmgr_watchdog`, a known failure, finds this 12 cycles after
+  reset. The error manager checker's
+  `gate_closes` assertion expects the next cycle and would fail in such a
+  run, while the formal property closes the gate from the cycle after the
+  watchdog's event is taken. No test that has run fails on it.
+- The error manager's log proof is bounded at 24 cycles, and the step
+  window proof takes the presence of each entry from the design's own
+  state, as the Formal properties section of the microarchitecture manual
+  explains.
+- Coverage, layout, equivalence checking and the gate-level test are not in
+  place yet, so a release is not possible.
