@@ -25,6 +25,7 @@ module smn_act_stream #(
     output wire                     str_req_valid,
     input  wire                     str_req_ready,
     output wire [ `SMN_SPAD_AW-1:0] str_req_addr,
+    output wire [              3:0] str_req_lanes,
     input  wire                     str_rsp_valid,
     // small builds leave the top of the window unused
     // verilator lint_off UNUSEDSIGNAL
@@ -37,6 +38,8 @@ module smn_act_stream #(
   localparam LAT = `SMN_SPAD_RD_LAT;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
   localparam WORD_SHIFT = 32;
+  localparam [5:0] HALF_BYTES = HALF;
+  localparam [5:0] FULL_BYTES = PE_MULTS;
   // an entry keeps only the bytes a row can use
   localparam ENTRY_W = PE_MULTS * 8 > HALF * 8 + WORD_SHIFT ? PE_MULTS * 8 : HALF * 8 + WORD_SHIFT;
   // four cycles of latency and two of bookkeeping, plus slack for lost grants
@@ -90,6 +93,9 @@ module smn_act_stream #(
   wire [           HALF*8-1:0] head_shifted;
   wire [      `SMN_MODE_W-1:0] head_mode;
   wire [                  5:0] head_k_valid;
+  wire                         fetch_wide;
+  wire [                  5:0] row_bytes;
+  wire [                  6:0] row_end;
 
   // fetch side
   assign room = used_reg != DEPTH[PTR_W:0];
@@ -97,7 +103,23 @@ module smn_act_stream #(
   assign str_req_valid = fetch_valid_reg && room && row_read && !abort;
   assign str_req_addr = {fetch_addr_reg[SAW-1:3], 3'b000};
   assign handshake = str_req_valid && str_req_ready;
-  assign allocate = handshake || (fetch_valid_reg && room && !row_read && !abort);
+
+  // lanes holding the bytes of the row
+  assign fetch_wide = fetch_mode_reg != `SMN_MODE_8X4;
+  assign row_bytes = (fetch_wide && fetch_k_valid_reg > HALF_BYTES) ? HALF_BYTES :
+      (!fetch_wide && fetch_k_valid_reg > FULL_BYTES) ? FULL_BYTES : fetch_k_valid_reg;
+  assign row_end = {1'b0, row_bytes} + {4'd0, fetch_wide && fetch_addr_reg[2], 2'b00};
+
+  genvar word;
+  generate
+    for (word = 0; word < 4; word = word + 1) begin : g_word
+      localparam [6:0] FIRST_BYTE = 8 * word;
+
+      assign str_req_lanes[word] = (row_bytes != 6'd0) && (row_end > FIRST_BYTE);
+    end
+  endgenerate
+
+  assign allocate   = handshake || (fetch_valid_reg && room && !row_read && !abort);
   assign fetch_last = fetch_row_reg == fetch_rows_reg - 1'b1;
 
   // the next command follows the last row of the current one with no gap

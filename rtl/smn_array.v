@@ -45,12 +45,14 @@ module smn_array #(
     output wire                       str_req_valid,
     input  wire                       str_req_ready,
     output wire [   `SMN_SPAD_AW-1:0] str_req_addr,
+    output wire [                3:0] str_req_lanes,
     input  wire                       str_rsp_valid,
     input  wire [    `SMN_AXI_DW-1:0] str_rsp_data,
     output wire                       tld_req_valid,
     input  wire                       tld_req_ready,
     output wire [   `SMN_SPAD_AW-1:0] tld_req_addr,
     output wire                       tld_req_wide,
+    output wire [                7:0] tld_req_lanes,
     input  wire                       tld_rsp_valid,
     input  wire [  2*`SMN_AXI_DW-1:0] tld_rsp_data
 );
@@ -186,6 +188,7 @@ module smn_array #(
       .tld_req_ready  (tld_req_ready),
       .tld_req_addr   (tld_req_addr),
       .tld_req_wide   (tld_req_wide),
+      .tld_req_lanes  (tld_req_lanes),
       .tld_rsp_valid  (tld_rsp_valid),
       .tld_rsp_data   (tld_rsp_data)
   );
@@ -212,6 +215,7 @@ module smn_array #(
       .str_req_valid   (str_req_valid),
       .str_req_ready   (str_req_ready),
       .str_req_addr    (str_req_addr),
+      .str_req_lanes   (str_req_lanes),
       .str_rsp_valid   (str_rsp_valid),
       .str_rsp_data    (str_rsp_data)
   );

@@ -318,6 +318,7 @@ module smn_npu_top #(
   wire                          str_req_valid;
   wire                          str_req_ready;
   wire [               SAW-1:0] str_req_addr;
+  wire [                   3:0] str_req_lanes;
   wire                          str_rsp_valid;
   wire [                DW-1:0] str_rsp_data;
   wire                          str_rsp_poison;
@@ -326,6 +327,7 @@ module smn_npu_top #(
   wire                          tld_req_ready;
   wire [               SAW-1:0] tld_req_addr;
   wire                          tld_req_wide;
+  wire [                   7:0] tld_req_lanes;
   wire                          tld_rsp_valid;
   wire [            WIDE_W-1:0] tld_rsp_data;
   wire                          tld_rsp_poison;
@@ -802,6 +804,7 @@ module smn_npu_top #(
       .str_req_valid  (str_req_valid),
       .str_req_ready  (str_req_ready),
       .str_req_addr   (str_req_addr),
+      .str_req_lanes  (str_req_lanes),
       .str_rsp_valid  (str_rsp_valid),
       .str_rsp_data   (str_rsp_data),
       .str_rsp_poison (str_rsp_poison),
@@ -809,6 +812,7 @@ module smn_npu_top #(
       .tld_req_ready  (tld_req_ready),
       .tld_req_addr   (tld_req_addr),
       .tld_req_wide   (tld_req_wide),
+      .tld_req_lanes  (tld_req_lanes),
       .tld_rsp_valid  (tld_rsp_valid),
       .tld_rsp_data   (tld_rsp_data),
       .tld_rsp_poison (tld_rsp_poison),
@@ -963,12 +967,14 @@ module smn_npu_top #(
       .str_req_valid(str_req_valid),
       .str_req_ready(str_req_ready),
       .str_req_addr (str_req_addr),
+      .str_req_lanes(str_req_lanes),
       .str_rsp_valid(str_rsp_valid),
       .str_rsp_data (str_rsp_data),
       .tld_req_valid(tld_req_valid),
       .tld_req_ready(tld_req_ready),
       .tld_req_addr (tld_req_addr),
       .tld_req_wide (tld_req_wide),
+      .tld_req_lanes(tld_req_lanes),
       .tld_rsp_valid(tld_rsp_valid),
       .tld_rsp_data (tld_rsp_data)
   );

@@ -9,6 +9,7 @@ module smn_spad #(
     input  wire                       str_req_valid,
     output wire                       str_req_ready,
     input  wire [   `SMN_SPAD_AW-1:0] str_req_addr,
+    input  wire [                3:0] str_req_lanes,
     output wire                       str_rsp_valid,
     output wire [    `SMN_AXI_DW-1:0] str_rsp_data,
     output wire                       str_rsp_poison,
@@ -16,6 +17,7 @@ module smn_spad #(
     output wire                       tld_req_ready,
     input  wire [   `SMN_SPAD_AW-1:0] tld_req_addr,
     input  wire                       tld_req_wide,
+    input  wire [                7:0] tld_req_lanes,
     output wire                       tld_rsp_valid,
     output wire [  2*`SMN_AXI_DW-1:0] tld_rsp_data,
     output wire                       tld_rsp_poison,
@@ -82,6 +84,7 @@ module smn_spad #(
   localparam WORD_W = `SMN_SPAD_WORD_W;
   localparam WIDE_W = 2 * `SMN_AXI_DW;
   localparam ROW_W = $clog2(SPAD_DEPTH);
+  localparam [10:0] LAST_ROW = SPAD_DEPTH[10:0] - 11'd1;
   localparam PARAM_ROW_W = $clog2(`SMN_PARAM_DEPTH);
   localparam SWEEP_LAST = `SMN_PARAM_DEPTH - 1;
 
@@ -141,6 +144,7 @@ module smn_spad #(
   wire [  NUM_PORTS*WIDE_W-1:0] port_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PORTS*WIDE_W/8-1:0] port_wstrb;
+  wire [   NUM_PORTS*LANES-1:0] port_enable;
 
   assign port_valid = {
     erw_req_valid,
@@ -166,6 +170,7 @@ module smn_spad #(
     tld_req_addr,
     str_req_addr
   };
+  assign port_enable = {{(NUM_PORTS - 2) * LANES{1'b1}}, tld_req_lanes, 4'b0000, str_req_lanes};
   assign port_wdata = {
     {WIDE_W{1'b0}},
     {`SMN_AXI_DW{1'b0}},
@@ -213,6 +218,8 @@ module smn_spad #(
 
   // request decode
   wire [             NUM_PORTS-1:0] port_param;
+  wire [             NUM_PORTS-1:0] port_carry;
+  wire [       NUM_PORTS*BANKS-1:0] port_banks;
   wire [           NUM_PORTS*3-1:0] port_group;
   // the write-only DMA port has no return path and leaves some bits unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -234,6 +241,7 @@ module smn_spad #(
 
   genvar port;
   genvar lane;
+  genvar group;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_decode
       // bits [2:0] of a request address are zero
@@ -246,11 +254,14 @@ module smn_spad #(
       wire [   10:0] row;
       wire [    7:0] wraps;
       wire [    7:0] written;
+      wire           carry;
+      wire [    7:0] carried;
 
-      // a write lane without strobes is not part of the request, so a
-      // window that ends past the last row of a group never touches it
+      // a write lane without strobes and a read lane not enabled are not
+      // part of the request, so they are neither granted nor wrapped
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_written
-        assign written[lane] = !port_write[port] || (|port_wstrb[port*WIDE_W/8+lane*8+:8]);
+        assign written[lane] = port_write[port] ? (|port_wstrb[port*WIDE_W/8+lane*8+:8]) :
+            port_enable[port*LANES+lane];
       end
 
       assign addr = port_addr[port*SAW+:SAW];
@@ -261,7 +272,12 @@ module smn_spad #(
           written;
       assign wraps = ~(8'hff << start);
 
+      // lanes wrapped past the last row of a group fall in row 0 of the next
+      assign carry = !param && (row == LAST_ROW) && (|(slots & ~(8'hff >> start)));
+
       assign port_param[port] = param;
+      assign port_carry[port] = carry;
+      assign carried = carry ? wraps : 8'h00;
       assign port_group[port*3+:3] = addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB];
       assign port_lane[port*3+:3] = param ? 3'd0 : start;
       assign port_slots[port*8+:8] = slots;
@@ -274,16 +290,30 @@ module smn_spad #(
         wire       used;
 
         assign slot = param ? 3'd0 : lane[2:0] - start;
-        assign used = param ? (lane == 0) : slots[slot];
+        assign used = (!param || (lane == 0)) && slots[slot];
         assign strobes = port_wstrb[port*WIDE_W/8+slot*8+:8];
 
         assign port_lanes[port*LANES+lane] = used;
         assign port_merge[port*LANES+lane] = used && port_write[port] && !(&strobes);
-        assign port_lane_row[(port*LANES+lane)*11+:11] = (!param && wraps[lane]) ? row + 11'd1 : row;
+        assign port_lane_row[(port*LANES+lane)*11+:11] = (param || !wraps[lane]) ? row :
+            carry ? 11'd0 : row + 11'd1;
         assign port_lane_op[(port*LANES+lane)*3+:3] =
             !used ? OP_IDLE :
             !port_write[port] ? OP_READ :
             (&strobes) ? OP_WRITE : OP_MERGE;
+      end
+
+      // banks of the request, group by group
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_banks
+        localparam [2:0] GROUP = group;
+
+        wire home;
+        wire next;
+
+        assign home = !param && (port_group[port*3+:3] == GROUP);
+        assign next = carry && (port_group[port*3+:3] + 3'd1 == GROUP);
+        assign port_banks[port*BANKS+group*LANES+:LANES] = port_lanes[port*LANES+:LANES] &
+            (({LANES{home}} & ~carried) | ({LANES{next}} & carried));
       end
 
       // a reservation covers this cycle and the next, so a port reserves
@@ -324,6 +354,7 @@ module smn_spad #(
       .port_valid(port_valid),
       .port_room(port_room),
       .port_param(port_param),
+      .port_carry(port_carry),
       .port_group(port_group),
       .port_start(port_lane),
       .port_lanes(port_lanes),
@@ -385,7 +416,6 @@ module smn_spad #(
   endgenerate
 
   // banks
-  genvar group;
   wire [BANKS*WORD_W-1:0] bank_data;
   wire [       BANKS-1:0] bank_double;
   wire [       BANKS-1:0] bank_corr;
@@ -420,7 +450,7 @@ module smn_spad #(
             row_next = sweep_row_reg;
           end else begin
             for (source = 0; source < NUM_PORTS; source = source + 1) begin
-              if (group_grant[source*GROUPS+group] && port_lanes[source*LANES+lane]) begin
+              if (port_grant[source] && port_banks[source*BANKS+group*LANES+lane]) begin
                 op_next = op_next | port_lane_op[(source*LANES+lane)*3+:3];
                 row_next = row_next | port_lane_row[(source*LANES+lane)*11+:11];
                 owner_next[source] = 1'b1;
@@ -605,6 +635,7 @@ module smn_spad #(
           .accept_read (!port_write[port]),
           .accept_param(port_param[port]),
           .accept_group(port_group[port*3+:3]),
+          .accept_carry(port_carry[port]),
           .accept_lane (port_lane[port*3+:3]),
           .accept_slots(port_slots[port*8+:8]),
           .accept_row  (port_row[port*11+:11]),

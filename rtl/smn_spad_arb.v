@@ -7,7 +7,9 @@ module smn_spad_arb #(
     input  wire [      NUM_REQ-1:0] req,
     input  wire [NUM_REQ*LANES-1:0] req_lanes,
     input  wire [        LANES-1:0] busy,
-    output reg  [      NUM_REQ-1:0] grant
+    input  wire [      NUM_REQ-1:0] confirm,
+    output reg  [      NUM_REQ-1:0] grant,
+    output wire [      NUM_REQ-1:0] head
 );
 
   localparam PTR_W = $clog2(NUM_REQ);
@@ -60,7 +62,10 @@ module smn_spad_arb #(
     end
   end
 
-  // pointer moves past the first requester once it is served
+  assign head = first;
+
+  // pointer moves past the first requester once it is served; a grant
+  // that another arbiter did not confirm leaves it first
   always @(*) begin
     first_index = {PTR_W{1'b0}};
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
@@ -69,7 +74,7 @@ module smn_spad_arb #(
       end
     end
     ptr_next = ptr_reg;
-    if (|(first & grant)) begin
+    if (|(first & grant & confirm)) begin
       ptr_next = ({1'b0, first_index} == LAST) ? {PTR_W{1'b0}} : first_index + 1'b1;
     end
   end

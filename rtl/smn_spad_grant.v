@@ -10,6 +10,7 @@ module smn_spad_grant #(
     input  wire [       NUM_PORTS-1:0] port_valid,
     input  wire [       NUM_PORTS-1:0] port_room,
     input  wire [       NUM_PORTS-1:0] port_param,
+    input  wire [       NUM_PORTS-1:0] port_carry,
     input  wire [     NUM_PORTS*3-1:0] port_group,
     input  wire [     NUM_PORTS*3-1:0] port_start,
     input  wire [ NUM_PORTS*LANES-1:0] port_lanes,
@@ -30,6 +31,8 @@ module smn_spad_grant #(
   reg  [       NUM_PORTS-1:0] resv_param_reg;
   reg  [     NUM_PORTS*3-1:0] resv_group_reg;
   reg  [ NUM_PORTS*LANES-1:0] resv_lanes_reg;
+  reg  [       NUM_PORTS-1:0] resv_carry_reg;
+  reg  [     NUM_PORTS*3-1:0] resv_start_reg;
   reg  [     NUM_PORTS*3-1:0] last_start_reg;
   reg  [     NUM_PORTS*3-1:0] last_group_reg;
   reg  [       NUM_PORTS-1:0] last_param_reg;
@@ -43,6 +46,18 @@ module smn_spad_grant #(
   wire [       NUM_PORTS-1:0] follow_param;
   wire [    GROUPS*LANES-1:0] merge_next;
   wire [    GROUPS*LANES-1:0] busy_next;
+  wire [ NUM_PORTS*LANES-1:0] carry_lanes;
+  wire [NUM_PORTS*GROUPS-1:0] home_grant;
+  wire [NUM_PORTS*GROUPS-1:0] next_grant;
+  wire [       NUM_PORTS-1:0] exact_all;
+  wire [       NUM_PORTS-1:0] carry_clear;
+  wire [    GROUPS*LANES-1:0] carry_hold;
+  wire [    GROUPS*LANES-1:0] merge_busy;
+  wire [NUM_PORTS*GROUPS-1:0] head;
+  reg  [       NUM_PORTS-1:0] head_any;
+  reg  [       NUM_PORTS-1:0] carry_first_reg;
+  reg  [     NUM_PORTS*3-1:0] carry_group_reg;
+  reg  [ NUM_PORTS*LANES-1:0] carry_lanes_reg;
   wire                        param_merge_next;
   wire                        param_next;
   wire [NUM_PORTS*GROUPS-1:0] exact_win;
@@ -62,16 +77,27 @@ module smn_spad_grant #(
       wire             fit;
 
       assign lanes = port_lanes[port*LANES+:LANES];
+      assign carry_lanes[port*LANES+:LANES] = port_carry[port] ?
+          lanes & ~({LANES{1'b1}} << port_start[port*3+:3]) : {LANES{1'b0}};
+
+      // a carried request fits only a reservation made for it, which
+      // split its lanes between the two groups at the same start lane
       assign fit = resv_valid_reg[port] && (port_param[port] ? resv_param_reg[port] :
           (!resv_param_reg[port] && (port_group[port*3+:3] == resv_group_reg[port*3+:3]) &&
+          (port_carry[port] == resv_carry_reg[port]) &&
+          (!port_carry[port] || (port_start[port*3+:3] == resv_start_reg[port*3+:3])) &&
           ((lanes & ~resv_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}})));
 
       assign port_grant[port] = port_valid[port] && open_now && fit;
       assign param_grant[port] = port_grant[port] && port_param[port];
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        assign group_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
+        assign home_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
             (port_group[port*3+:3] == group);
+        assign next_grant[port*GROUPS+group] = port_grant[port] && port_carry[port] &&
+            (port_group[port*3+:3] + 3'd1 == group);
+        assign group_grant[port*GROUPS+group] = home_grant[port*GROUPS+group] ||
+            next_grant[port*GROUPS+group];
       end
     end
   endgenerate
@@ -91,9 +117,13 @@ module smn_spad_grant #(
     param_merge_sum = scrub_grant && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
       for (bank = 0; bank < GROUPS; bank = bank + 1) begin
-        if (group_grant[source*GROUPS+bank]) begin
+        if (home_grant[source*GROUPS+bank]) begin
           merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
-              port_merge[source*LANES+:LANES];
+              (port_merge[source*LANES+:LANES] & ~carry_lanes[source*LANES+:LANES]);
+        end
+        if (next_grant[source*GROUPS+bank]) begin
+          merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
+              (port_merge[source*LANES+:LANES] & carry_lanes[source*LANES+:LANES]);
         end
       end
       if (param_grant[source] && port_merge[source*LANES]) begin
@@ -104,7 +134,8 @@ module smn_spad_grant #(
 
   assign merge_next = merge_sum;
   assign param_merge_next = param_merge_sum;
-  assign busy_next = bank_busy_next | merge_next;
+  assign merge_busy = bank_busy_next | merge_next;
+  assign busy_next = merge_busy | carry_hold;
   assign param_next = param_busy_next || param_merge_next;
 
   always @(posedge clk) begin
@@ -144,6 +175,57 @@ module smn_spad_grant #(
   assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
   assign param_held = held & port_param;
 
+  // A carried request arbitrates in its own group only. Once it has been
+  // first there for a cycle, its lanes of the next group are kept from
+  // every other reservation, and its own reservation stands when no merge
+  // still holds those lanes. The pointer of its arbiter stays on it until
+  // then, so the requests of both groups wait a few cycles at most.
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_carry_hold
+      reg [LANES-1:0] hold;
+
+      integer holder;
+      always @(*) begin
+        hold = {LANES{1'b0}};
+        for (holder = 0; holder < NUM_PORTS; holder = holder + 1) begin
+          if (carry_first_reg[holder] && (carry_group_reg[holder*3+:3] + 3'd1 == group)) begin
+            hold = hold | carry_lanes_reg[holder*LANES+:LANES];
+          end
+        end
+      end
+
+      assign carry_hold[group*LANES+:LANES] = hold;
+    end
+
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_carry_clear
+      wire [      2:0] next_group;
+      wire [LANES-1:0] next_busy;
+      wire [LANES-1:0] lanes;
+
+      assign next_group = port_group[port*3+:3] + 3'd1;
+      assign next_busy = merge_busy[next_group*LANES+:LANES];
+      assign lanes = carry_lanes[port*LANES+:LANES];
+      assign carry_clear[port] = !port_carry[port] || (carry_first_reg[port] &&
+          (carry_group_reg[port*3+:3] == port_group[port*3+:3]) &&
+          ((lanes & ~carry_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}}) &&
+          ((lanes & next_busy) == {LANES{1'b0}}));
+      assign exact_all[port] = (|exact_win[port*GROUPS+:GROUPS]) && carry_clear[port];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carry_first_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      carry_first_reg <= held & port_carry & head_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    carry_group_reg <= port_group;
+    carry_lanes_reg <= carry_lanes;
+  end
+
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
       wire [      NUM_PORTS-1:0] held_here;
@@ -170,7 +252,9 @@ module smn_spad_grant #(
           .req      (held_here),
           .req_lanes(port_lanes),
           .busy     (busy_next[group*LANES+:LANES]),
-          .grant    (exact_grant)
+          .confirm  (exact_all),
+          .grant    (exact_grant),
+          .head     (head[group*NUM_PORTS+:NUM_PORTS])
       );
 
       // then follow-on requests, on lanes no waiting request wants
@@ -197,6 +281,11 @@ module smn_spad_grant #(
     end
   endgenerate
 
+  // the parameter store has no next group to hold
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] param_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   smn_spad_arb #(
       .NUM_REQ(NUM_PORTS),
       .LANES  (1)
@@ -206,7 +295,9 @@ module smn_spad_grant #(
       .req      (param_held),
       .req_lanes({NUM_PORTS{1'b1}}),
       .busy     (param_next),
-      .grant    (param_exact_win)
+      .confirm  ({NUM_PORTS{1'b1}}),
+      .grant    (param_exact_win),
+      .head     (param_head)
   );
 
   generate
@@ -219,6 +310,14 @@ module smn_spad_grant #(
     end
   endgenerate
 
+  integer head_group;
+  always @(*) begin
+    head_any = {NUM_PORTS{1'b0}};
+    for (head_group = 0; head_group < GROUPS; head_group = head_group + 1) begin
+      head_any = head_any | head[head_group*NUM_PORTS+:NUM_PORTS];
+    end
+  end
+
   // reservation registers
   integer slot;
   always @(posedge clk) begin
@@ -226,7 +325,7 @@ module smn_spad_grant #(
       resv_valid_reg <= {NUM_PORTS{1'b0}};
     end else begin
       for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
-        resv_valid_reg[slot] <= (|exact_win[slot*GROUPS+:GROUPS]) ||
+        resv_valid_reg[slot] <= exact_all[slot] ||
             (|follow_win[slot*GROUPS+:GROUPS]) || param_exact_win[slot] || param_follow_win[slot];
       end
     end
@@ -238,6 +337,8 @@ module smn_spad_grant #(
       resv_group_reg[slot*3+:3] <= held[slot] ? port_group[slot*3+:3] : follow_group[slot*3+:3];
       resv_lanes_reg[slot*LANES+:LANES] <= held[slot] ? port_lanes[slot*LANES+:LANES] :
           follow_lanes[slot*LANES+:LANES];
+      resv_carry_reg[slot] <= held[slot] && port_carry[slot];
+      resv_start_reg[slot*3+:3] <= port_start[slot*3+:3];
     end
   end
 

@@ -9,6 +9,7 @@ module smn_spad_port #(
     input  wire                                           accept_read,
     input  wire                                           accept_param,
     input  wire [                                    2:0] accept_group,
+    input  wire                                           accept_carry,
     input  wire [                                    2:0] accept_lane,
     input  wire [                                    7:0] accept_slots,
     input  wire [                                   10:0] accept_row,
@@ -32,6 +33,7 @@ module smn_spad_port #(
   reg  [           2:0] read_reg;
   reg  [           2:0] param_reg;
   reg  [           8:0] group_reg;
+  reg  [           2:0] carry_reg;
   reg  [           8:0] lane_reg;
   reg  [          23:0] slots_reg;
   reg  [          32:0] row_reg;
@@ -49,6 +51,7 @@ module smn_spad_port #(
   wire [    DATA_W-1:0] slot_data;
   wire [     LANES-1:0] slot_double;
   wire [     LANES-1:0] slot_wraps;
+  wire [     LANES-1:0] below_start;
 
   // request information, three stages to the check stage
   always @(posedge clk) begin
@@ -63,6 +66,7 @@ module smn_spad_port #(
     read_reg  <= {read_reg[1:0], accept_read};
     param_reg <= {param_reg[1:0], accept_param};
     group_reg <= {group_reg[5:0], accept_group};
+    carry_reg <= {carry_reg[1:0], accept_carry};
     lane_reg  <= {lane_reg[5:0], accept_lane};
     slots_reg <= {slots_reg[15:0], accept_slots};
     row_reg   <= {row_reg[21:0], accept_row};
@@ -73,12 +77,21 @@ module smn_spad_port #(
   assign slots3 = slots_reg[23:16];
   assign row3 = row_reg[32:22];
 
-  // gather the lanes in request order
-  assign group_data = bank_data[group3*GROUP_BITS+:GROUP_BITS];
-  assign group_double = bank_double[group3*LANES+:LANES];
+  // gather the lanes in request order; a carried request takes the lanes
+  // below its start lane from the next group
+  assign below_start = ~(8'hff << lane3);
 
+  genvar bank_lane;
   genvar slot;
   generate
+    for (bank_lane = 0; bank_lane < LANES; bank_lane = bank_lane + 1) begin : g_bank
+      wire [2:0] bank_group;
+
+      assign bank_group = group3 + {2'b00, carry_reg[2] && below_start[bank_lane]};
+      assign group_data[bank_lane*64+:64] = bank_data[(bank_group*LANES+bank_lane)*64+:64];
+      assign group_double[bank_lane] = bank_double[bank_group*LANES+bank_lane];
+    end
+
     for (slot = 0; slot < LANES; slot = slot + 1) begin : g_slot
       wire [2:0] lane;
 
@@ -112,8 +125,9 @@ module smn_spad_port #(
           ev_addr[`SMN_SPAD_PARAM_BIT]   = 1'b1;
           ev_addr[`SMN_PARAM_WORD_MSB:3] = row3;
         end else begin
-          ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] = group3;
-          ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = row3 + {10'd0, slot_wraps[index]};
+          ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] = group3 + {2'b00, carry_reg[2] && slot_wraps[index]};
+          ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = (carry_reg[2] && slot_wraps[index]) ? 11'd0 :
+              row3 + {10'd0, slot_wraps[index]};
           ev_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = lane3 + index[2:0];
         end
       end

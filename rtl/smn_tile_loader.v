@@ -26,6 +26,7 @@ module smn_tile_loader #(
     input  wire                         tld_req_ready,
     output wire [     `SMN_SPAD_AW-1:0] tld_req_addr,
     output wire                         tld_req_wide,
+    output wire [                  7:0] tld_req_lanes,
     input  wire                         tld_rsp_valid,
     // small builds leave the top of the window unused
     // verilator lint_off UNUSEDSIGNAL
@@ -55,6 +56,9 @@ module smn_tile_loader #(
   localparam WORD_SHIFT = 32;
   localparam TILE_BITS = NUM_PE * PE_MULTS * 4;
   localparam BIAS_BITS = NUM_PE * 32;
+  localparam MULT_SHIFT = $clog2(PE_MULTS);
+  localparam [5:0] HALF_BYTES = HALF;
+  localparam [5:0] ROW_BYTES = NUM_PE;
 
   // command
   reg                       loading_reg;
@@ -113,6 +117,16 @@ module smn_tile_loader #(
   wire    [           31:0] index_wide;
   wire    [           31:0] k_valid_wide;
   wire    [           31:0] n_valid_wide;
+  wire    [            5:0] row_bytes;
+  wire    [            6:0] row_end;
+  wire    [            5:0] elements;
+  wire    [           31:0] elements_wide;
+  wire    [           31:0] tile_word_wide;
+  wire    [           31:0] bias_element_wide;
+  wire    [           31:0] row_end_wide;
+  reg     [            7:0] read_lanes;
+  integer                   word;
+  integer                   first_nibble;
 
   assign mode_8x4 = mode_reg == `SMN_MODE_8X4;
   assign mode_qk = mode_reg == `SMN_MODE_QK;
@@ -133,6 +147,34 @@ module smn_tile_loader #(
   assign read_addr = tile_pending ? tile_addr_reg : bias_addr_reg;
   assign tld_req_addr = {read_addr[SAW-1:3], 3'b000};
   assign tld_req_wide = tile_pending ? (mode_8x4 ? TILE_WIDE : mode_av ? AV_WIDE : 1'b0) : BIAS_WIDE;
+
+  // lanes holding bytes of the step: a K or V row slice in QK and AV, the
+  // valid elements and multipliers of a weight tile, the valid biases
+  assign elements = n_valid_reg > ROW_BYTES ? ROW_BYTES : n_valid_reg;
+  assign row_bytes = mode_qk ? (k_valid_reg > HALF_BYTES ? HALF_BYTES : k_valid_reg) : elements;
+  assign row_end = {1'b0, row_bytes} + {4'd0, read_addr[2], 2'b00};
+
+  assign elements_wide = {26'd0, elements};
+  assign tile_word_wide = {{(29 - COUNT_W) {1'b0}}, tile_issued_reg, 3'b000};
+  assign bias_element_wide = {{(28 - COUNT_W) {1'b0}}, bias_issued_reg, 4'b0000};
+  assign row_end_wide = {25'd0, row_end};
+
+  always @(*) begin
+    for (word = 0; word < 8; word = word + 1) begin
+      first_nibble = (tile_word_wide + word) * 16;
+      if (!tile_pending) begin
+        read_lanes[word] = (bias_element_wide + word * 2 < elements_wide) && (BIAS_WIDE || word < 4);
+      end else if (mode_8x4) begin
+        read_lanes[word] = ((first_nibble >> MULT_SHIFT) < elements_wide) &&
+            ((first_nibble & (PE_MULTS - 1)) < k_valid_wide) && (TILE_WIDE || word < 4);
+      end else begin
+        read_lanes[word] = (row_bytes != 6'd0) && (row_end_wide > word * 8) &&
+            ((mode_av && AV_WIDE) || word < 4);
+      end
+    end
+  end
+
+  assign tld_req_lanes = read_lanes;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -66,6 +66,24 @@ struct Read {
   uint64_t due;
   uint32_t addr;
   int bytes;
+  unsigned lanes;
+};
+
+// a read the array must issue, with the lanes that hold bytes of its step
+struct ExpectedRead {
+  uint32_t addr;
+  bool wide;
+  unsigned lanes;
+};
+
+// a QK or AV pass placed by hand: head size, head offsets, and the address
+// that the last row of the streamed or loaded operand ends at (0 to allocate)
+struct HeadShape {
+  int dims = 0;
+  int keys = 0;
+  uint32_t offset = 0;
+  uint32_t stream_end = 0;
+  uint32_t loader_end = 0;
 };
 
 struct Options {
@@ -106,7 +124,7 @@ class ArrayBench {
   }
 
   // pass construction
-  Pass& add_pass(int mode, Pattern pattern) {
+  Pass& add_pass(int mode, Pattern pattern, const HeadShape* shape = nullptr) {
     Pass pass;
     pass.id = next_pass_id_++;
     pass.mode = mode;
@@ -123,8 +141,8 @@ class ArrayBench {
     pass.expect.assign(static_cast<size_t>(pass.rows) * NUM_PE, 0);
     pass.bias.assign(NUM_PE, 0);
     if (mode == kMode8x4) build_8x4(pass, pattern);
-    if (mode == kModeQk) build_qk(pass, pattern);
-    if (mode == kModeAv) build_av(pass, pattern);
+    if (mode == kModeQk) build_qk(pass, pattern, shape);
+    if (mode == kModeAv) build_av(pass, pattern, shape);
     for (auto& command : pass.commands) pending_commands_.push_back(command);
     queued_passes_.push_back(pass);
     return queued_passes_.back();
@@ -174,7 +192,14 @@ class ArrayBench {
     }
     tc_hold_ = false;
     gap_left_ = 0;
+    str_expect_.clear();
+    tld_expect_.clear();
   }
+
+  void reset_alloc() { alloc_next_ = 0; }
+  void add_fence(uint32_t addr) { fences_.push_back(addr); }
+  uint64_t reads_checked() const { return reads_checked_; }
+  uint64_t partial_reads() const { return partial_reads_; }
 
   // measurements
   uint64_t rows_out() const { return rows_out_; }
@@ -325,16 +350,26 @@ class ArrayBench {
 
   uint32_t pitch4(uint32_t minimum) { return (minimum + 3) / 4 * 4 + 4 * random_.below(6); }
 
+  // base of a tensor whose last row's bytes end just below end, within the
+  // word alignment of its offset
+  uint32_t place(uint32_t end, int rows, uint32_t pitch, uint32_t row_bytes) {
+    uint32_t base = end - row_bytes - static_cast<uint32_t>(rows - 1) * pitch;
+    return base & ~3u;
+  }
+
   // keys are the elements, head dimensions the lanes
-  void build_qk(Pass& pass, Pattern pattern) {
+  void build_qk(Pass& pass, Pattern pattern, const HeadShape* shape) {
     int dims = options_.fixed_chunks || random_.chance(30) ? kHalf * chunks(3) : 1 + random_.below(3 * kHalf);
+    if (shape) dims = shape->dims;
     int count = (dims + kHalf - 1) / kHalf;
     int keys = random_.chance(50) ? NUM_PE : 1 + random_.below(NUM_PE);
-    uint32_t offset = 4 * random_.below(9);
+    uint32_t offset = shape ? shape->offset : 4 * random_.below(9);
     uint32_t q_pitch = pitch4(offset + count * kHalf);
     uint32_t k_pitch = pitch4(offset + count * kHalf);
-    uint32_t q_base = allocate(pass.rows * q_pitch + 64, 64);
-    uint32_t k_base = allocate(NUM_PE * k_pitch + 64, 64);
+    uint32_t q_base = shape && shape->stream_end ? place(shape->stream_end, pass.rows, q_pitch, offset + dims)
+                                                 : allocate(pass.rows * q_pitch + 64, 64);
+    uint32_t k_base = shape && shape->loader_end ? place(shape->loader_end, keys, k_pitch, offset + dims)
+                                                 : allocate(NUM_PE * k_pitch + 64, 64);
     std::vector<int8_t> q(static_cast<size_t>(pass.rows) * dims);
     std::vector<int8_t> key(static_cast<size_t>(NUM_PE) * dims);
     for (int r = 0; r < pass.rows; ++r)
@@ -342,7 +377,7 @@ class ArrayBench {
         q[static_cast<size_t>(r) * dims + d] = value_s8(pattern, true);
         mem_[q_base + r * q_pitch + offset + d] = static_cast<uint8_t>(q[static_cast<size_t>(r) * dims + d]);
       }
-    for (int p = 0; p < NUM_PE; ++p)
+    for (int p = 0; p < keys; ++p)
       for (int d = 0; d < dims; ++d) {
         key[static_cast<size_t>(p) * dims + d] = value_s8(pattern, false);
         mem_[k_base + p * k_pitch + offset + d] = static_cast<uint8_t>(key[static_cast<size_t>(p) * dims + d]);
@@ -374,16 +409,20 @@ class ArrayBench {
   }
 
   // output dimensions are the elements, keys the lanes
-  void build_av(Pass& pass, Pattern pattern) {
+  void build_av(Pass& pass, Pattern pattern, const HeadShape* shape) {
     int keys = options_.fixed_chunks || random_.chance(30) ? kHalf * chunks(3) : 1 + random_.below(3 * kHalf);
+    if (shape) keys = shape->keys;
     int count = (keys + kHalf - 1) / kHalf;
     int dims = random_.chance(50) ? NUM_PE : 1 + random_.below(NUM_PE);
-    uint32_t v_offset = 4 * random_.below(9);
-    uint32_t p_offset = 4 * random_.below(9);
+    if (shape) dims = std::min(shape->dims, NUM_PE);
+    uint32_t v_offset = shape ? shape->offset : 4 * random_.below(9);
+    uint32_t p_offset = shape ? shape->offset : 4 * random_.below(9);
     uint32_t v_pitch = pitch4(v_offset + NUM_PE);
     uint32_t p_pitch = pitch4(p_offset + count * kHalf);
-    uint32_t p_base = allocate(pass.rows * p_pitch + 64, 64);
-    uint32_t v_base = allocate(count * kHalf * v_pitch + 64, 64);
+    uint32_t p_base = shape && shape->stream_end ? place(shape->stream_end, pass.rows, p_pitch, p_offset + keys)
+                                                 : allocate(pass.rows * p_pitch + 64, 64);
+    uint32_t v_base = shape && shape->loader_end ? place(shape->loader_end, keys, v_pitch, v_offset + dims)
+                                                 : allocate(count * kHalf * v_pitch + 64, 64);
     std::vector<uint8_t> prob(static_cast<size_t>(pass.rows) * keys);
     std::vector<int8_t> value(static_cast<size_t>(keys) * NUM_PE);
     for (int r = 0; r < pass.rows; ++r)
@@ -392,7 +431,7 @@ class ArrayBench {
         mem_[p_base + r * p_pitch + p_offset + j] = prob[static_cast<size_t>(r) * keys + j];
       }
     for (int j = 0; j < keys; ++j)
-      for (int p = 0; p < NUM_PE; ++p) {
+      for (int p = 0; p < dims; ++p) {
         value[static_cast<size_t>(j) * NUM_PE + p] = value_s8(pattern, false);
         mem_[v_base + j * v_pitch + v_offset + p] = static_cast<uint8_t>(value[static_cast<size_t>(j) * NUM_PE + p]);
       }
@@ -449,16 +488,100 @@ class ArrayBench {
     dut_->tc_n_valid = command.n_valid;
   }
 
+  // lanes that are not enabled read as zero, bytes past the window are noise
   template <class Wide>
-  void put_window(Wide& bus, int words, uint32_t addr, int bytes) {
+  void put_window(Wide& bus, int words, uint32_t addr, int bytes, unsigned lanes) {
     for (int w = 0; w < words; ++w) {
       uint32_t word = 0;
       for (int b = 0; b < 4; ++b) {
         int offset = 4 * w + b;
-        uint8_t byte = offset < bytes ? mem_[(addr + offset) % kSpadBytes] : static_cast<uint8_t>(random_.next());
+        uint8_t byte = offset >= bytes                  ? static_cast<uint8_t>(random_.next())
+                       : ((lanes >> (offset / 8)) & 1) ? mem_[(addr + offset) % kSpadBytes]
+                                                        : 0;
         word |= uint32_t(byte) << (8 * b);
       }
       bus[w] = word;
+    }
+  }
+
+  // words of the window from the 8-byte boundary below addr that hold a byte
+  // of [first, first + count)
+  static unsigned lanes_of(uint32_t addr, int window, uint32_t first, uint32_t count) {
+    uint32_t base = addr & ~7u;
+    unsigned lanes = 0;
+    for (int w = 0; w < window / 8; ++w) {
+      uint32_t lo = base + 8 * w;
+      if (count > 0 && lo < first + count && first < lo + 8) lanes |= 1u << w;
+    }
+    return lanes;
+  }
+
+  // reads of one command, written from the operand layout
+  void expect_reads(const Command& command) {
+    if (command.mode == kMode8x4) {
+      int row_bytes = std::min(command.k_valid, PE_MULTS);
+      for (int r = 0; r < command.rows_valid; ++r) {
+        uint32_t addr = command.x_addr + r * command.x_pitch;
+        str_expect_.push_back({addr & ~7u, false, lanes_of(addr, 32, addr & ~7u, row_bytes)});
+      }
+    } else {
+      int row_bytes = std::min(command.k_valid, kHalf);
+      for (int r = 0; r < command.rows_valid; ++r) {
+        uint32_t addr = command.x_addr + r * command.x_pitch;
+        str_expect_.push_back({addr & ~7u, false, lanes_of(addr, 32, addr, row_bytes)});
+      }
+    }
+    int clip_n = std::min(command.n_valid, NUM_PE);
+    if (command.mode == kMode8x4) {
+      int reads = std::max(1, kTileBytes / 64);
+      bool wide = kTileBytes > 32;
+      for (int r = 0; r < reads; ++r) {
+        uint32_t addr = command.w_addr + 64 * r;
+        unsigned lanes = 0;
+        for (int i = 0; i < NUM_PE * PE_MULTS; ++i) {
+          if (i / PE_MULTS >= clip_n || i % PE_MULTS >= command.k_valid) continue;
+          lanes |= lanes_of(addr, wide ? 64 : 32, (command.w_addr & ~7u) + i / 2, 1);
+        }
+        tld_expect_.push_back({addr & ~7u, wide, lanes});
+      }
+    } else if (command.mode == kModeQk) {
+      for (int e = 0; e < clip_n; ++e) {
+        uint32_t addr = command.w_addr + e * command.w_pitch;
+        tld_expect_.push_back({addr & ~7u, false, lanes_of(addr, 32, addr, std::min(command.k_valid, kHalf))});
+      }
+    } else {
+      bool wide = NUM_PE + 4 > 32;
+      for (int j = 0; j < std::min(command.k_valid, kHalf); ++j) {
+        uint32_t addr = command.w_addr + j * command.w_pitch;
+        tld_expect_.push_back({addr & ~7u, wide, lanes_of(addr, wide ? 64 : 32, addr, clip_n)});
+      }
+    }
+    if (command.bias_en) {
+      int reads = std::max(1, NUM_PE * 4 / 64);
+      bool wide = NUM_PE * 4 > 32;
+      for (int r = 0; r < reads; ++r) {
+        uint32_t addr = command.bias_addr + 64 * r;
+        tld_expect_.push_back({addr & ~7u, wide, lanes_of(addr, wide ? 64 : 32, command.bias_addr, 4 * clip_n)});
+      }
+    }
+  }
+
+  void check_read(const char* port, std::deque<ExpectedRead>& queue, uint32_t addr, bool wide, unsigned lanes) {
+    if (!report_->check(!queue.empty(), "%s read of 0x%06x with none expected", port, addr)) return;
+    ExpectedRead want = queue.front();
+    queue.pop_front();
+    ++reads_checked_;
+    if (lanes != (wide ? 0xffu : 0xfu)) ++partial_reads_;
+    report_->check(addr == want.addr && wide == want.wide && lanes == want.lanes,
+                   "%s read of 0x%06x wide %d lanes 0x%02x, expected 0x%06x wide %d lanes 0x%02x", port, addr,
+                   wide, lanes, want.addr, want.wide, want.lanes);
+    for (uint32_t fence : fences_) {
+      for (int w = 0; w < 8; ++w) {
+        uint32_t word = addr + 8 * w;
+        if ((lanes >> w) & 1)
+          report_->check(!(addr < fence && word >= fence), "%s read of 0x%06x enables the word at 0x%06x past 0x%06x",
+                         port, addr, word, fence);
+      }
     }
   }
 
@@ -500,24 +623,25 @@ class ArrayBench {
     dut_->str_rsp_valid = 0;
     dut_->tld_rsp_valid = 0;
     if (!str_reads_.empty() && str_reads_.front().due == now) {
-      put_window(dut_->str_rsp_data, 8, str_reads_.front().addr, 32);
+      put_window(dut_->str_rsp_data, 8, str_reads_.front().addr, 32, str_reads_.front().lanes);
       dut_->str_rsp_valid = 1;
       str_reads_.pop_front();
     } else {
-      put_window(dut_->str_rsp_data, 8, random_.below(kSpadBytes), 32);
+      put_window(dut_->str_rsp_data, 8, random_.below(kSpadBytes), 32, 0xff);
     }
     if (!tld_reads_.empty() && tld_reads_.front().due == now) {
-      put_window(dut_->tld_rsp_data, 16, tld_reads_.front().addr, tld_reads_.front().bytes);
+      put_window(dut_->tld_rsp_data, 16, tld_reads_.front().addr, tld_reads_.front().bytes, tld_reads_.front().lanes);
       dut_->tld_rsp_valid = 1;
       tld_reads_.pop_front();
     } else {
-      put_window(dut_->tld_rsp_data, 16, random_.below(kSpadBytes), 64);
+      put_window(dut_->tld_rsp_data, 16, random_.below(kSpadBytes), 64, 0xff);
     }
   }
 
   void sample() {
     uint64_t now = bench_.cycle();
     if (dut_->tc_valid && dut_->tc_ready) {
+      expect_reads(pending_commands_.front());
       pending_commands_.pop_front();
       tc_hold_ = false;
       gap_left_ = options_.tc_gap ? random_.below(options_.tc_gap + 1) : 0;
@@ -527,10 +651,18 @@ class ArrayBench {
       ++loaded_;
       loaded_log_.push_back(now);
     }
-    if (dut_->str_req_valid && dut_->str_req_ready)
-      str_reads_.push_back({now + kLatency, dut_->str_req_addr, 32});
-    if (dut_->tld_req_valid && dut_->tld_req_ready)
-      tld_reads_.push_back({now + kLatency, dut_->tld_req_addr, dut_->tld_req_wide ? 64 : 32});
+    if (dut_->str_req_valid && dut_->str_req_ready) {
+      unsigned lanes = dut_->str_req_lanes;
+      check_read("str", str_expect_, dut_->str_req_addr, false, lanes);
+      str_reads_.push_back({now + kLatency, dut_->str_req_addr, 32, lanes});
+    }
+    if (dut_->tld_req_valid && dut_->tld_req_ready) {
+      unsigned lanes = dut_->tld_req_lanes & (dut_->tld_req_wide ? 0xffu : 0xfu);
+      report_->check(lanes == dut_->tld_req_lanes, "tld narrow read of 0x%06x enables lanes 0x%02x",
+                     dut_->tld_req_addr, dut_->tld_req_lanes);
+      check_read("tld", tld_expect_, dut_->tld_req_addr, dut_->tld_req_wide, lanes);
+      tld_reads_.push_back({now + kLatency, dut_->tld_req_addr, dut_->tld_req_wide ? 64 : 32, lanes});
+    }
     if (dut_->busy) ++busy_cycles_;
     if (dut_->abort_port) return;
 
@@ -624,6 +756,11 @@ class ArrayBench {
   std::deque<Pass> active_passes_;
   std::deque<Read> str_reads_;
   std::deque<Read> tld_reads_;
+  std::deque<ExpectedRead> str_expect_;
+  std::deque<ExpectedRead> tld_expect_;
+  std::vector<uint32_t> fences_;
+  uint64_t reads_checked_ = 0;
+  uint64_t partial_reads_ = 0;
   BankState bank_state_[2] = {kFree, kFree};
   uint64_t release_at_[2] = {0, 0};
   std::vector<uint32_t> bank_data_[2] = {std::vector<uint32_t>(kRows * NUM_PE),
@@ -752,6 +889,42 @@ void test_abort(ArrayBench& bench, smn::Report& report) {
   }
 }
 
+// heads that start mid-word, head sizes 4, 36 and 64, and operands whose
+// last row ends at the end of a scratchpad group, so that no lane past the
+// head or past the group may be enabled
+void test_heads(ArrayBench& bench, smn::Report& report) {
+  bench.options() = Options{100, 100, 0, 4, 0, 7, false, 0, true};
+  const int sizes[] = {4, 36, 64};
+  const uint32_t offsets[] = {4, 12, 0, 8};
+  const int modes[] = {kModeQk, kModeAv};
+  int made = 0;
+  int group = 1;
+  for (int size : sizes)
+    for (uint32_t offset : offsets)
+      for (int end = 0; end < 3; ++end)
+        for (int mode : modes) {
+          HeadShape shape;
+          shape.dims = size;
+          shape.keys = size;
+          shape.offset = offset;
+          uint32_t boundary = 0x20000u * static_cast<uint32_t>(group);
+          group = group % 7 + 1;
+          if (end == 1) shape.stream_end = boundary;
+          if (end == 2) shape.loader_end = boundary;
+          if (end != 0) bench.add_fence(boundary);
+          bench.reset_alloc();
+          bench.add_pass(mode, kRandom, &shape);
+          ++made;
+          bench.run_until_drained(20000);
+        }
+  check_counts(bench, report);
+  report.check(bench.passes_checked() == static_cast<uint64_t>(made), "%" PRIu64 " of %d passes checked",
+               bench.passes_checked(), made);
+  std::printf("reads checked %" PRIu64 ", with some lanes off %" PRIu64 "\n", bench.reads_checked(),
+              bench.partial_reads());
+  report.check(bench.partial_reads() > 0, "no read left a lane off");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -775,6 +948,8 @@ int main(int argc, char** argv) {
     test_pending_bias(bench, report);
   } else if (test == "abort") {
     test_abort(bench, report);
+  } else if (test == "heads") {
+    test_heads(bench, report);
   } else {
     report.fail("unknown scenario %s", test.c_str());
   }

@@ -81,6 +81,12 @@ struct Traffic {
   bool hot = false;
   int hot_group = 2;
   int hot_rows = 2;
+  // share of hot requests at the end of the group rather than its start
+  double hot_end = 0.25;
+  // share of str and tld reads with some lanes not enabled
+  double lane_mask = 0.2;
+  // hot requests spread over the hot group and the one above it
+  bool hot_pair = false;
   double flip_rate = 0.0;
   double double_share = 0.3;
   bool flip_param = false;
@@ -213,11 +219,13 @@ class Bench {
       case spad_ref::kStr:
         top_->str_req_valid = valid;
         top_->str_req_addr = value.addr;
+        top_->str_req_lanes = value.lanes & 0xf;
         break;
       case spad_ref::kTld:
         top_->tld_req_valid = valid;
         top_->tld_req_addr = value.addr;
         top_->tld_req_wide = value.wide;
+        top_->tld_req_lanes = value.lanes;
         break;
       case spad_ref::kRqr:
         top_->rqr_req_valid = valid;
@@ -349,12 +357,26 @@ class Bench {
     } else {
       int lanes = port == spad_ref::kErw ? 1 : (request.wide ? 8 : 4);
       uint32_t group = traffic_.hot ? traffic_.hot_group : rng_() % spad_ref::kGroups;
+      if (traffic_.hot && traffic_.hot_pair) group += rng_() % 2;
       uint32_t lane = rng_() % spad_ref::kLanes;
+      // a window may wrap from the last row of a group into the next group,
+      // but not past group 7
       bool wraps = lane + lanes > 8;
-      uint32_t rows = static_cast<uint32_t>(SPAD_DEPTH) - (wraps ? 1 : 0);
+      uint32_t rows = static_cast<uint32_t>(SPAD_DEPTH) - ((wraps && group == spad_ref::kGroups - 1) ? 1 : 0);
       uint32_t row = traffic_.hot ? rng_() % traffic_.hot_rows : rng_() % rows;
-      if (traffic_.hot && rng_() % 4 == 0) row = rows - 1 - rng_() % traffic_.hot_rows;
+      if (traffic_.hot && unit(rng_) < traffic_.hot_end) row = rows - 1 - rng_() % traffic_.hot_rows;
       request.addr = (group << 17) | (row << 6) | (lane << 3);
+    }
+    if ((port == spad_ref::kStr || port == spad_ref::kTld) && unit(rng_) < traffic_.lane_mask) {
+      if (rng_() % 2) {
+        request.lanes = static_cast<uint8_t>(rng_());
+      } else {
+        int count = request.wide ? 8 : 4;
+        int first = rng_() % count;
+        int last = first + rng_() % (count - first);
+        request.lanes = static_cast<uint8_t>(((2u << last) - 1) & ~((1u << first) - 1));
+      }
+      if (!request.wide && !spad_ref::is_param(request.addr)) request.lanes &= 0x0f;
     }
     if (port == spad_ref::kErw) {
       request.strobes = 0xff;
@@ -443,11 +465,16 @@ class Bench {
     const Request& request = pending_[port];
     ++handshakes_;
     if (first_grant_cycle_ == 0 && top_->sweep_done) first_grant_cycle_ = cycle_;
+    bool carried = false;
     for (uint32_t word : model_.words_of(request)) {
       last_touch_[word] = cycle_;
       recent_words_[recent_next_++ % recent_words_.size()] = word;
+      carried = carried || (!spad_ref::is_param(word) && (word >> 17) != ((request.addr >> 17) & 7));
     }
+    if (carried) ++carried_;
+    if (!request.write && request.lanes != 0xff) ++masked_;
     Outcome outcome = model_.apply(request);
+    if (outcome.has_event && carried && (outcome.event.addr >> 17) != ((request.addr >> 17) & 7)) ++carry_events_;
     if (!request.write) expected_[port].push_back({cycle_ + kReadLatency, request, outcome});
     if (outcome.has_event) {
       events_.push_back({outcome.event, next_event_id_++, ready_cycles_});
@@ -674,6 +701,9 @@ class Bench {
   }
 
   uint64_t first_grant_cycle() const { return first_grant_cycle_; }
+  uint64_t carried() const { return carried_; }
+  uint64_t carry_events() const { return carry_events_; }
+  uint64_t masked() const { return masked_; }
 
   void expect_corrections(uint64_t count) { corr_expected_ += count; }
 
@@ -762,6 +792,9 @@ class Bench {
   uint64_t events_seen_ = 0;
   uint64_t event_quiet_until_ = 0;
   uint64_t first_grant_cycle_ = 0;
+  uint64_t carried_ = 0;
+  uint64_t carry_events_ = 0;
+  uint64_t masked_ = 0;
   std::vector<uint32_t> recent_words_ = std::vector<uint32_t>(256, 0);
   size_t recent_next_ = 0;
 };
@@ -934,6 +967,7 @@ void test_scrub(Bench& bench);
 void test_events(Bench& bench, uint64_t cycles);
 void test_erw(Bench& bench);
 void test_stream(Bench& bench);
+void test_carry(Bench& bench, uint64_t cycles);
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -967,6 +1001,8 @@ int main(int argc, char** argv) {
     test_erw(bench);
   } else if (kind == "spad_stream") {
     test_stream(bench);
+  } else if (kind == "spad_carry") {
+    test_carry(bench, 60000);
   } else {
     fail("unknown test");
   }
@@ -1424,4 +1460,47 @@ void test_stream(Bench& bench) {
   expect_rate(streams[2], "tld beside four other ports");
   expect_rate(streams[3], "dmaw beside four other ports");
   expect_rate(streams[4], "dmar on the parameter store");
+}
+
+// windows that wrap from the last row of a group into row 0 of the next,
+// against requests of the next group, with read lanes partly enabled and
+// errors on both sides of the boundary
+void test_carry(Bench& bench, uint64_t cycles) {
+  bench.reset_and_sweep(3);
+  auto& rng = bench.rng();
+  Traffic& traffic = bench.traffic();
+  set_all(traffic, 0.6);
+  traffic.start[spad_ref::kErw] = 0.02;
+  traffic.hot = true;
+  traffic.hot_pair = true;
+  traffic.hot_rows = 2;
+  traffic.hot_end = 0.6;
+  traffic.lane_mask = 0.5;
+  traffic.write = 0.3;
+  traffic.partial = 0.4;
+  traffic.param = 0.02;
+  traffic.ev_hold = 0.005;
+  traffic.ev_hold_max = 40;
+  uint64_t end = bench.cycle() + cycles;
+  int round = 0;
+  while (bench.cycle() < end) {
+    traffic.hot_group = round++ % (spad_ref::kGroups - 1);
+    bench.quiesce();
+    for (int index = 0; index < 12; ++index) {
+      bool below = rng() % 2;
+      uint32_t group = traffic.hot_group + (below ? 0 : 1);
+      uint32_t row = below ? SPAD_DEPTH - 1 : 0;
+      uint32_t word = (group << 17) | (row << 6) | ((rng() % spad_ref::kLanes) << 3);
+      if (bench.model().flips_of(word) == 0) plant(bench, word, rng() % 3 == 0 ? 1 : 2);
+    }
+    for (int index = 0; index < 500; ++index) bench.step();
+  }
+  traffic.ev_hold = 0;
+  bench.drain();
+  std::printf("carried requests %llu, events in the next group %llu, reads with lanes off %llu\n",
+              static_cast<unsigned long long>(bench.carried()), static_cast<unsigned long long>(bench.carry_events()),
+              static_cast<unsigned long long>(bench.masked()));
+  if (bench.carried() < 2000) fail("only " + std::to_string(bench.carried()) + " carried requests");
+  if (bench.carry_events() < 20) fail("only " + std::to_string(bench.carry_events()) + " events after a carry");
+  if (bench.masked() < 1000) fail("only " + std::to_string(bench.masked()) + " reads with lanes off");
 }

@@ -51,6 +51,7 @@ struct Request {
   uint32_t addr = 0;
   uint8_t data[64] = {};
   uint64_t strobes = 0;
+  uint8_t lanes = 0xff;  // read lane enables of str and tld, by slot
 };
 
 struct Event {
@@ -85,23 +86,47 @@ class Model {
     flips_.clear();
   }
 
-  // byte addresses of the words a request covers, in request order
-  std::vector<uint32_t> words_of(const Request& request) const {
+  static int slots_of(const Request& request) {
+    if (is_param(request.addr) || request.port == kErw) return 1;
+    bool wide = request.port == kRqw || request.port == kLnm || (request.port == kTld && request.wide);
+    return wide ? 8 : 4;
+  }
+
+  // a read lane that is not enabled and a write lane without strobes are
+  // not part of the request
+  static bool in_request(const Request& request, int slot) {
+    if (request.write) return request.port == kErw || ((request.strobes >> (slot * 8)) & 0xff) != 0;
+    if (request.port == kStr || request.port == kTld) return (request.lanes >> slot) & 1;
+    return true;
+  }
+
+  // byte addresses of the words a request covers, in request order, and
+  // their slots; lanes past the last row of a group wrap into row 0 of the
+  // next group
+  std::vector<uint32_t> words_of(const Request& request, std::vector<int>* slots = nullptr) const {
     std::vector<uint32_t> words;
     if (is_param(request.addr) || request.port == kErw) {
+      if (!in_request(request, 0)) return words;
       words.push_back(request.addr & ~7u);
+      if (slots) slots->push_back(0);
       return words;
     }
-    bool wide = request.port == kRqw || request.port == kLnm || (request.port == kTld && request.wide);
-    int count = wide ? 8 : 4;
+    int count = slots_of(request);
     uint32_t group = (request.addr >> 17) & 7;
     uint32_t row = (request.addr >> 6) & 0x7ff;
     uint32_t lane = (request.addr >> 3) & 7;
     for (int slot = 0; slot < count; ++slot) {
+      if (!in_request(request, slot)) continue;
       uint32_t position = lane + slot;
+      uint32_t word_group = group;
       uint32_t word_row = row + position / kLanes;
       uint32_t word_lane = position % kLanes;
-      words.push_back((group << 17) | (word_row << 6) | (word_lane << 3));
+      if (word_row >= static_cast<uint32_t>(depth_)) {
+        word_row -= depth_;
+        ++word_group;
+      }
+      words.push_back((word_group << 17) | (word_row << 6) | (word_lane << 3));
+      if (slots) slots->push_back(slot);
     }
     return words;
   }
@@ -138,16 +163,23 @@ class Model {
 
   Outcome apply(const Request& request) {
     Outcome outcome;
-    std::vector<uint32_t> words = words_of(request);
-    outcome.bytes = static_cast<int>(words.size()) * 8;
-    for (size_t slot = 0; slot < words.size(); ++slot) {
-      uint32_t word = words[slot];
+    std::vector<int> slots;
+    std::vector<uint32_t> words = words_of(request, &slots);
+    outcome.bytes = slots_of(request) * 8;
+    // bytes of lanes outside the request read as zero
+    if (!request.write) {
+      for (int index = 0; index < outcome.bytes; ++index) outcome.known[index] = 1;
+    }
+    for (size_t item = 0; item < words.size(); ++item) {
+      uint32_t word = words[item];
+      int slot = slots[item];
       uint8_t* bytes = bytes_of(word);
       int flips = flips_of(word);
       if (!request.write) {
         if (flips == 2) {
           outcome.poison = true;
           note_event(outcome, request.port, word);
+          for (int index = 0; index < 8; ++index) outcome.known[slot * 8 + index] = 0;
         } else {
           if (flips == 1) note_correction(outcome, word);
           for (int index = 0; index < 8; ++index) {
@@ -158,7 +190,6 @@ class Model {
         continue;
       }
       uint8_t strobes = static_cast<uint8_t>(request.strobes >> (slot * 8));
-      if (strobes == 0) continue;
       if (strobes != 0xff) {
         outcome.merged = true;
         if (flips == 1) note_correction(outcome, word);

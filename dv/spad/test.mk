@@ -5,7 +5,7 @@ SPAD_RTL := +incdir+rtl dv/spad/smn_spad_tb.sv \
 	rtl/smn_spad_events.v rtl/smn_spad_corr.v rtl/smn_spad_wack.v rtl/smn_spad_grant.v rtl/smn_scrubber.v rtl/smn_secded_enc.v rtl/smn_secded_dec.v \
 	rtl/smn_ram_sp.v rtl/models/fakeram7_2048x39.v \
 	rtl/checkers/smn_spad_chk.sv rtl/checkers/smn_spad_bank_chk.sv
-SPAD_TESTS := random contention sweep reset scrub events erw stream
+SPAD_TESTS := random contention sweep reset scrub events erw stream carry
 
 spad_d2048_TOP := smn_spad_tb
 spad_d2048_RTL := $(SPAD_RTL)

@@ -33,11 +33,13 @@ module smn_array_chk (
     input logic                       str_req_valid,
     input logic                       str_req_ready,
     input logic [   `SMN_SPAD_AW-1:0] str_req_addr,
+    input logic [                3:0] str_req_lanes,
     input logic                       str_rsp_valid,
     input logic                       tld_req_valid,
     input logic                       tld_req_ready,
     input logic [   `SMN_SPAD_AW-1:0] tld_req_addr,
     input logic                       tld_req_wide,
+    input logic [                7:0] tld_req_lanes,
     input logic                       tld_rsp_valid,
     input logic [                3:0] stream_used,
     input logic                       stream_waiting,
@@ -122,14 +124,17 @@ module smn_array_chk (
   str_stable :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     str_req_valid && !str_req_ready |=> str_req_valid && $stable(
-      str_req_addr
+      {str_req_addr, str_req_lanes}
   ));
 
   tld_stable :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     tld_req_valid && !tld_req_ready |=> tld_req_valid && $stable(
-      {tld_req_addr, tld_req_wide}
+      {tld_req_addr, tld_req_wide, tld_req_lanes}
   ));
+
+  tld_narrow_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) tld_req_valid && !tld_req_wide |-> tld_req_lanes[7:4] == 4'd0);
 
   str_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) str_req_valid |-> str_req_addr[2:0] == 3'b000);
@@ -220,11 +225,13 @@ bind smn_array smn_array_chk u_array_chk (
     .str_req_valid (str_req_valid),
     .str_req_ready (str_req_ready),
     .str_req_addr  (str_req_addr),
+    .str_req_lanes (str_req_lanes),
     .str_rsp_valid (str_rsp_valid),
     .tld_req_valid (tld_req_valid),
     .tld_req_ready (tld_req_ready),
     .tld_req_addr  (tld_req_addr),
     .tld_req_wide  (tld_req_wide),
+    .tld_req_lanes (tld_req_lanes),
     .tld_rsp_valid (tld_rsp_valid),
     .stream_used   (u_stream.used_reg),
     .stream_waiting(u_stream.wait_valid_reg),

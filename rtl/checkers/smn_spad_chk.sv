@@ -5,7 +5,8 @@ module smn_spad_chk #(
     parameter NUM_PORTS  = 9,
     parameter NUM_SRC    = 8,
     parameter EVQ_DEPTH  = 8,
-    parameter EVQ_COUNT_W = 4
+    parameter EVQ_COUNT_W = 4,
+    parameter BANKS = `SMN_SPAD_GROUPS * `SMN_SPAD_LANES
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,6 +19,8 @@ module smn_spad_chk #(
     input logic [                 NUM_PORTS-1:0] port_grant,
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
+    input logic [                 NUM_PORTS-1:0] port_carry,
+    input logic [           NUM_PORTS*BANKS-1:0] port_banks,
     input logic [                   NUM_SRC-1:0] ev_push,
     input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
     input logic                                  scrub_grant,
@@ -46,7 +49,9 @@ module smn_spad_chk #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       logic [SAW-1:0] addr;
       logic [10:0] row;
+      logic [2:0] group;
       logic wraps_used;
+      logic [GROUPS-1:0] groups_used;
       logic [5:0] wait_count;
       logic held_reg;
       logic [SAW-1:0] held_addr_reg;
@@ -54,6 +59,7 @@ module smn_spad_chk #(
 
       assign addr = port_addr[port*SAW+:SAW];
       assign row = addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
+      assign group = addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB];
       assign wraps_used = |(port_lanes[port*LANES+:LANES] &
                             ~(8'hff << addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]));
 
@@ -67,10 +73,20 @@ module smn_spad_chk #(
       a_word_aligned :
       assert property (@(posedge clk) disable iff (!rst_n) port_valid[port] |-> addr[2:0] == 3'd0);
 
+      // only the lanes of the request count, and a window may wrap from the
+      // last row of a group into row 0 of the next, but not past group 7
       a_row_exists :
       assert property (@(posedge clk) disable iff (!rst_n)
           port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
-          (int'(row) < SPAD_DEPTH) && (!wraps_used || (int'(row) + 1 < SPAD_DEPTH)));
+          (int'(row) < SPAD_DEPTH) && (!wraps_used || (int'(row) + 1 < SPAD_DEPTH) || (group != 3'd7)));
+
+      a_carry_decode :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
+          port_carry[port] == (wraps_used && (int'(row) + 1 == SPAD_DEPTH)));
+
+      c_carry :
+      cover property (@(posedge clk) disable iff (!rst_n) port_grant[port] && port_carry[port]);
 
       a_param_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,10 +122,20 @@ module smn_spad_chk #(
       a_starvation :
       assert property (@(posedge clk) disable iff (!rst_n) wait_count < ARB_BOUND);
 
+      for (genvar target = 0; target < GROUPS; target++) begin : g_target
+        assign groups_used[target] = |port_banks[(port*GROUPS+target)*LANES+:LANES];
+      end
+
       a_one_target :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n) port_carry[port] ? $countones(
+          group_grant[port*GROUPS+:GROUPS]
+      ) <= 2 && !param_grant[port] : $onehot0(
           {group_grant[port*GROUPS+:GROUPS], param_grant[port]}
       ));
+
+      a_grant_groups :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_grant[port] && !param_grant[port] |-> (groups_used & ~group_grant[port*GROUPS+:GROUPS]) == '0);
 
       c_waited_long :
       cover property (@(posedge clk) disable iff (!rst_n) wait_count == 6'd8);
@@ -129,7 +155,7 @@ module smn_spad_chk #(
         seen = '0;
         overlap = '0;
         for (int index = 0; index < NUM_PORTS; index++) begin
-          owners[index] = group_grant[index*GROUPS+group] ? port_lanes[index*LANES+:LANES] : '0;
+          owners[index] = port_grant[index] ? port_banks[(index*GROUPS+group)*LANES+:LANES] : '0;
           owners_any[index] = group_grant[index*GROUPS+group];
           overlap |= seen & owners[index];
           seen |= owners[index];
@@ -216,6 +242,8 @@ bind smn_spad smn_spad_chk #(
     .port_grant      (port_grant),
     .group_grant     (group_grant),
     .port_lanes      (port_lanes),
+    .port_carry      (port_carry),
+    .port_banks      (port_banks),
     .ev_push         (ev_push),
     .evq_count       (evq_count),
     .scrub_grant     (scrub_grant),
