@@ -109,7 +109,10 @@ many lanes as its last one did. ``*_req_ready`` is high when the request
 fits the banks reserved for its port, so it depends only on the port's own
 request and registers. A request that is not reserved for waits one cycle,
 and a port that asks in every cycle with a steady stride in one group is
-served in every cycle.
+served in every cycle. A request whose window wraps into the next group
+is reserved only after it has been first in its own group's round-robin
+order for a cycle, and its lanes of the next group are then kept from the
+other ports, so such a request waits at least two cycles.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the

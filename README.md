@@ -125,27 +125,6 @@ been run yet.
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- `top_attn_group_cross`, `top_attn_nofit` and `top_attn_random_seed4`
-  fail. The array reads a head's rows in QK and AV as 32-byte or 64-byte
-  windows from the 8-byte boundary below each row's address, so it reads up
-  to 60 bytes past the head. When a head ends near the end of the last row of a group, the window
-  runs past that row (K from 0x9FF40 with pitch 128, or P from 0x5FF00 with
-  pitch 32), which the scratchpad checker's `a_row_exists` reports, and a
-  double-bit error in the extra bytes raises a fault that the step does not
-  depend on. `top_attn_random_seed4` meets this in an ordinary program: its
-  first job (L 512, hidden 64, one head) keeps its 256 KiB of scores in
-  groups 6 and 7, and the run stops on `a_row_exists` on port 0 during that
-  job. Scores of more than 128 KiB (L of 363 and more) always span two
-  groups.
-- A scratchpad request window that crosses a group boundary takes its
-  wrapped lanes from the next row of the same group, not from row 0 of the
-  next group. A tensor row that straddles a group boundary can meet this in
-  the requantizer's 64-byte writes, the layer-norm unit's 64-byte requests
-  and shifted 32-byte windows. Nothing rejects such a placement.
-  `top_attn_group_cross` with `+step=13` (QK with Q from 0x5FFE0, pitch
-  128, so that Q's first row straddles groups 2 and 3) stops on
-  `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
-  row (`+step=14`) across the boundary match the model.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
