@@ -252,7 +252,7 @@ module smn_spad_grant #(
           .req      (held_here),
           .req_lanes(port_lanes),
           .busy     (busy_next[group*LANES+:LANES]),
-          .confirm  (exact_all),
+          .confirm  (carry_clear),
           .grant    (exact_grant),
           .head     (head[group*NUM_PORTS+:NUM_PORTS])
       );
