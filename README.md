@@ -125,6 +125,13 @@ been run yet.
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
+- The scratchpad checker's bound of 32 cycles for a grant is derived for
+  requests within one group. A request whose window wraps into the next
+  group waits to be first in its own group and then keeps the lanes it needs
+  in the next group from the other ports, so requests of that group wait for
+  it too. No bound has been derived that counts such requests. The bound
+  held in every scratchpad test, `spad_carry` included, and in the
+  attention, softmax, GEMM, layer and `top_d256` tests.
 - `top_fault_accounting` fails. Of four double-bit errors in one 32-byte
   request of the array, one is logged and the other three are neither logged
   nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
