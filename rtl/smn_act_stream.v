@@ -38,8 +38,8 @@ module smn_act_stream #(
   localparam LAT = `SMN_SPAD_RD_LAT;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
   localparam WORD_SHIFT = 32;
-  localparam [5:0] HALF_BYTES = HALF;
-  localparam [5:0] FULL_BYTES = PE_MULTS;
+  localparam [5:0] HALF_BYTES = HALF[5:0];
+  localparam [5:0] FULL_BYTES = PE_MULTS[5:0];
   // an entry keeps only the bytes a row can use
   localparam ENTRY_W = PE_MULTS * 8 > HALF * 8 + WORD_SHIFT ? PE_MULTS * 8 : HALF * 8 + WORD_SHIFT;
   // four cycles of latency and two of bookkeeping, plus slack for lost grants

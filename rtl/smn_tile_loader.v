@@ -57,8 +57,8 @@ module smn_tile_loader #(
   localparam TILE_BITS = NUM_PE * PE_MULTS * 4;
   localparam BIAS_BITS = NUM_PE * 32;
   localparam MULT_SHIFT = $clog2(PE_MULTS);
-  localparam [5:0] HALF_BYTES = HALF;
-  localparam [5:0] ROW_BYTES = NUM_PE;
+  localparam [5:0] HALF_BYTES = HALF[5:0];
+  localparam [5:0] ROW_BYTES = NUM_PE[5:0];
 
   // command
   reg                       loading_reg;
