@@ -3,6 +3,7 @@
 module smn_spad_events #(
     parameter NUM_SRC = 8,
     parameter DEPTH = 8,
+    parameter SPAD_DEPTH = 2048,
     parameter SEQ_W = 8,
     parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
     parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
@@ -134,9 +135,18 @@ module smn_spad_events #(
       end
 
       // a word lies 8 bytes per lane past the request address, so a window
-      // that wraps carries into the next row or group
-      assign head_addr[source*SAW+:SAW] = entry_reg[rd_ptr_reg] +
-          {{(SAW - SLOT_W - 3) {1'b0}}, slot, 3'b000};
+      // that wraps carries into the next row; in a build of fewer rows the
+      // carry past the last built row goes to row 0 of the next group
+      wire [SAW-1:0] word_addr;
+      wire           past_last;
+
+      assign word_addr = entry_reg[rd_ptr_reg] + {{(SAW - SLOT_W - 3) {1'b0}}, slot, 3'b000};
+      assign past_last = !word_addr[`SMN_SPAD_PARAM_BIT] && (SPAD_DEPTH < 2048) &&
+          ({21'd0, word_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB]} == SPAD_DEPTH);
+
+      assign head_addr[source*SAW+:SAW] = past_last ?
+          {word_addr[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1, {(`SMN_SPAD_GROUP_LSB - `SMN_SPAD_LANE_MSB - 1) {1'b0}},
+           word_addr[`SMN_SPAD_LANE_MSB:0]} : word_addr;
       assign head_last[source] = (remaining & ~lowest) == {LANES{1'b0}};
       assign nonempty[source] = count_reg != {COUNT_W{1'b0}};
       assign head_seq[source*SEQ_W+:SEQ_W] = seq_reg[rd_ptr_reg];
