@@ -1663,6 +1663,7 @@ void test_words(Bench& bench) {
   bench.traffic().ev_hold = 0;
   bench.drain();
   std::printf("full queue drained, %llu events in all\n", static_cast<unsigned long long>(bench.events_seen()));
+}
 
 // windows that wrap from the last row of a group into row 0 of the next,
 // against requests of the next group, with read lanes partly enabled and
