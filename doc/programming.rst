@@ -62,24 +62,41 @@ bytes, and a head is a column offset into them: head ``h`` of Q starts at
 one pitch, and AV takes V and O with one pitch, so Q and K are laid out
 alike, and so are V and the attention output O. Each head needs its own
 score rows of ``L`` bytes (pitch at least ``L``, a multiple of 32), which
-SOFTMAX can turn into probabilities in place. For ``L`` of 64, hidden 256
-and 4 heads::
+SOFTMAX can turn into probabilities in place.
+
+The array runs GEMM, QK and AV steps one at a time in program order, and
+the softmax unit runs beside it. AV of a head can start only when SOFTMAX of
+that head has written its last row, which is several hundred cycles after
+QK of the head has completed. A program therefore places QK and SOFTMAX of
+the next head ahead of AV of the current one, so that the array computes
+the next head's scores while the softmax unit runs. This needs a score
+buffer for each head. The buffers of consecutive heads are placed in
+different groups, because the softmax of one head runs beside QK and AV of
+its neighbours, and in one group they would share its banks. For ``L`` of
+64, hidden 256 and 4 heads, with the scores of odd heads behind X::
 
     LOAD_PARAM  gelu_table, exp_table -> param 0x000, 512 bytes
     LOAD        x  -> 0x40000, L rows of 256 bytes
     GEMM        X 0x40000, W wq, Y 0x60000, K 256, N 256
     GEMM        X 0x40000, W wk, Y 0x80000, K 256, N 256
     GEMM        X 0x40000, W wv, Y 0xA0000, K 256, N 256
-    QK          Q 0x60000 + 64 h, K 0x80000 + 64 h, S 0xC0000 + 4096 h,
-                pitches 256 and 64, dh 64                  (h = 0 to 3)
-    SOFTMAX     S 0xC0000 + 4096 h -> P in place
-    AV          P 0xC0000 + 4096 h, V 0xA0000 + 64 h, O 0xE0000 + 64 h
+    QK          Q 0x60000, K 0x80000, S0, pitches 256 and 64, dh 64
+    SOFTMAX     S0 -> P in place
+    for h = 0 to 3:
+        QK      Q 0x60000 + 64 (h+1), K 0x80000 + 64 (h+1),
+                S(h+1)                                     (h < 3 only)
+        SOFTMAX S(h+1) -> P in place                       (h < 3 only)
+        AV      P S(h), V 0xA0000 + 64 h, O 0xE0000 + 64 h
     GEMM        X 0xE0000, W wo, Y 0x64000, RESIDUAL 0x40000
     ...
 
-The heads' AV steps write columns of the same O rows, so they run one after
-the other. A score buffer shared by all heads saves space at the cost of the
-same ordering between heads.
+Here S0 to S3 are 0xC0000, 0x44000, 0xC1000 and 0x45000.
+
+The heads' AV steps write columns of the same O rows, so each waits for the
+last write of the one before. A score buffer shared by all heads saves
+space, but then each head must run QK, SOFTMAX and AV before the next
+head's QK, since that QK would overwrite scores that AV still reads. The
+array then waits for every softmax.
 
 Splitting a layer into chunks of rows
 -------------------------------------

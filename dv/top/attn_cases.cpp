@@ -338,25 +338,40 @@ void attn_cycles(Env& env) {
   env.poke(tables, exp.data(), exp.size());
   std::vector<bool> valid = random_valid(env.random(), seq);
 
-  // Q, K, V, the scores and the attention output in groups of their own
-  const uint32_t q = 0x40000, k = 0x60000, v = 0x80000, s = 0xa0000, o = 0xc0000;
+  // Q, K, V and the attention output in groups of their own, and the scores
+  // of even and odd heads in two more, so that the softmax of one head and
+  // the array's work on the next do not share banks
+  const uint32_t q = 0x40000, k = 0x60000, v = 0x80000, o = 0xc0000;
+  const uint32_t s_groups[2] = {0xa0000, 0xe0000};
+  auto scores_at = [&](unsigned head) { return s_groups[head % 2] + head / 2 * seq * s_pitch; };
   std::vector<Instr> load = {instr_load_param(tables, kParamExp, 256), instr_load(qkv_mem, q, h, seq, h, h),
                              instr_load(qkv_mem + seq * h, k, h, seq, h, h),
                              instr_load(qkv_mem + 2ull * seq * h, v, h, seq, h, h), instr_end()};
   std::vector<Instr> attention;
   Random scales(env.report().seed());
   LayerParams params = random_layer(scales, env.build, shape);
-  for (unsigned head = 0; head < shape.heads; ++head) {
-    uint32_t scores = s + head * seq * s_pitch;
+  auto scores_of = [&](unsigned head) {
+    uint32_t scores = scores_at(head);
     attention.push_back(instr_qk({q + head * dh, scores, k + head * dh, dh, h, s_pitch, params.qk_factor, params.qk_shift, 0}));
     attention.push_back(instr_softmax(scores, scores, s_pitch, s_pitch));
+  };
+  // each head has its own scores, so QK of the next head goes ahead of AV of this one
+  scores_of(0);
+  for (unsigned head = 0; head < shape.heads; ++head) {
+    if (head + 1 < shape.heads) scores_of(head + 1);
+    uint32_t scores = scores_at(head);
     attention.push_back(instr_av({scores, o + head * dh, v + head * dh, dh, s_pitch, h, params.av_factor, params.av_shift, 0}));
   }
   attention.push_back(instr_end());
   uint64_t o_mem = images.outputs.take(static_cast<uint64_t>(seq) * h);
+  const unsigned pairs = shape.heads / 2;
   uint64_t p_mem = images.outputs.take(static_cast<uint64_t>(shape.heads) * seq * s_pitch);
-  std::vector<Instr> store = {instr_store(o_mem, o, h, seq, h, h),
-                              instr_store(p_mem, s, s_pitch, shape.heads * seq, s_pitch, s_pitch), instr_end()};
+  std::vector<Instr> store = {instr_store(o_mem, o, h, seq, h, h)};
+  for (unsigned parity = 0; parity < 2; ++parity) {
+    uint64_t p_part = p_mem + static_cast<uint64_t>(parity) * pairs * seq * s_pitch;
+    store.push_back(instr_store(p_part, s_groups[parity], s_pitch, pairs * seq, s_pitch, s_pitch));
+  }
+  store.push_back(instr_end());
 
   QueuedJob empty = queue_program(env, images, 0x27000, shape, {instr_end()}, valid);
   queue_program(env, images, 0x27001, shape, load, valid);

@@ -260,7 +260,11 @@ inline bool append_layer(std::vector<Instr>& program, const Build& build, const 
 
   std::vector<uint32_t> scores(heads), probs(heads);
   for (unsigned head = 0; head < heads; ++head) {
-    scores[head] = o.shared_scores && head ? scores[0] : planner.take(SpadPlanner::tensor_bytes(chunk, seq, s_pitch), {q, k});
+    // the scores of consecutive heads in different groups, since the softmax
+    // of one head runs beside QK and AV of its neighbours
+    uint32_t before = head ? scores[head - 1] : q;
+    scores[head] = o.shared_scores && head ? scores[0]
+                                           : planner.take(SpadPlanner::tensor_bytes(chunk, seq, s_pitch), {q, k, before});
     probs[head] = o.in_place_softmax ? scores[head]
                   : o.shared_scores && head ? probs[0]
                                             : planner.take(SpadPlanner::tensor_bytes(chunk, seq, s_pitch), {scores[head]});
@@ -299,12 +303,21 @@ inline bool append_layer(std::vector<Instr>& program, const Build& build, const 
       program.push_back(instr_load(x_mem + offset, x, h, rows, h, h));
       program.push_back(instr_gemm(layer_gemm(p.q, m.q, x, h, q, h, 0, rows_field(rows))));
     }
-    for (unsigned head = 0; head < heads; ++head) {
+    auto scores_of = [&](unsigned head) {
       QkFields qk{q + head * dh, scores[head], k + head * dh, dh, h, s_pitch, p.qk_factor, p.qk_shift, rows_field(rows)};
       program.push_back(instr_qk(qk));
       program.push_back(instr_softmax(scores[head], probs[head], s_pitch, s_pitch, rows_field(rows)));
+    };
+    auto values_of = [&](unsigned head) {
       AvFields av{probs[head], attn + head * dh, v + head * dh, dh, s_pitch, h, p.av_factor, p.av_shift, rows_field(rows)};
       program.push_back(instr_av(av));
+    };
+    // with a score buffer per head, QK of the next head goes ahead of AV of
+    // this one, so that the array has work while the softmax unit runs
+    for (unsigned head = 0; head < heads; ++head) {
+      if (o.shared_scores || head == 0) scores_of(head);
+      if (!o.shared_scores && head + 1 < heads) scores_of(head + 1);
+      values_of(head);
     }
     program.push_back(instr_gemm(layer_gemm(p.out, m.out, attn, h, proj, h, x, rows_field(rows))));
     if (o.attention_only) {
