@@ -190,11 +190,6 @@ module smn_softmax (
                                      ((rd_beat_reg != {BEAT_W{1'b0}}) ||
                                       (max_rows_reg != MAX_DEPTH[MAX_PTR_W:0]));
   wire write_want = (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
-
-  // writes go first, so the output drains and the reads fill the other cycles
-  assign write_pick = pick_enable && write_want;
-  assign table_pick = pick_enable && !write_want && table_want;
-  assign read_pick  = pick_enable && !write_want && !table_want && read_want;
   assign table_last = (table_sent_reg == TABLE_WORDS[TABLE_CNT_W-1:0] - 1'b1);
 
   always @(posedge clk) begin
@@ -260,6 +255,22 @@ module smn_softmax (
       end
     end
   end
+
+  // Beats go in pairs of one kind, an even beat and the odd one after it.
+  // The scratchpad reserves a port's next banks by the lane stride of its
+  // last requests, and reads and writes mixed beat by beat break that
+  // stride at a cost of about two cycles a row.
+  wire write_pair = (out_fill_reg > {{OUT_PTR_W{1'b0}}, 1'b1}) || (write_want && wr_row_end);
+  wire write_second = wr_beat_reg[0] && write_want;
+  wire read_second = rd_beat_reg[0] && read_want;
+  wire write_first = !wr_beat_reg[0] && write_pair;
+  wire write_go = write_second || (!read_second && write_first);
+
+  // writes go first at a pair boundary, so the output drains and the reads
+  // fill the other cycles
+  assign write_pick = pick_enable && write_go;
+  assign table_pick = pick_enable && !write_go && table_want;
+  assign read_pick  = pick_enable && !write_go && !table_want && read_want;
 
   // request register
   reg               req_write_reg;
