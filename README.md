@@ -100,8 +100,8 @@ was completed.
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 62,371 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 7,005 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,975 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
 | array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
@@ -151,10 +151,16 @@ not yet built.
   nor counted in `FAULT_DROPPED`. The scratchpad reports one event for each
   request, while the test counts one fault for each word, and the
   specification must say which is meant.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
-  7,000 cycles against about 4,400 in the plan's budget. The whole layer
-  meets its target. The last bank of each GEMM still drains in about 150
-  cycles instead of the planned 85.
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,609
+  cycles against about 4,400 in the plan's budget, of which the array streams
+  4,096. AV of the last head waits about 190 cycles for the last write of the
+  AV before it, since both write columns of the same O rows and the step
+  window holds back a write after write between two array steps as well.
+- The last bank of each GEMM, QK or AV drains in 155 cycles from its last
+  row to the pass completion, against about 135 in the plan. The bank is
+  released 135 cycles after its last row, and the last row then takes 20
+  more through the requantizer's lanes, its write and the scratchpad's
+  acknowledgement.
 - Spills are specified and run in `top_rows_chunked` and
   `top_d256_rows_chunked`, but the largest legal layer (sequence 512, hidden
   1,024, 16 heads, feed-forward 4,096) by a chunked program has not been run
@@ -177,9 +183,11 @@ not yet built.
   banks (`u_grant.resv_valid_reg`) missing by up to 591 ps under the 750 ps
   input budget. The ready outputs themselves miss by at most 61 ps there.
   The layout estimate meets with 15 ps to spare.
-- Since passes wait for their write acknowledgements and the scratchpad
-  decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
-  of array time before the step window was merged. How much each change
-  costs, and where the cycles go, has not been measured.
+- The array idles for two cycles at the start of every 64-row tile command,
+  because the scratchpad refuses the stream's first two requests of the
+  command, whose lane stride differs from that of the request before. In a
+  trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
+  between the first and the last of its 768 commands, and it costs about 125
+  cycles in the attention of the target layer.
 - Coverage, formal proofs, layout, equivalence checking and the gate-level
   test are not in place yet, so a release is not possible.
