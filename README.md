@@ -109,8 +109,8 @@ seven proofs passing and the known failures `formal_spad_grant_room` and
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 62,371 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 7,005 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,975 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
 | array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
@@ -143,13 +143,6 @@ not yet built.
   allowed, or its words were read and their events lost, which is not, has
   not been found yet. Every word of a request is now reported
   (`top_fault_accounting`, `top_ecc_words` and `spad_words` pass).
-- `top_unused_words` and `top_unused_words_mid_group` fail. QK with a head
-  of 36 bytes that starts 4 bytes into a word reads the word just past the
-  head, which holds only the next head's bytes, and logs the double-bit
-  error planted there (K at 0x6d780 with seed 1), so the job is retried
-  although no operand was bad. With the last key's slice ending at the end
-  of group 3, the window also runs past the group's last row, and
-  `top_unused_words` stops on `a_row_exists` on port 1.
 - The scratchpad checker's bound of 32 cycles for a grant is derived for
   requests within one group. A request whose window wraps into the next
   group waits to be first in its own group and then keeps the lanes it needs
@@ -157,21 +150,16 @@ not yet built.
   it too. No bound has been derived that counts such requests. The bound
   held in every scratchpad test, `spad_carry` included, and in the
   attention, softmax, GEMM, layer and `top_d256` tests.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
-  7,000 cycles against about 4,400 in the plan's budget. The whole layer
-  meets its target. The last bank of each GEMM still drains in about 150
-  cycles instead of the planned 85.
-- `top_d256_layer_spill` and `top_d256_gemm_group_end` fail. In the
-  256-deep build a GEMM whose X ends at the last built row of a group stops
-  on the scratchpad checker's `a_row_exists` on port 0, although X lies
-  within the built rows. `top_d256_gemm_group_end` loads 16 rows of 1,024
-  bytes to 0x60000 (rows 0 to 255 of group 3) and runs one GEMM with K
-  1,024 and N 256 from them. It stops at cycle 5,349, while the same LOAD
-  followed by a STORE (`+copy_only=1`) and the same GEMM from 15 rows
-  (`+rows=15`) match the model. `top_d256_layer_spill` meets it in the
-  down projection of its first feed-forward chunk, whose 16-row hidden
-  tensor fills group 3. With 12-row chunks
-  (`top_d256_layer_spill_chunk12`) the layer matches the model.
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,609
+  cycles against about 4,400 in the plan's budget, of which the array streams
+  4,096. AV of the last head waits about 190 cycles for the last write of the
+  AV before it, since both write columns of the same O rows and the step
+  window holds back a write after write between two array steps as well.
+- The last bank of each GEMM, QK or AV drains in 155 cycles from its last
+  row to the pass completion, against about 135 in the plan. The bank is
+  released 135 cycles after its last row, and the last row then takes 20
+  more through the requantizer's lanes, its write and the scratchpad's
+  acknowledgement.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
@@ -193,10 +181,6 @@ not yet built.
   input budget. The ready outputs themselves miss by up to 132 ps there, and
   the event queues' entry numbers, from the banks' check bits, by 70 ps. The
   layout estimate meets with 10 ps to spare.
-- Since passes wait for their write acknowledgements and the scratchpad
-  decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
-  of array time before the step window was merged. How much each change
-  costs, and where the cycles go, has not been measured.
 - The scratchpad's grant bound of 32 cycles is proved only while every port
   has room. The formal job `spad_grant_room`, which lets each port's room
   change in any cycle, fails: a port that is first in round-robin order and
@@ -218,5 +202,11 @@ not yet built.
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the microarchitecture manual
   explains.
+- The array idles for two cycles at the start of every 64-row tile command,
+  because the scratchpad refuses the stream's first two requests of the
+  command, whose lane stride differs from that of the request before. In a
+  trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
+  between the first and the last of its 768 commands, and it costs about 125
+  cycles in the attention of the target layer.
 - Coverage, layout, equivalence checking and the gate-level test are not in
   place yet, so a release is not possible.
