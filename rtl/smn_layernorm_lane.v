@@ -11,14 +11,14 @@ module smn_layernorm_lane #(
     input  wire [  `SMN_LN_SUM_W-1:0] row_sum,
     input  wire [ `SMN_LN_ROOT_W-1:0] root,
     input  wire [      PRODUCT_W-1:0] round_down,
-    input  wire                       round_inc,
+    input  wire [      PRODUCT_W-1:0] round_half,
     input  wire [`SMN_LN_SHIFT_W-1:0] shift,
     output wire [                7:0] result
 );
 
   // inputs belong to elements in different stages: x, row_sum and
-  // row_chunks to stage 1, gamma to 2, root to 3, round_down and round_inc to
-  // 6, shift to 7 and beta to 8
+  // row_chunks to stage 1, gamma and root to 2, round_down and round_half to
+  // 5, shift to 7 and beta to 8
 
   localparam SUM_W = `SMN_LN_SUM_W;
   localparam CHUNK_W = `SMN_LN_CHUNK_W;
@@ -35,6 +35,10 @@ module smn_layernorm_lane #(
   localparam TOP_W = PRODUCT_W - 32;
   localparam VALUE_W = 10;
   localparam OUT_W = VALUE_W + 1;
+  localparam ROOT_W = `SMN_LN_ROOT_W;
+  localparam BYTE_HIGH_W = HIGH_W + 8;
+  localparam LOW_PART_W = 23;
+  localparam HIGH_PART_W = PRODUCT_W - LOW_PART_W;
 
   // stage 1, H*x - S1
   wire signed [   CHUNK_W:0] chunks_signed = {1'b0, row_chunks};
@@ -48,63 +52,105 @@ module smn_layernorm_lane #(
   end
 
   // stage 2, times gamma
+  // the products of stage 3 read copies of weighted and of r, which synthesis
+  // must keep apart, so a bit of either drives two products
   wire signed [WEIGHTED_W-1:0] weighted = centre_reg * $signed(gamma);
 
-  reg signed  [WEIGHTED_W-1:0] weighted_reg;
+  (* keep *)
+  reg         [WEIGHTED_W-1:0] weighted_reg                           [0:1];
+  (* keep *)
+  reg         [    ROOT_W-1:0] root_reg;
 
   always @(posedge clk) begin
-    weighted_reg <= weighted;
+    weighted_reg[0] <= weighted;
+    weighted_reg[1] <= weighted;
+    root_reg        <= root;
   end
 
-  // stage 3, partial products with r
-  wire [15:0] weighted_low = weighted_reg[15:0];
-  wire signed [HIGH_W-1:0] weighted_high = weighted_reg[WEIGHTED_W-1:16];
-  wire signed [16:0] root_low = {1'b0, root[15:0]};
+  // stage 3, products of the halves of weighted and the bytes of r
+  // copy 0 serves bytes 0 and 1 of r and copy 1 bytes 2 and 3
+  wire signed [     HIGH_W-1:0] high_first = weighted_reg[0][WEIGHTED_W-1:16];
+  wire signed [     HIGH_W-1:0] high_second = weighted_reg[1][WEIGHTED_W-1:16];
+  wire signed [            8:0] root_byte0 = {1'b0, root_reg[7:0]};
+  wire signed [            8:0] root_byte1 = {1'b0, root_reg[15:8]};
+  wire signed [            8:0] root_byte2 = {1'b0, root_reg[23:16]};
 
-  wire [31:0] low_low = weighted_low * root[15:0];
-  wire [MID_W-1:0] low_high = weighted_low * root[31:16];
-  wire signed [MID_W-1:0] high_low = weighted_high * root_low;
-  wire        [   TOP_W-1:0] high_high = {{(TOP_W - HIGH_W) {weighted_high[HIGH_W-1]}}, weighted_high} *
-                                         root[TOP_W+15:16];
+  reg         [           23:0] low_byte0_reg;
+  reg         [           23:0] low_byte1_reg;
+  reg         [           23:0] low_byte2_reg;
+  reg         [           21:0] low_byte3_reg;
+  reg signed  [BYTE_HIGH_W-1:0] high_byte0_reg;
+  reg signed  [BYTE_HIGH_W-1:0] high_byte1_reg;
+  reg         [           13:0] high_byte2_reg;
+  reg         [            5:0] high_byte3_reg;
 
-  reg [31:0] low_low_reg;
-  reg [MID_W-1:0] low_high_reg;
-  reg [MID_W-1:0] high_low_reg;
-  reg [TOP_W-1:0] high_high_reg;
+  reg         [            1:0] negative_reg;
 
   always @(posedge clk) begin
-    low_low_reg   <= low_low;
-    low_high_reg  <= low_high;
-    high_low_reg  <= high_low;
-    high_high_reg <= high_high;
+    negative_reg <= {
+      negative_reg[0], weighted_reg[0][WEIGHTED_W-1] && (root_reg != {ROOT_W{1'b0}})
+    };
+    low_byte0_reg <= weighted_reg[0][15:0] * root_reg[7:0];
+    low_byte1_reg <= weighted_reg[0][15:0] * root_reg[15:8];
+    low_byte2_reg <= weighted_reg[1][15:0] * root_reg[23:16];
+    low_byte3_reg <= weighted_reg[1][15:0] * root_reg[31:24];
+    high_byte0_reg <= high_first * root_byte0;
+    high_byte1_reg <= high_first * root_byte1;
+    high_byte2_reg <= high_second * root_byte2;
+    high_byte3_reg <= high_second[5:0] * root_reg[29:24];
   end
 
-  // stage 4, middle terms
+  // stage 4, bytes joined into the low, middle and top terms
+  wire [MID_W-1:0] high_low = {{(MID_W - BYTE_HIGH_W) {high_byte0_reg[BYTE_HIGH_W-1]}},
+                               high_byte0_reg} +
+                              {{(MID_W - BYTE_HIGH_W - 8) {high_byte1_reg[BYTE_HIGH_W-1]}},
+                               high_byte1_reg, 8'd0};
+
   reg [MID_W-1:0] mid_reg;
-  reg [     31:0] low_reg;
+  reg [31:0] low_reg;
   reg [TOP_W-1:0] top_reg;
 
   always @(posedge clk) begin
-    mid_reg <= low_high_reg + high_low_reg;
-    low_reg <= low_low_reg;
-    top_reg <= high_high_reg;
+    low_reg <= {8'd0, low_byte0_reg} + {low_byte1_reg, 8'd0};
+    mid_reg <= {{(MID_W - 24) {1'b0}}, low_byte2_reg} + {low_byte3_reg, 8'd0} + high_low;
+    top_reg <= high_byte2_reg + {high_byte3_reg, 8'd0};
   end
 
-  // stage 5, full product
-  reg [PRODUCT_W-1:0] product_reg;
+  // stage 5, low part of the product and rounding offset
+  // the offset for half away from zero is 2^(s-1), less one for a negative
+  // product, and the product stays within 2^43, so its sign is that of
+  // weighted unless r is zero
+  wire [PRODUCT_W-1:0] round_offset = negative_reg[1] ? round_down : round_half;
+  wire [LOW_PART_W+1:0] low_part = {2'd0, low_reg[LOW_PART_W-1:0]} +
+                                   {2'd0, mid_reg[LOW_PART_W-17:0], 16'd0} +
+                                   {2'd0, round_offset[LOW_PART_W-1:0]};
+
+  reg [LOW_PART_W-1:0] low_part_reg;
+  reg [1:0] low_carry_reg;
+  reg [TOP_W-1:0] top_part_reg;
+  reg [HIGH_PART_W-1:0] mid_part_reg;
+  reg [31-LOW_PART_W:0] low_rest_reg;
+  reg [HIGH_PART_W-1:0] offset_part_reg;
 
   always @(posedge clk) begin
-    product_reg <= {top_reg, 32'd0} + {mid_reg, 16'd0} + {{(PRODUCT_W - 32) {1'b0}}, low_reg};
+    low_part_reg    <= low_part[LOW_PART_W-1:0];
+    low_carry_reg   <= low_part[LOW_PART_W+1:LOW_PART_W];
+    top_part_reg    <= top_reg;
+    mid_part_reg    <= mid_reg[MID_W-1:LOW_PART_W-16];
+    low_rest_reg    <= low_reg[31:LOW_PART_W];
+    offset_part_reg <= round_offset[PRODUCT_W-1:LOW_PART_W];
   end
 
-  // stage 6, half away from zero
-  // a positive product takes 2^(s-1) as (2^(s-1) - 1) plus a carry, which
-  // keeps the sign off the adder's operand
+  // stage 6, high part
+  wire [HIGH_PART_W-1:0] high_part = {top_part_reg, {(32 - LOW_PART_W) {1'b0}}} + mid_part_reg +
+                                     {{(HIGH_PART_W - 32 + LOW_PART_W) {1'b0}}, low_rest_reg} +
+                                     offset_part_reg +
+                                     {{(HIGH_PART_W - 2) {1'b0}}, low_carry_reg};
+
   reg [PRODUCT_W-1:0] biased_reg;
 
   always @(posedge clk) begin
-    biased_reg <= product_reg + round_down +
-                  {{(PRODUCT_W - 1) {1'b0}}, round_inc && !product_reg[PRODUCT_W-1]};
+    biased_reg <= {high_part, low_part_reg};
   end
 
   // stage 7, shift and clamp to ten bits, which saturate alike after beta

@@ -35,6 +35,7 @@ module smn_layernorm_norm (
   localparam HALF_W = `SMN_AXI_DW;
   localparam CHUNK_BITS = 2 * `SMN_AXI_DW;
   localparam PRODUCT_W = 46;
+  localparam COPIES = LANES / 8;
 
   // shifts of 45 and more round every product to zero
   localparam [SHIFT_W-1:0] SHIFT_MAX = 6'd45;
@@ -43,7 +44,7 @@ module smn_layernorm_norm (
   localparam LAST = 10;
   localparam SUM_AT = 2;
   localparam GAMMA_AT = 2;
-  localparam ROOT_AT = 4;
+  localparam ROOT_AT = 3;
   localparam BETA_AT = 8;
 
   localparam OUT_DEPTH = 8;
@@ -53,18 +54,24 @@ module smn_layernorm_norm (
   genvar lane;
 
   // rounding constants of the step
+  // each group of eight lanes reads copies of its own, which synthesis must
+  // keep apart, to keep the loads of the rounding adders low
   reg [SHIFT_W-1:0] shift_reg;
-  reg round_inc_reg;
-  reg [PRODUCT_W-1:0] round_down_reg;
+  (* keep *)
+  reg [COPIES*PRODUCT_W-1:0] round_half_reg;
+  (* keep *)
+  reg [COPIES*PRODUCT_W-1:0] round_down_reg;
 
   wire [SHIFT_W-1:0] shift_used = (shift > SHIFT_MAX) ? SHIFT_MAX : shift;
   wire    [PRODUCT_W-1:0] round_half = (shift_used == {SHIFT_W{1'b0}}) ? {PRODUCT_W{1'b0}} :
                                        {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_used - 1'b1);
+  wire [PRODUCT_W-1:0] round_down = (shift_used == {SHIFT_W{1'b0}}) ? {PRODUCT_W{1'b0}} :
+                                    round_half - 1'b1;
 
   always @(posedge clk) begin
     shift_reg      <= shift_used;
-    round_inc_reg  <= shift_used != {SHIFT_W{1'b0}};
-    round_down_reg <= (shift_used == {SHIFT_W{1'b0}}) ? {PRODUCT_W{1'b0}} : round_half - 1'b1;
+    round_half_reg <= {COPIES{round_half}};
+    round_down_reg <= {COPIES{round_down}};
   end
 
   // chunk issue, two halves of 32 elements each
@@ -156,8 +163,8 @@ module smn_layernorm_norm (
           .row_chunks(row_chunks),
           .row_sum   (sum_pipe_reg[SUM_AT]),
           .root      (root_pipe_reg[ROOT_AT]),
-          .round_down(round_down_reg),
-          .round_inc (round_inc_reg),
+          .round_down(round_down_reg[(lane/8)*PRODUCT_W+:PRODUCT_W]),
+          .round_half(round_half_reg[(lane/8)*PRODUCT_W+:PRODUCT_W]),
           .shift     (shift_reg),
           .result    (lane_result[lane*8+:8])
       );
