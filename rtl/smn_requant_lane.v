@@ -30,13 +30,23 @@ module smn_requant_lane (
   genvar bit_index;
 
   // stage 1, bias add saturated to 32 bits
-  wire [32:0] wide_sum = {acc[31], acc} + {bias[31], bias};
+  // the upper half of the add is selected by the carry of the lower half,
+  // to keep the carry chain short
+  wire [16:0] lower_sum = {1'b0, acc[15:0]} + {1'b0, bias[15:0]};
+  wire [16:0] upper_plain = {acc[31], acc[31:16]} + {bias[31], bias[31:16]};
+  wire [16:0] upper_carry = {acc[31], acc[31:16]} + {bias[31], bias[31:16]} + 17'd1;
+  wire [32:0] wide_sum = {lower_sum[16] ? upper_carry : upper_plain, lower_sum[15:0]};
   wire sum_high = !wide_sum[32] && wide_sum[31];
   wire sum_low = wide_sum[32] && !wide_sum[31];
   wire [31:0] sum_clamped = sum_high ? 32'h7fff_ffff : sum_low ? 32'h8000_0000 : wide_sum[31:0];
 
   // a saturated sum is never zero and keeps the sign of the wide sum
-  wire product_negative = (wide_sum != 33'd0) && (factor != 32'd0) && (wide_sum[32] ^ factor[31]);
+  // a + b is zero where a ^ b equals (a | b) << 1, a test without a carry
+  // chain
+  wire [32:0] acc_wide = {acc[31], acc};
+  wire [32:0] bias_wide = {bias[31], bias};
+  wire sum_zero = (acc_wide ^ bias_wide) == {acc_wide[31:0] | bias_wide[31:0], 1'b0};
+  wire product_negative = !sum_zero && (factor != 32'd0) && (wide_sum[32] ^ factor[31]);
 
   // shifts past 18 round every residual product to zero, so they are clamped
   // to keep the residual adder narrow
