@@ -45,64 +45,17 @@ module smn_isqrt #(
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
       localparam BIT = ROOT_W - 1 - stage;
-      localparam LOW = (BIT + 1 < 2 * BIT) ? BIT + 1 : 2 * BIT;
-      localparam ACTIVE_W = TRIAL_W - LOW;
-      localparam FIRST_W = ACTIVE_W / 3;
-      localparam SECOND_W = ACTIVE_W / 3;
-      localparam THIRD_W = ACTIVE_W - FIRST_W - SECOND_W;
 
-      wire [VAR_W-1:0] value = value_chain[stage*VAR_W+:VAR_W];
-      wire [REM_W-1:0] rem = rem_chain[stage*REM_W+:REM_W];
+      wire [   VAR_W-1:0] value = value_chain[stage*VAR_W+:VAR_W];
+      wire [   REM_W-1:0] rem = rem_chain[stage*REM_W+:REM_W];
       wire [SCALED_W-1:0] scaled = scaled_chain[stage*SCALED_W+:SCALED_W];
-      wire [ROOT_W-1:0] root = root_chain[stage*ROOT_W+:ROOT_W];
+      wire [  ROOT_W-1:0] root = root_chain[stage*ROOT_W+:ROOT_W];
 
       // (r + 2^b)^2 V = r^2 V + 2^(b+1) r V + 2^(2b) V
-      wire [REM_W-1:0] scaled_term = {{(REM_W - SCALED_W) {1'b0}}, scaled} << (BIT + 1);
-      wire [REM_W-1:0] value_term = {{(REM_W - VAR_W) {1'b0}}, value} << (2 * BIT);
-      wire [TRIAL_W-1:0] trial;
-
-      // the terms are zero below bit LOW, and above it the difference is
-      // formed by a carry-save step and an add of three parts, each upper part
-      // selected by the carry of the parts below, to keep the carry chains
-      // short
-      // bits below LOW are not read
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [TRIAL_W-1:0] rem_wide = {2'b00, rem};
-      wire [TRIAL_W-1:0] scaled_wide = ~{2'b00, scaled_term};
-      wire [TRIAL_W-1:0] value_wide = ~{2'b00, value_term};
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ACTIVE_W-1:0] minuend = rem_wide[TRIAL_W-1:LOW];
-      wire [ACTIVE_W-1:0] scaled_part = scaled_wide[TRIAL_W-1:LOW];
-      wire [ACTIVE_W-1:0] value_part = value_wide[TRIAL_W-1:LOW];
-      wire [ACTIVE_W-1:0] save_sum = minuend ^ scaled_part ^ value_part;
-      wire [ACTIVE_W-1:0] save_carry = {
-        (minuend[ACTIVE_W-2:0] & scaled_part[ACTIVE_W-2:0]) |
-        (minuend[ACTIVE_W-2:0] & value_part[ACTIVE_W-2:0]) |
-        (scaled_part[ACTIVE_W-2:0] & value_part[ACTIVE_W-2:0]),
-        1'b0
-      };
-      wire [FIRST_W:0] first = {1'b0, save_sum[FIRST_W-1:0]} + {1'b0, save_carry[FIRST_W-1:0]} +
-          {{(FIRST_W - 1) {1'b0}}, 2'd2};
-      wire [SECOND_W:0] second_plain = {1'b0, save_sum[FIRST_W+SECOND_W-1:FIRST_W]} +
-          {1'b0, save_carry[FIRST_W+SECOND_W-1:FIRST_W]};
-      wire [SECOND_W:0] second_carry = {1'b0, save_sum[FIRST_W+SECOND_W-1:FIRST_W]} +
-          {1'b0, save_carry[FIRST_W+SECOND_W-1:FIRST_W]} + {{SECOND_W{1'b0}}, 1'b1};
-      wire [SECOND_W:0] second = first[FIRST_W] ? second_carry : second_plain;
-      wire [THIRD_W-1:0] third_plain = save_sum[ACTIVE_W-1:FIRST_W+SECOND_W] +
-          save_carry[ACTIVE_W-1:FIRST_W+SECOND_W];
-      wire [THIRD_W-1:0] third_carry = save_sum[ACTIVE_W-1:FIRST_W+SECOND_W] +
-          save_carry[ACTIVE_W-1:FIRST_W+SECOND_W] + {{(THIRD_W - 1) {1'b0}}, 1'b1};
-      wire [ACTIVE_W-1:0] active = {
-        second[SECOND_W] ? third_carry : third_plain, second[SECOND_W-1:0], first[FIRST_W-1:0]
-      };
-
-      if (LOW > 0) begin : g_shifted
-        assign trial = {active, rem[LOW-1:0]};
-      end else begin : g_whole
-        assign trial = active;
-      end
-
-      wire too_big;
+      wire [   REM_W-1:0] scaled_term = {{(REM_W - SCALED_W) {1'b0}}, scaled} << (BIT + 1);
+      wire [   REM_W-1:0] value_term = {{(REM_W - VAR_W) {1'b0}}, value} << (2 * BIT);
+      wire [ TRIAL_W-1:0] trial = {2'b00, rem} - {2'b00, scaled_term} - {2'b00, value_term};
+      wire                too_big;
 
       // value bits shifted past the remainder make the trial fail outright
       if (2 * BIT + VAR_W > REM_W) begin : g_wide
