@@ -56,6 +56,7 @@ module smn_spad_grant #(
   // ready needs only the lane decode of the request and a compare
   genvar port;
   genvar group;
+  genvar other;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
       wire [LANES-1:0] lanes;
@@ -121,7 +122,9 @@ module smn_spad_grant #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
       wire             alternate;
-      wire [      2:0] shift;
+      wire [      2:0] start;
+      wire [      2:0] reference;
+      wire [LANES-1:0] turned;
       wire [LANES-1:0] lanes;
 
       // a port that went to another group or store than its last request
@@ -130,10 +133,14 @@ module smn_spad_grant #(
       // last one moved by that stride
       assign alternate = (port_param[port] != last_param_reg[port]) ||
           (!port_param[port] && (port_group[port*3+:3] != last_group_reg[port*3+:3]));
-      assign shift = port_start[port*3+:3] -
-          (alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3]);
+      // the lanes are turned left by the start lane and back by the reference
+      // lane, which avoids a subtract between the address and the rotation
+      assign start = port_start[port*3+:3];
+      assign reference = alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3];
       assign lanes = alternate ? last_lanes_reg[port*LANES+:LANES] : port_lanes[port*LANES+:LANES];
-      assign follow_lanes[port*LANES+:LANES] = (lanes << shift) | (lanes >> (4'd8 - {1'b0, shift}));
+      assign turned = (lanes << start) | (lanes >> (4'd8 - {1'b0, start}));
+      assign follow_lanes[port*LANES+:LANES] = (turned >> reference) |
+          (turned << (4'd8 - {1'b0, reference}));
       assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : port_group[port*3+:3];
       assign follow_param[port] = alternate ? last_param_reg[port] : port_param[port];
     end
@@ -146,11 +153,9 @@ module smn_spad_grant #(
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
-      wire [      NUM_PORTS-1:0] held_here;
-      wire [      NUM_PORTS-1:0] follow_here;
-      wire [      NUM_PORTS-1:0] exact_grant;
-      reg  [          LANES-1:0] held_lanes;
-      reg  [NUM_PORTS*LANES-1:0] ahead_lanes;
+      wire [NUM_PORTS-1:0] held_here;
+      wire [NUM_PORTS-1:0] follow_here;
+      wire [NUM_PORTS-1:0] exact_grant;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
         assign held_here[port] = held[port] && !port_param[port] &&
@@ -173,26 +178,34 @@ module smn_spad_grant #(
           .grant    (exact_grant)
       );
 
-      // then follow-on requests, on lanes no waiting request wants
-      integer other;
-      always @(*) begin
-        held_lanes = {LANES{1'b0}};
-        for (other = 0; other < NUM_PORTS; other = other + 1) begin
-          if (held_here[other]) begin
-            held_lanes = held_lanes | port_lanes[other*LANES+:LANES];
+      // then follow-on requests, on lanes that stay free next cycle and that
+      // no waiting request and no follow-on request of a lower port wants,
+      // each clash tested on its own so that the grants of this cycle enter
+      // only the last gates
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
+        wire [    LANES-1:0] wanted;
+        wire [NUM_PORTS-1:0] merge_clash;
+        wire [NUM_PORTS-1:0] held_clash;
+        wire [NUM_PORTS-1:0] ahead_clash;
+
+        assign wanted = follow_lanes[port*LANES+:LANES];
+
+        for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
+          assign merge_clash[other] = group_grant[other*GROUPS+group] &&
+              (|(wanted & port_merge[other*LANES+:LANES]));
+          assign held_clash[other] = held_here[other] && (|(wanted & port_lanes[other*LANES+:LANES]));
+          if (other < port) begin : g_ahead
+            assign ahead_clash[other] = follow_here[other] &&
+                (|(wanted & follow_lanes[other*LANES+:LANES]));
+          end else begin : g_behind
+            assign ahead_clash[other] = 1'b0;
           end
         end
-        ahead_lanes[0+:LANES] = {LANES{1'b0}};
-        for (other = 1; other < NUM_PORTS; other = other + 1) begin
-          ahead_lanes[other*LANES+:LANES] = ahead_lanes[(other-1)*LANES+:LANES] |
-              (follow_here[other-1] ? follow_lanes[(other-1)*LANES+:LANES] : {LANES{1'b0}});
-        end
-      end
 
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
         assign follow_win[port*GROUPS+group] = follow_here[port] &&
-            ((follow_lanes[port*LANES+:LANES] & (busy_next[group*LANES+:LANES] | held_lanes |
-            ahead_lanes[port*LANES+:LANES])) == {LANES{1'b0}});
+            ((wanted & bank_busy_next[group*LANES+:LANES]) == {LANES{1'b0}}) &&
+            (merge_clash == {NUM_PORTS{1'b0}}) && (held_clash == {NUM_PORTS{1'b0}}) &&
+            (ahead_clash == {NUM_PORTS{1'b0}});
       end
     end
   endgenerate
