@@ -376,17 +376,6 @@ module smn_layernorm (
       .wr_data(lnm_rsp_data)
   );
 
-  // the statistics read a copy of the chunk count, which synthesis must keep
-  // apart from the one that the lanes and the control read
-  (* keep *)
-  reg [CHUNK_W-1:0] stats_chunks_reg;
-
-  always @(posedge clk) begin
-    if (step_take) begin
-      stats_chunks_reg <= ln_hidden[CHUNK_W+5:6];
-    end
-  end
-
   // row sums, variance and inverse square root
   wire             stats_valid;
   wire [SUM_W-1:0] stats_sum;
@@ -396,7 +385,7 @@ module smn_layernorm (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (abort),
-      .row_chunks(stats_chunks_reg),
+      .row_chunks(chunks_reg),
       .in_valid  (row_rsp),
       .in_last   (read_last_reg[RD_LAT-1]),
       .in_data   (lnm_rsp_data),

@@ -29,7 +29,6 @@ module smn_layernorm_stats (
   localparam HALF_W = 13;
   localparam HALF_SQ_W = 20;
   localparam SQ_W = 25;
-  localparam SCALED_W = SQ_W + CHUNK_W - 1;
   localparam SQUARE_W = 2 * SUM_W;
   localparam TERM_W = VAR_W + 1;
 
@@ -211,10 +210,24 @@ module smn_layernorm_stats (
     row_sq_reg  <= acc_sq;
   end
 
-  // stage 5, H*S2 and S1*S1
+  // stage 5, H*S2 in three parts and S1*S1
+  // each part reads a copy of the chunk count, which synthesis must keep
+  // apart to keep the loads low
+  // the count is fixed for a step, so the copies may follow it a cycle late
+  (* keep *)
+  reg [CHUNK_W-1:0] chunks_reg[0:2];
+
+  always @(posedge clk) begin
+    chunks_reg[0] <= row_chunks;
+    chunks_reg[1] <= row_chunks;
+    chunks_reg[2] <= row_chunks;
+  end
+
   reg                        term_valid_reg;
   reg         [   SUM_W-1:0] term_sum_reg;
-  reg         [SCALED_W-1:0] scaled_reg;
+  reg         [        13:0] part_low_reg;
+  reg         [        13:0] part_mid_reg;
+  reg         [        10:0] part_high_reg;
   reg         [  TERM_W-1:0] square_reg;
 
   // S1*S1 is at most 2^34, so the top bit of the product is never set
@@ -230,20 +243,25 @@ module smn_layernorm_stats (
     end
   end
 
+  // H*S2 stays below 2^35, so the high part keeps eleven bits
   always @(posedge clk) begin
-    term_sum_reg <= row_sum_reg;
-    scaled_reg   <= row_chunks * row_sq_reg;
-    square_reg   <= square[TERM_W-1:0];
+    term_sum_reg  <= row_sum_reg;
+    part_low_reg  <= chunks_reg[0] * row_sq_reg[8:0];
+    part_mid_reg  <= chunks_reg[1] * row_sq_reg[17:9];
+    part_high_reg <= chunks_reg[2] * row_sq_reg[24:18];
+    square_reg    <= square[TERM_W-1:0];
   end
 
   // stage 6, V = H*S2 - S1*S1, below 2^34 for int8 rows of up to 1,024
-  reg               var_valid_reg;
-  reg  [ SUM_W-1:0] var_sum_reg;
-  reg  [ VAR_W-1:0] var_reg;
+  reg var_valid_reg;
+  reg [SUM_W-1:0] var_sum_reg;
+  reg [VAR_W-1:0] var_reg;
 
   // the difference is never negative and stays below 2^34
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TERM_W-1:0] variance = {scaled_reg, 6'd0} - square_reg;
+  wire [TERM_W-1:0] variance = {{(TERM_W - 20) {1'b0}}, part_low_reg, 6'd0} +
+                               {{(TERM_W - 29) {1'b0}}, part_mid_reg, 15'd0} +
+                               {part_high_reg, 24'd0} - square_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
