@@ -77,11 +77,26 @@ module smn_dma_track #(
   assign head_drop = (drop_reg != {CNT_W{1'b0}});
   assign head_orphan = orphans;
 
+  // the tracker reads the time base through a kept copy of its own, one
+  // cycle late, to keep the loads of the counter low
+  // stamps and ages both read the copy, so no age changes, and the copy
+  // leaves reset one count behind
+  (* keep *)
+  reg [31:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= 32'hffff_ffff;
+    end else begin
+      now_reg <= now;
+    end
+  end
+
   // entries
   always @(posedge clk) begin
     if (push) begin
       addr_mem[tail_reg] <= push_addr;
-      time_mem[tail_reg] <= now;
+      time_mem[tail_reg] <= now_reg;
       info_mem[tail_reg] <= push_info;
     end
   end
@@ -153,7 +168,7 @@ module smn_dma_track #(
     start_index_reg <= live_index;
     start_reg <= time_mem[live_index];
     age_index_reg <= start_index_reg;
-    age_reg <= now - start_reg;
+    age_reg <= now_reg - start_reg;
   end
 
   assign tmo_valid = age_valid_reg && (age_reg >= limit_reg) && enable_reg &&
