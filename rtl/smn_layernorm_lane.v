@@ -53,24 +53,28 @@ module smn_layernorm_lane #(
 
   // stage 2, times gamma
   // the products of stage 3 read copies of weighted and of r, which synthesis
-  // must keep apart, so a bit of either drives two products
+  // must keep apart, so a bit of weighted drives one product and a bit of r
+  // two
   wire signed [WEIGHTED_W-1:0] weighted = centre_reg * $signed(gamma);
 
   (* keep *)
-  reg         [WEIGHTED_W-1:0] weighted_reg                           [0:1];
+  reg         [WEIGHTED_W-1:0] weighted_reg                           [0:3];
   (* keep *)
   reg         [    ROOT_W-1:0] root_reg;
 
   always @(posedge clk) begin
     weighted_reg[0] <= weighted;
     weighted_reg[1] <= weighted;
+    weighted_reg[2] <= weighted;
+    weighted_reg[3] <= weighted;
     root_reg        <= root;
   end
 
   // stage 3, products of the halves of weighted and the bytes of r
-  // copy 0 serves bytes 0 and 1 of r and copy 1 bytes 2 and 3
-  wire signed [     HIGH_W-1:0] high_first = weighted_reg[0][WEIGHTED_W-1:16];
-  wire signed [     HIGH_W-1:0] high_second = weighted_reg[1][WEIGHTED_W-1:16];
+  // copy k serves byte k of r
+  wire signed [     HIGH_W-1:0] high_copy0 = weighted_reg[0][WEIGHTED_W-1:16];
+  wire signed [     HIGH_W-1:0] high_copy1 = weighted_reg[1][WEIGHTED_W-1:16];
+  wire signed [     HIGH_W-1:0] high_copy2 = weighted_reg[2][WEIGHTED_W-1:16];
   wire signed [            8:0] root_byte0 = {1'b0, root_reg[7:0]};
   wire signed [            8:0] root_byte1 = {1'b0, root_reg[15:8]};
   wire signed [            8:0] root_byte2 = {1'b0, root_reg[23:16]};
@@ -91,13 +95,13 @@ module smn_layernorm_lane #(
       negative_reg[0], weighted_reg[0][WEIGHTED_W-1] && (root_reg != {ROOT_W{1'b0}})
     };
     low_byte0_reg <= weighted_reg[0][15:0] * root_reg[7:0];
-    low_byte1_reg <= weighted_reg[0][15:0] * root_reg[15:8];
-    low_byte2_reg <= weighted_reg[1][15:0] * root_reg[23:16];
-    low_byte3_reg <= weighted_reg[1][15:0] * root_reg[31:24];
-    high_byte0_reg <= high_first * root_byte0;
-    high_byte1_reg <= high_first * root_byte1;
-    high_byte2_reg <= high_second * root_byte2;
-    high_byte3_reg <= high_second[5:0] * root_reg[29:24];
+    low_byte1_reg <= weighted_reg[1][15:0] * root_reg[15:8];
+    low_byte2_reg <= weighted_reg[2][15:0] * root_reg[23:16];
+    low_byte3_reg <= weighted_reg[3][15:0] * root_reg[31:24];
+    high_byte0_reg <= high_copy0 * root_byte0;
+    high_byte1_reg <= high_copy1 * root_byte1;
+    high_byte2_reg <= high_copy2 * root_byte2;
+    high_byte3_reg <= weighted_reg[3][21:16] * root_reg[29:24];
   end
 
   // stage 4, bytes joined into the low, middle and top terms
