@@ -112,9 +112,9 @@ was completed.
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
-| layer-norm unit alone at the slow corner, 2.5 ns | +3 ps by the layout estimate, -240 ps with ideal unbuffered nets (square root), lane products -150 ps, 151,158 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +77 ps by the layout estimate, -259 ps with ideal unbuffered nets (layer-norm square root), 969 endpoints below zero | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 822,282 cells, 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
+| default build at the slow corner, 2.5 ns | +80 ps by the layout estimate, -208 ps with ideal unbuffered nets (layer-norm square root), 913 endpoints below zero | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 827,296 cells, 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
 Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
@@ -167,17 +167,17 @@ not yet built.
   does it is known. The retirement of every accepted job is checked at each
   retirement, not at the end of a simulation.
 - Synthesis of the default build meets the clock by the layout estimate
-  (+77 ps) but misses by up to 259 ps with ideal unbuffered nets, at 969
-  endpoints, 897 of them in the layer-norm square root, whose stages
-  each hold a 63-bit subtract and a select of about 110 loads. A
-  carry-select split and a deferred update of r*V did not help, since
-  synthesis merged the parts back into one adder. The others are the
-  layer-norm lane products (-63 ps), the scratchpad's reservation registers
-  from the array tile loader (-133 ps), the DMA (-93 ps from `rst_n`, -43 ps
-  from a register), the accumulator's add stage (-50 ps), the requantizer's
-  middle sum (-24 ps), the softmax product (-20 ps) and the command
-  processor's range check (-14 ps). These figures move by up to about 150 ps
-  between runs on unchanged RTL. Hold is not timed before layout.
+  (+80 ps) but misses by up to 208 ps with ideal unbuffered nets, at 913
+  endpoints, 886 of them in the layer-norm square root, whose stages each
+  hold a 63-bit subtract and a select of about 110 loads. A carry-select
+  split and a deferred update of r*V did not help, since synthesis merged
+  the parts back into one adder. The others are the scratchpad's
+  reservation registers (-77 ps from the error manager, -133 ps from the
+  array tile loader in an earlier run), the DMA's time-out ages (-52 ps),
+  the command processor's range check (-37 ps), the requantizer's middle
+  sum (-24 ps), the accumulator's add stage, the softmax product and the
+  layer-norm gamma read (-8 ps or less). These figures move by up to about
+  150 ps between runs on unchanged RTL. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone misses by
   up to 394 ps under the 750 ps input budget, from a request address
   through the grant to a bank arbiter's pointer, and by 340 ps into the
