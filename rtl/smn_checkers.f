@@ -11,3 +11,4 @@ rtl/checkers/smn_spad_bank_chk.sv
 rtl/checkers/smn_spad_chk.sv
 rtl/checkers/smn_layernorm_chk.sv
 rtl/checkers/smn_npu_top_chk.sv
+rtl/checkers/smn_cover.sv
