@@ -128,7 +128,8 @@ KNOWN_FAILURES := dv/known_failures.txt
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-TEST_DIR := $(BUILD)/$(SIM)
+# instrumented runs keep their own folder, so the two kinds never mix
+TEST_DIR := $(BUILD)/$(SIM)$(if $(filter 1,$(COVERAGE)),-cov)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
@@ -216,6 +217,8 @@ test: $(TEST_STATUS)
 	echo "$$known known failures, listed in $(KNOWN_FAILURES)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+
+include dv/coverage/coverage.mk
 
 # mutants
 
