@@ -1,0 +1,256 @@
+Verification plan
+=================
+
+Simancas-NPU is verified by self-checking simulations on Verilator with
+assertions enabled and a random initial state. Each unit has its own
+testbench, and the whole block runs under a C++ harness that plays the host
+and a memory with 200 cycles of latency. Expected values come from the C++
+reference model or from an implementation of the specification written
+independently of the RTL. A test passes only when its binary exits 0 with
+``PASS <test>`` as its last line. Handshakes, FIFOs and invariants are held by
+concurrent assertions in SystemVerilog checkers bound to the units
+(``rtl/checkers/``), and every checker is active in every test that contains
+its unit.
+
+Tests are registered in ``dv/<unit>/test.mk`` and run by ``make test``. A
+test that fails on the design as it stands is listed in
+``dv/known_failures.txt`` and stays in the suite.
+
+Testbenches
+-----------
+
+================  ====================  ===========================================
+testbench         top module            tests
+================  ====================  ===========================================
+array             ``smn_array``         ``array_<scenario>_<size>`` over nine
+                                        sizes, ``array_bim_mult``
+command           ``smn_cmdproc``       ``cmdproc_*`` on the default, smallest and
+processor                               a wide build
+control           ``smn_ctrl_tb``       ``ctrl_*`` (registers, command queue and
+                                        error manager together)
+DMA               ``smn_dma``           ``dma_<scenario>_s<seed>``, three seeds
+scratchpad        ``smn_spad_tb``       ``spad_*`` at depths 2,048 and 256,
+                                        ``spad_ram`` for the RAM wrappers
+accumulator and   ``smn_requant_tb``    ``requant_*``
+requantizer
+softmax           ``smn_softmax``       ``softmax_*``
+layer norm        ``smn_layernorm``     ``ln_*``
+model             ``smn_model_shell``   ``model_selftest``, ``axi_mem_selftest``
+top level         ``smn_npu_top``       ``top_*`` on the default build,
+                                        ``top_d256_*`` on the smallest and
+                                        ``top_<build>_layer_random`` on the others
+================  ====================  ===========================================
+
+Features and tests
+------------------
+
+========================================  =================================================
+feature                                   tests
+========================================  =================================================
+GEMM in every mode, bias, requantization  ``top_gemm_random``, ``top_gemm_random_seed2``,
+and GELU                                  ``top_gemm_boundary``, ``top_d256_gemm_boundary``,
+                                          ``top_bias_latch``, ``array_random_*``,
+                                          ``array_extremes_*``, ``array_pending_bias_*``,
+                                          ``array_bim_mult``,
+                                          ``requant_arith``, ``requant_traffic``,
+                                          ``requant_pe8``, ``requant_pe16``
+array throughput                          ``array_throughput_*``, ``top_perf_layer``,
+                                          ``top_perf_layer_shared``
+attention (QK, AV) and head offsets       ``top_qk_av_random``, ``top_attn_random``,
+                                          ``top_attn_heads4``, ``top_attn_heads36``,
+                                          ``top_attn_odd_length``, ``top_av_unsigned``,
+                                          ``top_attn_cycles``, ``top_subword_heads``,
+                                          ``top_d256_qk_av_random``,
+                                          ``top_d256_attn_random``
+softmax                                   ``softmax_rows``, ``softmax_keys``,
+                                          ``softmax_equal``, ``softmax_stall``,
+                                          ``softmax_throughput``, ``softmax_recip``,
+                                          ``top_softmax_edges``, ``top_softmax_accuracy``
+layer norm                                ``ln_hidden``, ``ln_extremes``, ``ln_random``,
+                                          ``ln_inplace``, ``ln_backtoback``, ``ln_stalls``,
+                                          ``ln_throughput``, ``ln_isqrt``,
+                                          ``top_layernorm_random``,
+                                          ``top_layernorm_accuracy``
+whole layers and spills                   ``top_layer_target``, ``top_layer_random``,
+                                          ``top_layer_boundary``, ``top_rows_chunked``,
+                                          ``top_d256_layer_random``,
+                                          ``top_d256_rows_chunked``,
+                                          ``top_pe16_m16_d1024_layer_random``,
+                                          ``top_pe8_m32_d512_layer_random``,
+                                          ``top_pe32_m8_d2048_layer_random``
+LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
+                                          ``dma_load_stream_*``, ``dma_store_stream_*``,
+                                          ``dma_outstanding_*``, ``dma_load_priority_*``,
+                                          ``dma_store_release_*``, ``top_store_load``,
+                                          ``top_copy_range``
+weight blocks, CRC and tag                ``dma_weight_*``, ``top_crc_mismatch``,
+                                          ``top_ecc_prefetch``
+step window and ordering                  ``cmdproc_directed``, ``cmdproc_random``,
+                                          ``cmdproc_dispatch``, ``cmdproc_window``,
+                                          ``cmdproc_perf``, ``cmdproc_small_random``,
+                                          ``cmdproc_wide_random``, ``top_sched_spill``,
+                                          ``top_sched_waw``, ``top_sched_full``,
+                                          ``top_load_overlap``
+instruction checks                        ``cmdproc_errors``, ``cmdproc_small_errors``,
+                                          ``cmdproc_wide_errors``, ``top_nofit``,
+                                          ``top_malformed``, ``top_d256_nofit``,
+                                          ``top_d256_malformed``, ``top_attn_nofit``
+registers, ring and interrupts            ``ctrl_regs``, ``ctrl_ring``, ``ctrl_desc``,
+                                          ``ctrl_random``, ``top_ring_control``,
+                                          ``top_coalescing``
+scratchpad arbitration, ECC and scrub     ``spad_random*``, ``spad_contention*``,
+                                          ``spad_sweep*``, ``spad_stream*``,
+                                          ``spad_scrub*``, ``spad_events*``,
+                                          ``spad_erw*``, ``spad_ram``
+group boundaries                          ``top_attn_group_cross``,
+                                          ``top_layer_boundary``,
+                                          ``top_attn_random_seed4``
+double-bit errors and error rewrite       ``top_ecc_double``, ``top_error_rewrite``,
+                                          ``top_subword_rewrite``, ``top_recovery_ecc``,
+                                          ``top_drain_events_ecc``, ``spad_erw``
+AXI errors and time-outs                  ``dma_errors_*``, ``dma_timeout_*``,
+                                          ``dma_timeout_edge_*``, ``dma_poison_*``,
+                                          ``top_slverr_read``, ``top_late_slverr``,
+                                          ``top_slverr_drain``, ``top_axi_timeout``,
+                                          ``top_end_decerr``, ``top_record_err``
+retry and recovery                        ``top_recovery``, ``top_retry_exhaust``,
+                                          ``top_layer_boundary_retry``, ``top_late_end``,
+                                          ``top_late_boundary``, ``top_late_qk_end``,
+                                          ``top_late_qk_boundary``,
+                                          ``top_late_softmax_end``,
+                                          ``top_late_softmax_boundary``,
+                                          ``top_d256_late_end``,
+                                          ``top_d256_late_boundary``
+descriptor and mask fetch errors          ``top_fetch_retry``, ``top_fetch_fail``,
+                                          ``top_fetch_abort``, ``top_fetch_watchdog``
+events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
+                                          ``ctrl_random_events``, ``ctrl_errors``,
+                                          ``dma_events_*``, ``top_drain_events``,
+                                          ``top_fault_accounting``, ``cmdproc_faults``,
+                                          ``cmdproc_small_faults``, ``requant_parity``,
+                                          ``requant_parity_pair``
+watchdog, abort and resets                ``top_watchdog``, ``top_abort``,
+                                          ``top_engine_reset``,
+                                          ``top_engine_reset_midjob``,
+                                          ``top_rst_n_midjob``, ``top_reset_random``,
+                                          ``top_reset_traffic``, ``ctrl_reset``,
+                                          ``cmdproc_abort``, ``cmdproc_small_abort``,
+                                          ``cmdproc_reset``, ``array_abort_*``,
+                                          ``spad_reset*``,
+                                          ``cmdproc_start_abort``, ``cmdproc_end_abort``,
+                                          ``dma_reset_*``, ``softmax_abort``,
+                                          ``softmax_reset``, ``ln_abort``, ``ln_reset``,
+                                          ``requant_abort``, ``requant_reset``
+poisoned reads                            ``softmax_poison``, ``ln_poison``,
+                                          ``requant_poison``, ``dma_poison_*``
+reference model                           ``model_selftest``, ``axi_mem_selftest``
+========================================  =================================================
+
+Invariants
+----------
+
+The three invariants of the interface specification (Errors, Fault
+accounting) are held as follows.
+
+=====================================  ==============================  ===========================
+invariant                              checker assertions              tests
+=====================================  ==============================  ===========================
+every accepted job retires exactly     ``smn_npu_top_chk``:            every ``top_*`` test, and
+once with a status                     ``accept_after_retire``,        the harness counts every
+                                       ``retire_once``,                completion record;
+                                       ``done_once``,                  ``top_abort``,
+                                       ``done_has_status``,            ``top_engine_reset_midjob``,
+                                       ``active_until_done``,          ``top_retry_exhaust``,
+                                       ``record_when_asked``           ``top_fetch_fail``
+a corrected single-bit error never     ``smn_spad_bank_chk``:          ``top_ecc_single``,
+changes an output                      ``c_fix`` (cover), and the      ``top_ecc_single_random``,
+                                       harness compares every output   ``spad_scrub``,
+                                       with the model                  ``spad_random``
+no write address of a faulted attempt  ``smn_npu_top_chk``:            ``top_recovery``,
+is issued after its fault is posted    ``no_write_after_fault``,       ``top_slverr_drain``,
+                                       ``rewrite_in_drain``            ``top_late_end``,
+                                                                       ``top_late_boundary``
+=====================================  ==============================  ===========================
+
+Cover points
+------------
+
+The cover points below are ``cover property`` statements of the checker
+``smn_cover`` (``rtl/checkers/smn_cover.sv``), which is bound to
+``smn_npu_top`` in every top-level build. Each must be hit by at least one
+passing test of ``make test``. A stall is a cycle with the valid of a port
+high and its ready low.
+
+=========================  ================================================================
+cover point                shows
+=========================  ================================================================
+``c_axi_ar_stall``         the memory holds off a read address
+``c_axi_aw_stall``         the memory holds off a write address
+``c_axi_w_stall``          the memory holds off write data
+``c_axil_r_stall``         the host holds off read data of the register port
+``c_axil_b_stall``         the host holds off a write response of the register port
+``c_spad_str_stall``       the array's activation stream waits for the scratchpad
+``c_spad_tld_stall``       the tile loader waits for the scratchpad
+``c_spad_rqr_stall``       a residual or GELU-table read of the requantizer waits
+``c_spad_rqw_stall``       an output row write of the requantizer waits
+``c_spad_smx_stall``       a softmax request waits
+``c_spad_lnm_stall``       a layer-norm request waits
+``c_spad_dmar_stall``      a STORE read of the DMA waits
+``c_spad_dmaw_stall``      a LOAD write of the DMA waits
+``c_spad_erw_stall``       an error-rewrite word waits
+``c_dma_reads_full``       32 read bursts are outstanding on the memory port
+``c_dma_writes_full``      32 write bursts are outstanding on the memory port
+``c_event_queue_full``     the error manager's queue is full and an event waits
+``c_window_full_waiting``  all eight entries of the step window are taken and a port's
+                           next step is held back by an older entry
+``c_window_wraps_group``   an accepted request window on the last row of a group runs past
+                           lane 7, into row 0 of the next group
+``c_softmax_one_row``      a SOFTMAX step of one row starts
+``c_layernorm_one_row``    a LAYERNORM step of one row starts
+``c_event_cmdq``           the command queue's event is taken
+``c_event_cmdproc``        the command processor's event is taken
+``c_event_dma``            the DMA's event is taken
+``c_event_spad``           the scratchpad's event is taken
+``c_event_accum``          the accumulator's event is taken
+``c_event_watchdog``       the watchdog's event is taken
+``c_event_dropped``        the accumulator drops a parity fault into ``FAULT_DROPPED``
+``c_corrected``            a single-bit error is corrected and counted (class 0)
+``c_class_logged``         a class 1 fault is logged
+``c_class_job``            a class 2 fault is logged
+``c_class_job_final``      a class 3 fault is logged
+``c_class_engine``         a class 4 fault is logged
+``c_retry``                a job restarts from its checkpoint after a drain
+``c_retries_exhausted``    a job retires ``FAILED``
+``c_drain_meets_event``    a unit presents an event while the engine drains
+``c_reset_midjob``         ``rst_n`` falls while a job is active
+``c_engine_reset_midjob``  an engine reset is requested while a job is active
+``c_abort_midjob``         a software abort is requested while a job is active
+=========================  ================================================================
+
+The unit checkers hold further cover points, such as ``c_merge`` and
+``c_group_shared`` of the scratchpad and ``queue_full`` of the error manager.
+They are recorded in the same data but are not targets.
+
+Coverage
+--------
+
+``make COVERAGE=1 test`` builds every test with line and user coverage and
+writes ``coverage.dat`` into each test folder under ``build/verilator-cov/``,
+apart from the plain runs in ``build/verilator/``. ``make coverage`` then
+merges the data of the passing tests into ``build/coverage/merged.dat`` and
+reports line and branch coverage of the shipped RTL (the sources of
+``rtl/smn_npu.f``) by unit and in total. It starts no test, so CI runs
+``make COVERAGE=1 lint test elab coverage`` and every test runs once.
+
+A line point is a block or a case item of the RTL, and a branch point is
+one arm of an ``if`` or a ``?:``. A place in the source is covered when any
+build or instance executes it. The target is met when the totals of line and
+branch points each reach 90% and every cover point above is hit. The target
+fails if a test has not run, a passing test wrote no data, a data file cannot
+be read, or an exclusion matches no point. Every point left uncovered is
+listed with its source line in ``build/coverage/uncovered.txt``.
+
+Points are excluded in ``dv/coverage/exclusions.txt``, one range of lines a
+line (``rtl/<file>.v:<first>-<last>``) followed by the reason. An exclusion
+needs a reason that holds for the design, such as code that only an untested
+build reaches, and its line numbers must follow the file when it changes.
