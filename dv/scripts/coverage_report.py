@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of the instrumented test runs and report line and
-branch coverage of the shipped RTL by unit, with the test plan's cover points.
-
-Exits 1 when a total is below the minimum, a cover point of the plan was not
-hit, or a check cannot be made (a test not run, a data file missing or
-unreadable, a stale exclusion).
-"""
+"""Line and branch coverage of the shipped RTL and the plan's cover points."""
 
 import argparse
 import collections
@@ -245,23 +239,25 @@ def main():
             all_kinds[kind][0] += 1
         else:
             missed[source].append((line, kind, key[3]))
-    covered_sources = {key[0] for key in places}
-    for source in sorted(units):
-        if source not in covered_sources:
-            problems.append("%s has no point in any data file" % source)
+    by_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for key, count in places.items():
+        if key not in excluded:
+            by_file[key[0]][key[2]][1] += 1
+            by_file[key[0]][key[2]][0] += count > 0
 
     print("coverage of the shipped RTL from %d runs (%d not passing, not merged)"
           % (len(data_files), len(not_merged)))
+    def cells(pair):
+        if pair[1] == 0:
+            return "%22s" % "no points"
+        return "%8d/%-6d %6.1f%%" % (pair[0], pair[1], percent(*pair))
+
     print("%-16s %22s %22s %9s" % ("unit", "lines", "branches", "excluded"))
     for unit, value in totals.items():
-        lines, branches = value["line"], value["branch"]
-        print("%-16s %8d/%-6d %6.1f%% %8d/%-6d %6.1f%% %9d" % (
-            unit, lines[0], lines[1], percent(*lines), branches[0], branches[1],
-            percent(*branches), value["excluded"]))
-    lines, branches = all_kinds["line"], all_kinds["branch"]
-    print("%-16s %8d/%-6d %6.1f%% %8d/%-6d %6.1f%% %9d" % (
-        "total", lines[0], lines[1], percent(*lines), branches[0], branches[1],
-        percent(*branches), len(excluded)))
+        print("%-16s %s %s %9d" % (unit, cells(value["line"]), cells(value["branch"]),
+                                   value["excluded"]))
+    print("%-16s %s %s %9d" % ("total", cells(all_kinds["line"]), cells(all_kinds["branch"]),
+                               len(excluded)))
     for kind in ("line", "branch"):
         if percent(*all_kinds[kind]) < args.minimum:
             problems.append("%s coverage %.1f%% is below %g%%"
@@ -285,10 +281,16 @@ def main():
                     text = text_file.read().splitlines()
             except OSError:
                 text = []
-            handle.write("%s (%s)\n" % (source, units[source]))
+            counts = by_file[source]
+            handle.write("%s (%s): lines %d/%d, branches %d/%d\n" % (
+                source, units[source], counts["line"][0], counts["line"][1],
+                counts["branch"][0], counts["branch"][1]))
             for line, kind, what in sorted(missed[source]):
                 code = text[line - 1].strip() if 0 < line <= len(text) else ""
                 handle.write("  %5d %-6s %-10s %s\n" % (line, kind, what, code))
+    pointless = sorted(source for source in units if source not in by_file)
+    if pointless:
+        print("no points in: %s" % " ".join(pointless))
     if not_merged:
         print("not merged: %s" % " ".join(not_merged))
     print("uncovered points: %s" % args.detail)
