@@ -7,6 +7,9 @@
 #include "Vsmn_ram_tb.h"
 #include "ram_hook.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -291,6 +294,9 @@ int main(int argc, char** argv) {
   top->final();
   if (context->gotError()) fail("the design reported an error");
   std::printf("checks %llu\n", static_cast<unsigned long long>(checks));
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   std::printf("PASS %s\n", kTest);
   return 0;
 }

@@ -15,6 +15,9 @@
 #include "ram_hook.h"
 #include "spad_ref.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef SPAD_DEPTH
 #define SPAD_DEPTH 2048
@@ -129,6 +132,12 @@ class Bench {
   }
 
   ~Bench() { top_->final(); }
+
+  void write_coverage() {
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
+  }
 
   Vsmn_spad_tb* top() { return top_.get(); }
   spad_ref::Model& model() { return model_; }
@@ -971,6 +980,7 @@ int main(int argc, char** argv) {
     fail("unknown test");
   }
   report(bench);
+  bench.write_coverage();
   std::printf("PASS %s\n", test.c_str());
   return 0;
 }
