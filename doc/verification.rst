@@ -243,8 +243,10 @@ reports line and branch coverage of the shipped RTL (the sources of
 ``make COVERAGE=1 lint test elab coverage`` and every test runs once.
 
 A line point is a block or a case item of the RTL, and a branch point is
-one arm of an ``if`` or a ``?:``. A place in the source is covered when any
-build or instance executes it. The target is met when the totals of line and
+one arm of an ``if`` or a ``?:``. A continuous assignment has no line point,
+so a module built only of assignments and instances (``smn_npu_top``) has
+none, although a ``?:`` in an assignment has its two branch points. A place in
+the source is covered when any build or instance executes it. The target is met when the totals of line and
 branch points each reach 90% and every cover point above is hit. The target
 fails if a test has not run, a passing test wrote no data, a data file cannot
 be read, or an exclusion matches no point. Every point left uncovered is
