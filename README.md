@@ -81,6 +81,7 @@ make lint test elab && make mutants
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
+| `make coverage` | merges the data that `make COVERAGE=1 test` wrote and reports line and branch coverage of the shipped RTL by unit, with the cover points of the [verification plan](doc/verification.rst); it starts no test, so `make COVERAGE=1 lint test elab coverage` runs each test once, and it fails below 90% lines or branches, on a missed cover point or on missing data |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
@@ -91,7 +92,10 @@ and a mutant rebuilds only the model of its own test. From an empty build
 folder, `make -j8 lint elab test` took 11 minutes 45 seconds on eight cores
 and 57 CPU minutes, so two cores need at least about half an hour for the
 same targets. The mutants were not timed, and no run limited to two cores
-was completed.
+was completed. With `COVERAGE=1` and `-j2` on a loaded machine, the unit
+tests took 33 minutes (45 CPU minutes) with their builds, the models of the
+default and smallest top-level builds about 55 minutes, and the 88 tests on
+them 12 minutes (18 CPU minutes).
 
 ## Measured results
 
@@ -115,10 +119,11 @@ was completed.
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (775 of 781) and 99.0% of branch points (1,414 of 1,428), 34 of 39 cover points hit, without the three `top_<build>_layer_random` runs | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs have not
-been run yet.
+Layout (`make pnr`), equivalence checking and formal proofs have not been run
+yet.
 
 ## Known issues
 
@@ -181,5 +186,22 @@ not yet built.
   decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
   of array time before the step window was merged. How much each change
   costs, and where the cycles go, has not been measured.
-- Coverage, formal proofs, layout, equivalence checking and the gate-level
-  test are not in place yet, so a release is not possible.
+- The coverage target fails. Five cover points of the verification plan
+  are hit by no passing test: `c_event_queue_full` (no top-level test fills
+  the error manager's queue), `c_event_accum` and `c_event_dropped` (no
+  top-level test plants a partial-sum parity fault), `c_class_logged` (only
+  the failing `top_fault_accounting` logs a `SCRUB_DOUBLE`) and
+  `c_window_wraps_group` (only the failing `top_attn_random_seed4` places a
+  window across a group boundary).
+- The instrumented top-level builds of `top_pe16_m16_d1024`,
+  `top_pe8_m32_d512` and `top_pe32_m8_d2048` have not been completed, so the
+  coverage figures above lack their three runs. An instrumented top-level
+  model took 35 minutes (`top_d256`) and about 50 minutes (`top_default`) in
+  a run of two jobs on a loaded machine, much of it in one generated file of
+  about 4 MB that the test flags compile with `-O2`.
+- Line coverage counts blocks and case items only. Continuous assignments
+  carry no line point, so `smn_npu_top` and much of the datapath are not
+  measured by it, and a high figure says less than it would for
+  procedural code.
+- Formal proofs, layout, equivalence checking and the gate-level test are
+  not in place yet, so a release is not possible.
