@@ -175,6 +175,10 @@ def main():
         elif not os.path.isfile(data):
             problems.append("%s passed but wrote no coverage data" % test)
         else:
+            try:
+                read_data(data)
+            except CoverageError as error:
+                problems.append(str(error))
             data_files.append(data)
     if not data_files:
         raise CoverageError("no coverage data to merge")
@@ -259,7 +263,9 @@ def main():
     print("%-16s %s %s %9d" % ("total", cells(all_kinds["line"]), cells(all_kinds["branch"]),
                                len(excluded)))
     for kind in ("line", "branch"):
-        if percent(*all_kinds[kind]) < args.minimum:
+        if all_kinds[kind][1] == 0:
+            problems.append("no %s point of the shipped RTL was found" % kind)
+        elif percent(*all_kinds[kind]) < args.minimum:
             problems.append("%s coverage %.1f%% is below %g%%"
                             % (kind, percent(*all_kinds[kind]), args.minimum))
 
