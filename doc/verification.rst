@@ -4,7 +4,7 @@ Verification plan
 Simancas-NPU is verified by self-checking simulations on Verilator with
 assertions enabled and a random initial state. Each unit has its own
 testbench, and the whole block runs under a C++ harness that plays the host
-and a memory with 200 cycles of latency. Expected values come from the C++
+and the memory. Expected values come from the C++
 reference model or from an implementation of the specification written
 independently of the RTL. A test passes only when its binary exits 0 with
 ``PASS <test>`` as its last line. Handshakes, FIFOs and invariants are held by
