@@ -119,7 +119,7 @@ them 12 minutes (18 CPU minutes).
 | layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (775 of 781) and 99.0% of branch points (1,414 of 1,428), 34 of 39 cover points hit, without the three `top_<build>_layer_random` runs | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (775 of 781) and 99.0% of branch points (1,414 of 1,428), 34 of 39 cover points hit, without the runs `top_pe8_m32_d512_layer_random` and `top_pe32_m8_d2048_layer_random` | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) waived with its reason | every one killed or proved equivalent, at most two waived | `make mutants`, tables in `dv/mutants/` |
 
 Layout (`make pnr`), equivalence checking and formal proofs have not been run
@@ -193,9 +193,9 @@ not yet built.
   the failing `top_fault_accounting` logs a `SCRUB_DOUBLE`) and
   `c_window_wraps_group` (only the failing `top_attn_random_seed4` places a
   window across a group boundary).
-- The instrumented top-level builds of `top_pe16_m16_d1024`,
-  `top_pe8_m32_d512` and `top_pe32_m8_d2048` have not been completed, so the
-  coverage figures above lack their three runs. An instrumented top-level
+- The instrumented top-level builds of `top_pe8_m32_d512` and
+  `top_pe32_m8_d2048` have not been completed, so the coverage figures
+  above lack their two runs. An instrumented top-level
   model took 35 minutes (`top_d256`) and about 50 minutes (`top_default`) in
   a run of two jobs on a loaded machine, much of it in one generated file of
   about 4 MB that the test flags compile with `-O2`.
