@@ -131,7 +131,8 @@ include $(sort $(wildcard dv/*/test.mk))
 # formal proofs
 include $(wildcard dv/formal/*.mk)
 
-TEST_DIR := $(BUILD)/$(SIM)
+# instrumented runs keep their own folder, so the two kinds never mix
+TEST_DIR := $(BUILD)/$(SIM)$(if $(filter 1,$(COVERAGE)),-cov)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
@@ -233,6 +234,8 @@ layer-max: $(TEST_DIR)/model/top_default/stamp
 	  +max_cycles=40000000 $(LAYER_MAX_ARGS) > run.log 2>&1; \
 	  code=$$?; grep -E '^(L |activation|running|largest|[0-9]+ cycles|error)' run.log; tail -n 1 run.log; \
 	  [ $$code = 0 ] && [ "$$(tail -n 1 run.log)" = "PASS layer_max" ]
+
+include dv/coverage/coverage.mk
 
 # mutants
 

@@ -16,3 +16,4 @@ rtl/checkers/smn_spad_events_chk.sv
 rtl/checkers/smn_spad_arb_chk.sv
 rtl/checkers/smn_spad_grant_chk.sv
 rtl/checkers/smn_scoreboard_chk.sv
+rtl/checkers/smn_cover.sv
