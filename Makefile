@@ -135,8 +135,10 @@ include $(wildcard dv/formal/*.mk)
 TEST_DIR := $(BUILD)/$(SIM)$(if $(filter 1,$(COVERAGE)),-cov)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
-MODEL_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
+# the harness and the fast model files at -O2; the large generated files of
+# settings and initial values, which run once, at -O0
+MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 model_of = $(or $($(1)_MODEL),$(1))
 MODELS := $(sort $(foreach test,$(TESTS),$(call model_of,$(test))))
