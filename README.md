@@ -73,8 +73,11 @@ design review are in [doc/](doc/). The register header for software is
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab && make mutants
+make COVERAGE=1 lint test elab && make COVERAGE=1 coverage && make formal formal-sim && make mutants
 ```
+
+The tests run once, built with line and branch coverage, and `coverage`
+reads what they wrote.
 
 | target | what it does |
 |---|---|
