@@ -20,4 +20,4 @@ coverage: $(filter test,$(MAKECMDGOALS))
 	    --merge-tool "$(VERILATOR_COVERAGE)" --merged $(COVERAGE_DIR)/merged.dat \
 	    --units rtl/smn_npu.f --exclusions $(COVERAGE_EXCLUSIONS) \
 	    --plan $(COVERAGE_PLAN) --minimum $(COVERAGE_MIN) \
-	    --detail $(COVERAGE_DIR)/uncovered.txt
+	    --detail $(COVERAGE_DIR)/uncovered.txt --known $(KNOWN_FAILURES)

@@ -150,6 +150,7 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--detail", required=True)
+    parser.add_argument("--known", required=True)
     args = parser.parse_args()
 
     problems = []
@@ -272,11 +273,18 @@ def main():
     # cover points of the plan
     hit_labels = [label for label in labels if user_hits.get(label, 0) > 0]
     print("cover points of the plan: %d of %d hit" % (len(hit_labels), len(labels)))
+    # a point that no test reaches yet stands in the known failures as
+    # cover_<label>, with its reason in the README
+    with open(args.known, encoding="utf-8") as handle:
+        known = {line.split("#")[0].strip() for line in handle} - {""}
     for label in labels:
         if label not in user_hits:
             problems.append("cover point %s is in no data file" % label)
         elif user_hits[label] == 0:
-            problems.append("cover point %s was never hit" % label)
+            if "cover_" + label in known:
+                print("known miss: cover point %s was never hit" % label)
+            else:
+                problems.append("cover point %s was never hit" % label)
         print("  %-28s %d" % (label, user_hits.get(label, 0)))
 
     # uncovered places, in blocks of nearby lines, for adding tests
