@@ -625,89 +625,3 @@ The error manager alone decides how a job retires. It pulses
 completion record is written (``retire_record``) and the first fault of the
 job. The command queue writes the record when asked, advances the ring head
 and pulses ``retire_done``.
-
-Formal properties
------------------
-
-The contracts above that simulation checks least well are proved on small
-instances of the units that keep them. Each proof runs on a harness in
-``dv/formal/`` that instantiates the unit at the size given below, states the
-unit's input contract as assumptions and the property as assertions, and
-starts from reset. A proof is unbounded, by property-directed reachability
-(PDR) or by k-induction, unless the table says otherwise. Each property is
-also a concurrent assertion in the unit's bound checker, which runs in every
-simulation that contains the unit and in the random testbench of each harness
-(``make formal-sim``).
-
-======================  ===============================================  ====================  =====================
-unit                    property                                         size                  proof
-======================  ===============================================  ====================  =====================
-DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
-(``smn_dma_fifo``)      count is the number held
-scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
-(``smn_spad_arb``)      never while busy, and the first requester in     4 lanes
-                        round-robin order is granted whenever its lanes
-                        are free
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 24
-(``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
-                        owner in a cycle, and no grant reaches a bank
-                        that a read-modify-write still holds
-scratchpad event        every posted event is presented once, oldest     2 sources of 2        PDR
-queues                  first and lower sources first within a cycle,    entries
-(``smn_spad_events``)   an event waiting in a queue reaches the output
-                        as soon as the output is free, and ``posted``
-                        minus ``taken`` is the number of events held
-error manager log       every event taken, other than class 0, is        2 sources and the     bounded, 24 cycles
-(``smn_errmgr``)        logged exactly once and in order, one entry in   watchdog
-                        every cycle while any is held
-error manager           the write gate is closed from the cycle after a  2 sources and the     PDR
-write gate              job-fatal event (class 2 or more) or the         watchdog
-                        watchdog is taken while a job runs, until
-                        ``job_restart`` or ``retire_valid``
-step window             the entering step records exactly the older      8 entries, ranges of  PDR
-(``smn_scoreboard``)    steps it conflicts with by the table of the      3 bits
-                        step window, a step waits only on older steps,
-                        and the oldest step in the window never waits
-======================  ===============================================  ====================  =====================
-
-The harnesses assume what the neighbouring units guarantee. A scratchpad
-port holds a waiting request unchanged until it is accepted and never
-withdraws it, since withdrawals happen only in an engine abort. The step
-window starts a step only while ``head_go`` is high for its port, and the
-units complete the steps of a port in the order they took them, with a
-STORE read before it completes. The event queues are pushed only while they
-have room. The error manager's events carry three class bits, one more code
-bit and one address bit. The log moves entries without reading them, so
-these bits are enough for a watched entry to differ from those around it.
-
-The log proof is bounded at 24 cycles from reset, because unbounded proofs
-by PDR and by k-induction did not finish within ten minutes. The log holds at
-most 16 events (the output register, the bundle being emitted and four queued
-bundles of up to three events) and emits one in every cycle while it holds
-any, so an event is logged at most 15 cycles after it is taken. Every
-occupancy of the log can be reached within six cycles of reset. The rest of
-the error manager reaches the log only through ``ev_ready`` and the
-engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
-take either value within a few cycles. Twenty-four cycles therefore cover the
-whole stay of an event in the log from every state the log can be in.
-
-The grant bound is proved only with every port's room held high. With the
-room of each port free to change in any cycle, the proof fails: a port that
-is first in round-robin order but loses its room in some cycles lets a
-second port take its banks by read-modify-writes, finds them held when its
-room returns, and keeps the arbiter's pointer from moving, so a third port
-with overlapping lanes waits 32 cycles or more. That job
-(``spad_grant_room``) is listed as a known failure.
-
-The rule that the write gate closes in the cycle after the watchdog fires
-is checked by the job ``errmgr_watchdog``, which fails. When the fault-log
-queue is full, the error manager holds the watchdog's event until the queue
-has room, and the drain, with the closing of the gate, starts only when the
-event is taken. The write gate proof above therefore counts from the cycle
-in which the watchdog's event is taken.
-
-The step window proof takes the presence of each entry and the release of
-a STORE's ranges from the design's own state, so it does not check that
-completions retire the right entry. The bound checker of the step window
-keeps its own copy of the window as well and checks in simulation that no
-step starts while an older step it conflicts with still holds it back.

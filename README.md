@@ -85,7 +85,7 @@ reads what they wrote.
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
-| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the microarchitecture manual under Formal properties; a proof that fails, errors or runs out of time fails the target |
+| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the verification plan under Formal properties; a proof that fails, errors or runs out of time fails the target |
 | `make formal-sim` | the same properties as concurrent assertions in the project's simulator, on a random testbench of each formal harness |
 | `make coverage` | merges the data that `make COVERAGE=1 test` wrote and reports line and branch coverage of the shipped RTL by unit, with the cover points of the [verification plan](doc/verification.rst); it starts no test, so `make COVERAGE=1 lint test elab coverage` runs each test once, and it fails below 90% lines or branches, on a missed cover point or on missing data |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
@@ -221,7 +221,7 @@ not yet built.
   watchdog's event is taken. No test that has run fails on it.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
-  state, as the Formal properties section of the microarchitecture manual
+  state, as the Formal properties section of the verification plan
   explains.
 - The array idles for two cycles at the start of every 64-row tile command,
   because the scratchpad refuses the stream's first two requests of the
