@@ -5,7 +5,8 @@ module smn_spad_chk #(
     parameter NUM_PORTS  = 9,
     parameter NUM_SRC    = 8,
     parameter EVQ_DEPTH  = 8,
-    parameter EVQ_COUNT_W = 4
+    parameter EVQ_COUNT_W = 4,
+    parameter BANKS = `SMN_SPAD_GROUPS * `SMN_SPAD_LANES
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,6 +19,15 @@ module smn_spad_chk #(
     input logic [                 NUM_PORTS-1:0] port_grant,
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
+    // the write-only ports raise no events
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                 NUM_PORTS-1:0] port_param,
+    input logic [               NUM_PORTS*3-1:0] port_group,
+    input logic [               NUM_PORTS*3-1:0] port_lane,
+    input logic [               NUM_PORTS*8-1:0] port_slots,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [                     BANKS-1:0] bank_double,
+    input logic                                  param_double,
     input logic [                   NUM_SRC-1:0] ev_push,
     input logic [   NUM_SRC*`SMN_SPAD_LANES-1:0] ev_push_mask,
     input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
@@ -170,6 +180,52 @@ module smn_spad_chk #(
     end
   endgenerate
 
+  // every read that met a double-bit error is queued with exactly its bad words
+  generate
+    for (source = 0; source < NUM_SRC - 1; source = source + 1) begin : g_read_event
+      logic [      2:0] granted_reg;
+      logic [      2:0] param_reg;
+      logic [      8:0] group_reg;
+      logic [      8:0] lane_reg;
+      logic [     23:0] slots_reg;
+      logic [LANES-1:0] bad;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          granted_reg <= '0;
+        end else begin
+          granted_reg <= {granted_reg[1:0], port_grant[source] && !port_write[source]};
+        end
+        param_reg <= {param_reg[1:0], port_param[source]};
+        group_reg <= {group_reg[5:0], port_group[source*3+:3]};
+        lane_reg  <= {lane_reg[5:0], port_lane[source*3+:3]};
+        slots_reg <= {slots_reg[15:0], port_slots[source*8+:8]};
+      end
+
+      always_comb begin
+        logic [2:0] lane;
+        for (int slot = 0; slot < LANES; slot++) begin
+          lane = lane_reg[8:6] + 3'(slot);
+          if (!slots_reg[16+slot]) begin
+            bad[slot] = 1'b0;
+          end else if (param_reg[2]) begin
+            bad[slot] = (slot == 0) && param_double;
+          end else begin
+            bad[slot] = bank_double[group_reg[8:6]*LANES+lane];
+          end
+        end
+      end
+
+      a_read_error_queued :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          granted_reg[2] && (bad != '0) |->
+          ev_push[source] && (ev_push_mask[source*LANES+:LANES] == bad));
+
+      c_read_errors_queued :
+      cover property (@(posedge clk) disable iff (!rst_n) granted_reg[2] && ($countones(bad) >= 2));
+    end
+  endgenerate
+
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid |->
       (ev_code == `SMN_EV_ECC_DOUBLE && ev_unit != `SMN_UNIT_SCRUBBER) ||
@@ -226,6 +282,12 @@ bind smn_spad smn_spad_chk #(
     .port_grant      (port_grant),
     .group_grant     (group_grant),
     .port_lanes      (port_lanes),
+    .port_param      (port_param),
+    .port_group      (port_group),
+    .port_lane       (port_lane),
+    .port_slots      (port_slots),
+    .bank_double     (bank_double),
+    .param_double    (param_double),
     .ev_push         (ev_push),
     .ev_push_mask    (ev_push_mask),
     .evq_count       (evq_count),
