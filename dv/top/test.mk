@@ -150,3 +150,13 @@ top_d256_layer_spill_chunk12_MODEL := top_d256
 top_d256_layer_spill_chunk12_ARGS := +case=layer_spill +chunk=12 +max_cycles=12000000
 top_d256_gemm_group_end_MODEL := top_d256
 top_d256_gemm_group_end_ARGS := +case=gemm_group_end
+
+# every scratchpad read with a double-bit error reported, also when the
+# abort meets later requests in the bank pipeline
+top_default_CPP += dv/top/event_cases.cpp
+top_d256_CPP += dv/top/event_cases.cpp
+TESTS += top_event_reads top_d256_event_reads
+top_event_reads_MODEL := top_default
+top_event_reads_ARGS := +case=event_reads $(SRAM_SCOPES)
+top_d256_event_reads_MODEL := top_d256
+top_d256_event_reads_ARGS := +case=event_reads
