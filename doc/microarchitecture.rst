@@ -240,6 +240,27 @@ or held, so every event of the drained attempt is taken and logged before
 the drain ends, as secondary and with the drained attempt's number. Every
 event taken after ``job_restart`` belongs to the new attempt.
 
+A job whose END completes retires without waiting for ``idle``, and no
+event of it can be left in a unit for the next job. Until a fault of class 2
+or higher is taken, the sources present at most one loggable event a cycle
+(the scrubber's), so ``ev_ready`` stays high and every event is taken in
+the cycle in which it is first presented. Each unit presents the events of a
+step before the completion that END waits for:
+
+* the scratchpad holds back a write acknowledgement until every event posted
+  up to the write's check stage has been taken, and a step's reads are
+  checked before its last write is requested;
+* a STORE never issues a beat that came back poisoned;
+* the DMA holds back ``ld_done`` and ``st_done`` while it holds an event, a
+  failed weight block gets no ``wt_block_ok`` and END does not pass after a
+  program fetch error;
+* the accumulator presents a parity fault in the cycle after the read that
+  found it, ahead of the acknowledgement of that row's output write;
+* a decode fault stops the ports before END is decoded.
+
+``RECORD_ERR`` comes with ``retire_done`` and is taken during the
+retirement of its own job.
+
 An engine reset, requested while no job is active or after the job it met
 has retired, waits until the DMA is idle and no source holds an event before
 ``engine_rst_n`` falls, because the units that hold events are in the engine

@@ -22,6 +22,7 @@ module smn_npu_top_chk #(
     input wire [            NUM_EV-1:0] ev_valid,
     input wire [            NUM_EV-1:0] ev_ready,
     input wire [NUM_EV*`SMN_CODE_W-1:0] ev_code,
+    input wire [NUM_EV*`SMN_UNIT_W-1:0] ev_unit,
     input wire                          watchdog_taken,
     input wire [    `SMN_EV_DROP_W-1:0] ev_dropped,
     input wire                          flog_valid,
@@ -31,7 +32,13 @@ module smn_npu_top_chk #(
 
     input wire                    m_axi_awvalid,
     input wire                    m_axi_awready,
-    input wire [`SMN_AXI_IDW-1:0] m_axi_awid
+    input wire [`SMN_AXI_IDW-1:0] m_axi_awid,
+
+    input wire [`SMN_STATUS_W-1:0] retire_status,
+    input wire                     accum_idle,
+    input wire                     dma_event_hold,
+    input wire [             27:0] spad_evq_count,
+    input wire [             13:0] spad_inflight
 );
 
   localparam CODE_W = `SMN_CODE_W;
@@ -56,6 +63,8 @@ module smn_npu_top_chk #(
   wire                  aw_data;
   wire                  record_aw;
   reg     [COUNT_W-1:0] loggable_now;
+  wire    [ NUM_EV-1:0] job_event;
+  wire                  units_quiet;
   integer               i;
 
   // events as the error manager takes them
@@ -67,6 +76,8 @@ module smn_npu_top_chk #(
       assign taken[s] = ev_valid[s] && ev_ready[s];
       assign taken_job_fatal[s] = taken[s] && (event_class >= `SMN_CLASS_JOB);
       assign taken_loggable[s] = taken[s] && (event_class != `SMN_CLASS_CORRECTED);
+      assign job_event[s] = ev_valid[s] &&
+          (ev_unit[s*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER);
 
       held_until_taken :
       assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
@@ -192,6 +203,18 @@ module smn_npu_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       erw_req_valid |-> erw_req_addr[2:0] == 3'd0 && erw_req_addr < PARAM_END);
 
+  // A job that retires OK on END must leave no event in any unit, because
+  // the event would be taken during the next job. The scrubber's events
+  // belong to no job.
+  assign units_quiet = (job_event == {NUM_EV{1'b0}}) && accum_idle && !dma_event_hold &&
+      (spad_evq_count == 28'd0) && (spad_inflight == 14'd0);
+
+  end_leaves_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
+      units_quiet
+  ));
+
   // coverage
   fault_in_attempt :
   cover property (@(posedge clk) disable iff (!rst_n) fault_taken && attempt_live);
@@ -220,6 +243,7 @@ bind smn_npu_top smn_npu_top_chk #(
     .ev_valid          (ev_valid),
     .ev_ready          (ev_ready),
     .ev_code           (ev_code),
+    .ev_unit           (ev_unit),
     .watchdog_taken    (u_errmgr.in_valid[NUM_EV]),
     .ev_dropped        (ev_dropped),
     .flog_valid        (flog_valid),
@@ -228,5 +252,11 @@ bind smn_npu_top smn_npu_top_chk #(
     .erw_req_addr      (erw_req_addr),
     .m_axi_awvalid     (m_axi_awvalid),
     .m_axi_awready     (m_axi_awready),
-    .m_axi_awid        (m_axi_awid)
+    .m_axi_awid        (m_axi_awid),
+    .retire_status     (retire_status),
+    .accum_idle        (accum_idle),
+    .dma_event_hold    (u_dma.event_hold),
+    // the read ports' queues and pipelines, without the scrubber's queue
+    .spad_evq_count    (u_spad.evq_count[27:0]),
+    .spad_inflight     (u_spad.port_inflight[13:0])
 );

@@ -180,11 +180,6 @@ not yet built.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
-- An event of one job that its unit still holds when the job retires is
-  taken during the next job and charged to it. The write acknowledgements
-  keep every event of a step ahead of the step's completion, so no case that
-  does it is known. The retirement of every accepted job is checked at each
-  retirement, not at the end of a simulation.
 - Synthesis of the full default build with the softmax and layer-norm units
   placed has not been run. The last full run, before the units were placed,
   gave +96 ps by the layout estimate and -230 ps with ideal unbuffered nets,
