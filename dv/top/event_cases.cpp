@@ -55,9 +55,9 @@ bool loaded(Env& env, const Instr& load) {
 
 // Pattern 0 fills the last request of one row and the first of the next,
 // or the first request of two rows that are read one after the other.
-// Pattern 1 puts one word into each request of a row, or into six rows, so
-// that the requests behind the first bad one are in the bank pipeline when
-// the abort comes.
+// Pattern 1 puts one word into each request of two rows, or into six rows,
+// so that the requests behind the first bad one are in the bank pipeline
+// when the abort comes.
 std::vector<uint32_t> plant_words(Env& env, uint32_t base, unsigned pitch, unsigned row_bytes, unsigned request_bytes,
                                   unsigned row, unsigned pattern, bool by_row) {
   std::vector<uint32_t> words;
@@ -80,10 +80,10 @@ std::vector<uint32_t> plant_words(Env& env, uint32_t base, unsigned pitch, unsig
     for (unsigned word = 0; word < 4; ++word) words.push_back(start + pitch + 8 * word);
     return words;
   }
-  for (unsigned offset = 0; offset < row_bytes && words.size() < 6; offset += request_bytes) {
-    words.push_back(start + offset + 8 * env.random().below(request_bytes / 8));
+  for (unsigned offset = 0; offset < 2 * row_bytes && words.size() < 8; offset += request_bytes) {
+    uint32_t request = start + offset / row_bytes * pitch + offset % row_bytes;
+    words.push_back(request + 8 * env.random().below(request_bytes / 8));
   }
-  for (unsigned word = 0; words.size() < 8 && word < 2; ++word) words.push_back(start + pitch + 8 * word);
   return words;
 }
 
@@ -276,9 +276,10 @@ void test_event_reads(Env& env) {
   uint32_t tag = 0x3a000;
   unsigned round = 0;
   for (Reader reader : {kReadSoftmax, kReadLayernorm, kReadActivation, kReadResidual}) {
-    for (unsigned pattern = 0; pattern < 2 && env.running(); ++pattern) {
+    // the abort meets a different point of the reader's bursts in each row
+    for (unsigned pass = 0; pass < 4 && env.running(); ++pass) {
       uint32_t base = kSpadActBase + 0x20000 * (round % 6);
-      run_reader(env, layout, rams, reader, pattern, tag++, base, exp_mem, norm_mem);
+      run_reader(env, layout, rams, reader, pass == 0 ? 0 : 1, tag++, base, exp_mem, norm_mem);
       ++round;
     }
   }
