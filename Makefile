@@ -128,6 +128,9 @@ KNOWN_FAILURES := dv/known_failures.txt
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
+# formal proofs
+include $(wildcard dv/formal/*.mk)
+
 TEST_DIR := $(BUILD)/$(SIM)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
@@ -235,10 +238,6 @@ layer-max: $(TEST_DIR)/model/top_default/stamp
 
 mutants:
 	@dv/mutants/run --enabled
-
-# formal proofs
-
-include $(wildcard dv/formal/*.mk)
 
 clean:
 	rm -rf $(BUILD)

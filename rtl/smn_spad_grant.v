@@ -10,6 +10,7 @@ module smn_spad_grant #(
     input  wire [       NUM_PORTS-1:0] port_valid,
     input  wire [       NUM_PORTS-1:0] port_room,
     input  wire [       NUM_PORTS-1:0] port_param,
+    input  wire [       NUM_PORTS-1:0] port_carry,
     input  wire [     NUM_PORTS*3-1:0] port_group,
     input  wire [     NUM_PORTS*3-1:0] port_start,
     input  wire [ NUM_PORTS*LANES-1:0] port_lanes,
@@ -30,6 +31,8 @@ module smn_spad_grant #(
   reg  [       NUM_PORTS-1:0] resv_param_reg;
   reg  [     NUM_PORTS*3-1:0] resv_group_reg;
   reg  [ NUM_PORTS*LANES-1:0] resv_lanes_reg;
+  reg  [       NUM_PORTS-1:0] resv_carry_reg;
+  reg  [     NUM_PORTS*3-1:0] resv_start_reg;
   reg  [     NUM_PORTS*3-1:0] last_start_reg;
   reg  [     NUM_PORTS*3-1:0] last_group_reg;
   reg  [       NUM_PORTS-1:0] last_param_reg;
@@ -43,6 +46,18 @@ module smn_spad_grant #(
   wire [       NUM_PORTS-1:0] follow_param;
   wire [    GROUPS*LANES-1:0] merge_next;
   wire [    GROUPS*LANES-1:0] busy_next;
+  wire [ NUM_PORTS*LANES-1:0] carry_lanes;
+  wire [NUM_PORTS*GROUPS-1:0] home_grant;
+  wire [NUM_PORTS*GROUPS-1:0] next_grant;
+  wire [       NUM_PORTS-1:0] exact_all;
+  wire [       NUM_PORTS-1:0] carry_clear;
+  wire [    GROUPS*LANES-1:0] carry_hold;
+  wire [    GROUPS*LANES-1:0] merge_busy;
+  wire [NUM_PORTS*GROUPS-1:0] head;
+  reg  [       NUM_PORTS-1:0] head_any;
+  reg  [       NUM_PORTS-1:0] carry_first_reg;
+  reg  [     NUM_PORTS*3-1:0] carry_group_reg;
+  reg  [ NUM_PORTS*LANES-1:0] carry_lanes_reg;
   wire                        param_merge_next;
   wire                        param_next;
   wire [NUM_PORTS*GROUPS-1:0] exact_win;
@@ -56,22 +71,34 @@ module smn_spad_grant #(
   // ready needs only the lane decode of the request and a compare
   genvar port;
   genvar group;
+  genvar other;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
       wire [LANES-1:0] lanes;
       wire             fit;
 
       assign lanes = port_lanes[port*LANES+:LANES];
+      assign carry_lanes[port*LANES+:LANES] = port_carry[port] ?
+          lanes & ~({LANES{1'b1}} << port_start[port*3+:3]) : {LANES{1'b0}};
+
+      // a carried request fits only a reservation made for it, which
+      // split its lanes between the two groups at the same start lane
       assign fit = resv_valid_reg[port] && (port_param[port] ? resv_param_reg[port] :
           (!resv_param_reg[port] && (port_group[port*3+:3] == resv_group_reg[port*3+:3]) &&
+          (port_carry[port] == resv_carry_reg[port]) &&
+          (!port_carry[port] || (port_start[port*3+:3] == resv_start_reg[port*3+:3])) &&
           ((lanes & ~resv_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}})));
 
       assign port_grant[port] = port_valid[port] && open_now && fit;
       assign param_grant[port] = port_grant[port] && port_param[port];
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        assign group_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
+        assign home_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
             (port_group[port*3+:3] == group);
+        assign next_grant[port*GROUPS+group] = port_grant[port] && port_carry[port] &&
+            (port_group[port*3+:3] + 3'd1 == group);
+        assign group_grant[port*GROUPS+group] = home_grant[port*GROUPS+group] ||
+            next_grant[port*GROUPS+group];
       end
     end
   endgenerate
@@ -91,9 +118,13 @@ module smn_spad_grant #(
     param_merge_sum = scrub_grant && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
       for (bank = 0; bank < GROUPS; bank = bank + 1) begin
-        if (group_grant[source*GROUPS+bank]) begin
+        if (home_grant[source*GROUPS+bank]) begin
           merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
-              port_merge[source*LANES+:LANES];
+              (port_merge[source*LANES+:LANES] & ~carry_lanes[source*LANES+:LANES]);
+        end
+        if (next_grant[source*GROUPS+bank]) begin
+          merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
+              (port_merge[source*LANES+:LANES] & carry_lanes[source*LANES+:LANES]);
         end
       end
       if (param_grant[source] && port_merge[source*LANES]) begin
@@ -104,7 +135,8 @@ module smn_spad_grant #(
 
   assign merge_next = merge_sum;
   assign param_merge_next = param_merge_sum;
-  assign busy_next = bank_busy_next | merge_next;
+  assign merge_busy = bank_busy_next | merge_next;
+  assign busy_next = merge_busy | carry_hold;
   assign param_next = param_busy_next || param_merge_next;
 
   always @(posedge clk) begin
@@ -121,7 +153,9 @@ module smn_spad_grant #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
       wire             alternate;
-      wire [      2:0] shift;
+      wire [      2:0] start;
+      wire [      2:0] reference;
+      wire [LANES-1:0] turned;
       wire [LANES-1:0] lanes;
 
       // a port that went to another group or store than its last request
@@ -130,10 +164,14 @@ module smn_spad_grant #(
       // last one moved by that stride
       assign alternate = (port_param[port] != last_param_reg[port]) ||
           (!port_param[port] && (port_group[port*3+:3] != last_group_reg[port*3+:3]));
-      assign shift = port_start[port*3+:3] -
-          (alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3]);
+      // the lanes are turned left by the start lane and back by the reference
+      // lane, which avoids a subtract between the address and the rotation
+      assign start = port_start[port*3+:3];
+      assign reference = alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3];
       assign lanes = alternate ? last_lanes_reg[port*LANES+:LANES] : port_lanes[port*LANES+:LANES];
-      assign follow_lanes[port*LANES+:LANES] = (lanes << shift) | (lanes >> (4'd8 - {1'b0, shift}));
+      assign turned = (lanes << start) | (lanes >> (4'd8 - {1'b0, start}));
+      assign follow_lanes[port*LANES+:LANES] = (turned >> reference) |
+          (turned << (4'd8 - {1'b0, reference}));
       assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : port_group[port*3+:3];
       assign follow_param[port] = alternate ? last_param_reg[port] : port_param[port];
     end
@@ -144,13 +182,62 @@ module smn_spad_grant #(
   assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
   assign param_held = held & port_param;
 
+  // A carried request arbitrates in its own group only. Once it has been
+  // first there for a cycle, its lanes of the next group are kept from
+  // every other reservation, and its own reservation stands when no merge
+  // still holds those lanes. The pointer of its arbiter stays on it until
+  // then, so the requests of both groups wait a few cycles at most.
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_carry_hold
+      reg [LANES-1:0] hold;
+
+      integer holder;
+      always @(*) begin
+        hold = {LANES{1'b0}};
+        for (holder = 0; holder < NUM_PORTS; holder = holder + 1) begin
+          if (carry_first_reg[holder] && (carry_group_reg[holder*3+:3] + 3'd1 == group)) begin
+            hold = hold | carry_lanes_reg[holder*LANES+:LANES];
+          end
+        end
+      end
+
+      assign carry_hold[group*LANES+:LANES] = hold;
+    end
+
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_carry_clear
+      wire [      2:0] next_group;
+      wire [LANES-1:0] next_busy;
+      wire [LANES-1:0] lanes;
+
+      assign next_group = port_group[port*3+:3] + 3'd1;
+      assign next_busy = merge_busy[next_group*LANES+:LANES];
+      assign lanes = carry_lanes[port*LANES+:LANES];
+      assign carry_clear[port] = !port_carry[port] || (carry_first_reg[port] &&
+          (carry_group_reg[port*3+:3] == port_group[port*3+:3]) &&
+          ((lanes & ~carry_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}}) &&
+          ((lanes & next_busy) == {LANES{1'b0}}));
+      assign exact_all[port] = (|exact_win[port*GROUPS+:GROUPS]) && carry_clear[port];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carry_first_reg <= {NUM_PORTS{1'b0}};
+    end else begin
+      carry_first_reg <= held & port_carry & head_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    carry_group_reg <= port_group;
+    carry_lanes_reg <= carry_lanes;
+  end
+
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
-      wire [      NUM_PORTS-1:0] held_here;
-      wire [      NUM_PORTS-1:0] follow_here;
-      wire [      NUM_PORTS-1:0] exact_grant;
-      reg  [          LANES-1:0] held_lanes;
-      reg  [NUM_PORTS*LANES-1:0] ahead_lanes;
+      wire [NUM_PORTS-1:0] held_here;
+      wire [NUM_PORTS-1:0] follow_here;
+      wire [NUM_PORTS-1:0] exact_grant;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
         assign held_here[port] = held[port] && !port_param[port] &&
@@ -170,32 +257,47 @@ module smn_spad_grant #(
           .req      (held_here),
           .req_lanes(port_lanes),
           .busy     (busy_next[group*LANES+:LANES]),
-          .grant    (exact_grant)
+          .confirm  (carry_clear),
+          .grant    (exact_grant),
+          .head     (head[group*NUM_PORTS+:NUM_PORTS])
       );
 
-      // then follow-on requests, on lanes no waiting request wants
-      integer other;
-      always @(*) begin
-        held_lanes = {LANES{1'b0}};
-        for (other = 0; other < NUM_PORTS; other = other + 1) begin
-          if (held_here[other]) begin
-            held_lanes = held_lanes | port_lanes[other*LANES+:LANES];
+      // then follow-on requests, on lanes that stay free next cycle and that
+      // no waiting request and no follow-on request of a lower port wants,
+      // each clash tested on its own so that the grants of this cycle enter
+      // only the last gates
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
+        wire [    LANES-1:0] wanted;
+        wire [NUM_PORTS-1:0] merge_clash;
+        wire [NUM_PORTS-1:0] held_clash;
+        wire [NUM_PORTS-1:0] ahead_clash;
+
+        assign wanted = follow_lanes[port*LANES+:LANES];
+
+        for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
+          assign merge_clash[other] = group_grant[other*GROUPS+group] &&
+              (|(wanted & port_merge[other*LANES+:LANES]));
+          assign held_clash[other] = held_here[other] && (|(wanted & port_lanes[other*LANES+:LANES]));
+          if (other < port) begin : g_ahead
+            assign ahead_clash[other] = follow_here[other] &&
+                (|(wanted & follow_lanes[other*LANES+:LANES]));
+          end else begin : g_behind
+            assign ahead_clash[other] = 1'b0;
           end
         end
-        ahead_lanes[0+:LANES] = {LANES{1'b0}};
-        for (other = 1; other < NUM_PORTS; other = other + 1) begin
-          ahead_lanes[other*LANES+:LANES] = ahead_lanes[(other-1)*LANES+:LANES] |
-              (follow_here[other-1] ? follow_lanes[(other-1)*LANES+:LANES] : {LANES{1'b0}});
-        end
-      end
 
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
         assign follow_win[port*GROUPS+group] = follow_here[port] &&
-            ((follow_lanes[port*LANES+:LANES] & (busy_next[group*LANES+:LANES] | held_lanes |
-            ahead_lanes[port*LANES+:LANES])) == {LANES{1'b0}});
+            ((wanted & bank_busy_next[group*LANES+:LANES]) == {LANES{1'b0}}) &&
+            (merge_clash == {NUM_PORTS{1'b0}}) && (held_clash == {NUM_PORTS{1'b0}}) &&
+            (ahead_clash == {NUM_PORTS{1'b0}});
       end
     end
   endgenerate
+
+  // the parameter store has no next group to hold
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0] param_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   smn_spad_arb #(
       .NUM_REQ(NUM_PORTS),
@@ -206,7 +308,9 @@ module smn_spad_grant #(
       .req      (param_held),
       .req_lanes({NUM_PORTS{1'b1}}),
       .busy     (param_next),
-      .grant    (param_exact_win)
+      .confirm  ({NUM_PORTS{1'b1}}),
+      .grant    (param_exact_win),
+      .head     (param_head)
   );
 
   generate
@@ -219,6 +323,14 @@ module smn_spad_grant #(
     end
   endgenerate
 
+  integer head_group;
+  always @(*) begin
+    head_any = {NUM_PORTS{1'b0}};
+    for (head_group = 0; head_group < GROUPS; head_group = head_group + 1) begin
+      head_any = head_any | head[head_group*NUM_PORTS+:NUM_PORTS];
+    end
+  end
+
   // reservation registers
   integer slot;
   always @(posedge clk) begin
@@ -226,7 +338,7 @@ module smn_spad_grant #(
       resv_valid_reg <= {NUM_PORTS{1'b0}};
     end else begin
       for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
-        resv_valid_reg[slot] <= (|exact_win[slot*GROUPS+:GROUPS]) ||
+        resv_valid_reg[slot] <= exact_all[slot] ||
             (|follow_win[slot*GROUPS+:GROUPS]) || param_exact_win[slot] || param_follow_win[slot];
       end
     end
@@ -238,6 +350,8 @@ module smn_spad_grant #(
       resv_group_reg[slot*3+:3] <= held[slot] ? port_group[slot*3+:3] : follow_group[slot*3+:3];
       resv_lanes_reg[slot*LANES+:LANES] <= held[slot] ? port_lanes[slot*LANES+:LANES] :
           follow_lanes[slot*LANES+:LANES];
+      resv_carry_reg[slot] <= held[slot] && port_carry[slot];
+      resv_start_reg[slot*3+:3] <= port_start[slot*3+:3];
     end
   end
 

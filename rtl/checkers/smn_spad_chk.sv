@@ -19,12 +19,12 @@ module smn_spad_chk #(
     input logic [                 NUM_PORTS-1:0] port_grant,
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
+    input logic [                 NUM_PORTS-1:0] port_carry,
+    input logic [           NUM_PORTS*BANKS-1:0] port_banks,
     // the write-only ports raise no events
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [                 NUM_PORTS-1:0] port_param,
-    input logic [               NUM_PORTS*3-1:0] port_group,
     input logic [               NUM_PORTS*3-1:0] port_lane,
-    input logic [               NUM_PORTS*8-1:0] port_slots,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [                     BANKS-1:0] bank_double,
     input logic                                  param_double,
@@ -57,7 +57,9 @@ module smn_spad_chk #(
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       logic [SAW-1:0] addr;
       logic [10:0] row;
+      logic [2:0] group;
       logic wraps_used;
+      logic [GROUPS-1:0] groups_used;
       logic [5:0] wait_count;
       logic held_reg;
       logic [SAW-1:0] held_addr_reg;
@@ -65,6 +67,7 @@ module smn_spad_chk #(
 
       assign addr = port_addr[port*SAW+:SAW];
       assign row = addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB];
+      assign group = addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB];
       assign wraps_used = |(port_lanes[port*LANES+:LANES] &
                             ~(8'hff << addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]));
 
@@ -78,10 +81,20 @@ module smn_spad_chk #(
       a_word_aligned :
       assert property (@(posedge clk) disable iff (!rst_n) port_valid[port] |-> addr[2:0] == 3'd0);
 
+      // only the lanes of the request count, and a window may wrap from the
+      // last row of a group into row 0 of the next, but not past group 7
       a_row_exists :
       assert property (@(posedge clk) disable iff (!rst_n)
           port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
-          (int'(row) < SPAD_DEPTH) && (!wraps_used || (int'(row) + 1 < SPAD_DEPTH)));
+          (int'(row) < SPAD_DEPTH) && (!wraps_used || (int'(row) + 1 < SPAD_DEPTH) || (group != 3'd7)));
+
+      a_carry_decode :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_valid[port] && !addr[`SMN_SPAD_PARAM_BIT] |->
+          port_carry[port] == (wraps_used && (int'(row) + 1 == SPAD_DEPTH)));
+
+      c_carry :
+      cover property (@(posedge clk) disable iff (!rst_n) port_grant[port] && port_carry[port]);
 
       a_param_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,10 +130,20 @@ module smn_spad_chk #(
       a_starvation :
       assert property (@(posedge clk) disable iff (!rst_n) wait_count < ARB_BOUND);
 
+      for (genvar target = 0; target < GROUPS; target++) begin : g_target
+        assign groups_used[target] = |port_banks[(port*GROUPS+target)*LANES+:LANES];
+      end
+
       a_one_target :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n) port_carry[port] ? $countones(
+          group_grant[port*GROUPS+:GROUPS]
+      ) <= 2 && !param_grant[port] : $onehot0(
           {group_grant[port*GROUPS+:GROUPS], param_grant[port]}
       ));
+
+      a_grant_groups :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_grant[port] && !param_grant[port] |-> (groups_used & ~group_grant[port*GROUPS+:GROUPS]) == '0);
 
       c_waited_long :
       cover property (@(posedge clk) disable iff (!rst_n) wait_count == 6'd8);
@@ -140,7 +163,7 @@ module smn_spad_chk #(
         seen = '0;
         overlap = '0;
         for (int index = 0; index < NUM_PORTS; index++) begin
-          owners[index] = group_grant[index*GROUPS+group] ? port_lanes[index*LANES+:LANES] : '0;
+          owners[index] = port_grant[index] ? port_banks[(index*GROUPS+group)*LANES+:LANES] : '0;
           owners_any[index] = group_grant[index*GROUPS+group];
           overlap |= seen & owners[index];
           seen |= owners[index];
@@ -185,9 +208,8 @@ module smn_spad_chk #(
     for (source = 0; source < NUM_SRC - 1; source = source + 1) begin : g_read_event
       logic [      2:0] granted_reg;
       logic [      2:0] param_reg;
-      logic [      8:0] group_reg;
       logic [      8:0] lane_reg;
-      logic [     23:0] slots_reg;
+      logic [BANKS-1:0] banks_reg   [3];
       logic [LANES-1:0] bad;
 
       always_ff @(posedge clk) begin
@@ -197,21 +219,21 @@ module smn_spad_chk #(
           granted_reg <= {granted_reg[1:0], port_grant[source] && !port_write[source]};
         end
         param_reg <= {param_reg[1:0], port_param[source]};
-        group_reg <= {group_reg[5:0], port_group[source*3+:3]};
-        lane_reg  <= {lane_reg[5:0], port_lane[source*3+:3]};
-        slots_reg <= {slots_reg[15:0], port_slots[source*8+:8]};
+        lane_reg <= {lane_reg[5:0], port_lane[source*3+:3]};
+        banks_reg[0] <= port_banks[source*BANKS+:BANKS];
+        banks_reg[1] <= banks_reg[0];
+        banks_reg[2] <= banks_reg[1];
       end
 
+      // a lane of a carried window reads its bank in the next group
       always_comb begin
         logic [2:0] lane;
         for (int slot = 0; slot < LANES; slot++) begin
           lane = lane_reg[8:6] + 3'(slot);
-          if (!slots_reg[16+slot]) begin
-            bad[slot] = 1'b0;
-          end else if (param_reg[2]) begin
-            bad[slot] = (slot == 0) && param_double;
-          end else begin
-            bad[slot] = bank_double[group_reg[8:6]*LANES+lane];
+          bad[slot] = param_reg[2] && (slot == 0) && param_double;
+          for (int target = 0; target < GROUPS; target++) begin
+            bad[slot] |= banks_reg[2][target*LANES+int'(lane)] &&
+                bank_double[target*LANES+int'(lane)];
           end
         end
       end
@@ -282,10 +304,10 @@ bind smn_spad smn_spad_chk #(
     .port_grant      (port_grant),
     .group_grant     (group_grant),
     .port_lanes      (port_lanes),
+    .port_carry      (port_carry),
+    .port_banks      (port_banks),
     .port_param      (port_param),
-    .port_group      (port_group),
     .port_lane       (port_lane),
-    .port_slots      (port_slots),
     .bank_double     (bank_double),
     .param_double    (param_double),
     .ev_push         (ev_push),

@@ -82,6 +82,8 @@ make lint test elab && make mutants
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
+| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the microarchitecture manual under Formal properties; a proof that fails, errors or runs out of time fails the target |
+| `make formal-sim` | the same properties as concurrent assertions in the project's simulator, on a random testbench of each formal harness |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
 
@@ -95,6 +97,11 @@ and 57 CPU minutes, so two cores need at least about half an hour for the
 same targets. The mutants were not timed, and no run limited to two cores
 was completed.
 
+`make -j2 formal` took 2 minutes 30 seconds on the shared machine, with
+seven proofs passing and the known failures `formal_spad_grant_room` and
+`formal_errmgr_watchdog`, and
+`make formal-sim` takes about five seconds.
+
 ## Measured results
 
 | figure | result | target | measured by |
@@ -102,8 +109,8 @@ was completed.
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 62,371 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads | 7,005 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,975 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
 | array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
@@ -112,89 +119,102 @@ was completed.
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 133, 11, 6 and 4 cycles to the log entry, port quiet 14, 85, 130 and 47 cycles after it; 64 more double-bit errors logged within 368 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,239,606 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 695 s of simulation on the shared machine | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
-| layer-norm unit alone at the slow corner, 2.5 ns | +26 ps by the layout estimate, -113 ps with ideal unbuffered nets, 129,016 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns, before softmax and layer norm were placed and before the DMA and scratchpad changes of their landing | +96 ps by the layout estimate, -230 ps with ideal unbuffered nets | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 557,732 cells, 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth` |
+| layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
+| default build at the slow corner, 2.5 ns | +80 ps by the layout estimate, -208 ps with ideal unbuffered nets (layer-norm square root), 913 endpoints below zero | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 827,296 cells, 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
-Layout (`make pnr`), equivalence checking, coverage and formal proofs, other
-than the one for mutant m26, have not been run yet.
+Layout (`make pnr`), equivalence checking and coverage have not been run
+yet.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- `top_attn_group_cross`, `top_attn_nofit` and `top_attn_random_seed4`
-  fail. The array reads a head's rows in QK and AV as 32-byte or 64-byte
-  windows from the 8-byte boundary below each row's address, so it reads up
-  to 60 bytes past the head. When a head ends near the end of the last row of a group, the window
-  runs past that row (K from 0x9FF40 with pitch 128, or P from 0x5FF00 with
-  pitch 32), which the scratchpad checker's `a_row_exists` reports, and a
-  double-bit error in the extra bytes raises a fault that the step does not
-  depend on. `top_attn_random_seed4` meets this in an ordinary program: its
-  first job (L 512, hidden 64, one head) keeps its 256 KiB of scores in
-  groups 6 and 7, and the run stops on `a_row_exists` on port 0 during that
-  job. Scores of more than 128 KiB (L of 363 and more) always span two
-  groups.
-- A scratchpad request window that crosses a group boundary takes its
-  wrapped lanes from the next row of the same group, not from row 0 of the
-  next group. A tensor row that straddles a group boundary can meet this in
-  the requantizer's 64-byte writes, the layer-norm unit's 64-byte requests
-  and shifted 32-byte windows. Nothing rejects such a placement.
-  `top_attn_group_cross` with `+step=13` (QK with Q from 0x5FFE0, pitch
-  128, so that Q's first row straddles groups 2 and 3) stops on
-  `a_row_exists` on port 0. A LAYERNORM row (`+step=12`) and an AV output
-  row (`+step=14`) across the boundary match the model.
-- `top_unused_words` and `top_unused_words_mid_group` fail. QK with a head
-  of 36 bytes that starts 4 bytes into a word reads the word just past the
-  head, which holds only the next head's bytes, and logs the double-bit
-  error planted there (K at 0x6d780 with seed 1), so the job is retried
-  although no operand was bad. With the last key's slice ending at the end
-  of group 3, the window also runs past the group's last row, and
-  `top_unused_words` stops on `a_row_exists` on port 1.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes about
-  7,000 cycles against about 4,400 in the plan's budget. The whole layer
-  meets its target. The last bank of each GEMM still drains in about 150
-  cycles instead of the planned 85.
-- `top_d256_layer_spill` and `top_d256_gemm_group_end` fail. In the
-  256-deep build a GEMM whose X ends at the last built row of a group stops
-  on the scratchpad checker's `a_row_exists` on port 0, although X lies
-  within the built rows. `top_d256_gemm_group_end` loads 16 rows of 1,024
-  bytes to 0x60000 (rows 0 to 255 of group 3) and runs one GEMM with K
-  1,024 and N 256 from them. It stops at cycle 5,349, while the same LOAD
-  followed by a STORE (`+copy_only=1`) and the same GEMM from 15 rows
-  (`+rows=15`) match the model. `top_d256_layer_spill` meets it in the
-  down projection of its first feed-forward chunk, whose 16-row hidden
-  tensor fills group 3. With 12-row chunks
-  (`top_d256_layer_spill_chunk12`) the layer matches the model.
-- The largest legal layer (sequence 512, hidden 1,024, 16 heads,
-  feed-forward 4,096) by its chunked program matches NumPy on the model
-  (`model_layer_max`). On the design, `make layer-max` has run only its
-  first 161 instructions (the K and V projections and the first query
-  chunk), which matched the model.
+- `top_fault_accounting_rows` fails. With four double-bit errors planted in
+  one 64-byte block of a score row that SOFTMAX reads (L 128), two faults
+  are logged where the test expects four. Whether the softmax unit's second
+  32-byte request of the block was never issued before the abort, which is
+  allowed, or its words were read and their events lost, which is not, has
+  not been found yet. Every word of a request is now reported
+  (`top_fault_accounting`, `top_ecc_words` and `spad_words` pass).
+- The scratchpad checker's bound of 32 cycles for a grant is derived for
+  requests within one group. A request whose window wraps into the next
+  group waits to be first in its own group and then keeps the lanes it needs
+  in the next group from the other ports, so requests of that group wait for
+  it too. No bound has been derived that counts such requests. The bound
+  held in every scratchpad test, `spad_carry` included, and in the
+  attention, softmax, GEMM, layer and `top_d256` tests.
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,609
+  cycles against about 4,400 in the plan's budget, of which the array streams
+  4,096. AV of the last head waits about 190 cycles for the last write of the
+  AV before it, since both write columns of the same O rows and the step
+  window holds back a write after write between two array steps as well.
+- The last bank of each GEMM, QK or AV drains in 155 cycles from its last
+  row to the pass completion, against about 135 in the plan. The bank is
+  released 135 cycles after its last row, and the last row then takes 20
+  more through the requantizer's lanes, its write and the scratchpad's
+  acknowledgement.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
-- Synthesis of the full default build with the softmax and layer-norm units
-  placed has not been run. The last full run, before the units were placed,
-  gave +96 ps by the layout estimate and -230 ps with ideal unbuffered nets,
-  all in the DMA's time-out trackers and write buffers, which have changed
-  since. The layer-norm unit alone misses by 113 ps with ideal unbuffered
-  nets, in its lane products. Hold is not timed before layout.
-- With ideal unbuffered nets, synthesis of the scratchpad alone shows the
-  path from a request address through the reservation of the next cycle's
-  banks (`u_grant.resv_valid_reg`) missing by up to 508 ps under the 750 ps
-  input budget. The ready outputs themselves miss by up to 132 ps there, and
-  the event queues' entry numbers, from the banks' check bits, by 70 ps. The
-  layout estimate meets with 10 ps to spare.
-- Since passes wait for their write acknowledgements and the scratchpad
-  decides its grants a cycle ahead, the layer GEMMs lost about 1,600 cycles
-  of array time before the step window was merged. How much each change
-  costs, and where the cycles go, has not been measured.
-- Coverage, formal proofs, layout, equivalence checking and the gate-level
-  test are not in place yet, so a release is not possible.
+- Synthesis of the default build meets the clock by the layout estimate
+  (+80 ps) but misses by up to 208 ps with ideal unbuffered nets, at 913
+  endpoints, 886 of them in the layer-norm square root, whose stages each
+  hold a 63-bit subtract and a select of about 110 loads. A carry-select
+  split and a deferred update of r*V did not help, since synthesis merged
+  the parts back into one adder. The others are the scratchpad's
+  reservation registers (-77 ps from the error manager, -133 ps from the
+  array tile loader in an earlier run), the DMA's time-out ages (-52 ps),
+  the command processor's range check (-37 ps), the requantizer's middle
+  sum (-24 ps), the accumulator's add stage, the softmax product and the
+  layer-norm gamma read (-8 ps or less). These figures move by up to about
+  150 ps between runs on unchanged RTL. Hold is not timed before layout.
+- With ideal unbuffered nets, synthesis of the scratchpad alone misses by
+  up to 394 ps under the 750 ps input budget, from a request address
+  through the grant to a bank arbiter's pointer, and by 340 ps into the
+  reservation of the next cycle's banks (`u_grant.resv_valid_reg`, 591 ps
+  before). About 950 ps of it pass before the grant, in the lane decode and
+  the fit test. The ready outputs miss by at most 87 ps there. The layout
+  estimate meets with 16 ps to spare. These unit figures were taken before
+  the wrap of windows into the next group was added to the grant.
+- The layer-norm tests do not reach a tie of a negative product (a value
+  exactly half way after the shift). A lane that rounds such a tie up
+  instead of away from zero passes `ln_random` and `ln_extremes`. The
+  rounding of the lanes was compared with the previous lanes outside the
+  suite.
+- The scratchpad's grant bound of 32 cycles is proved only while every port
+  has room. The formal job `spad_grant_room`, which lets each port's room
+  change in any cycle, fails: a port that is first in round-robin order and
+  loses its room in some cycles lets a second port keep its banks busy
+  with read-modify-writes, the arbiter's pointer does not move while the
+  first port's banks are held, and a third port with overlapping lanes
+  waits 32 cycles or more. Whether the ports' room can change that way in
+  the whole block has not been checked.
+- When the watchdog fires while the fault-log queue is full, the error
+  manager holds the watchdog's event until the queue has room and starts the
+  drain only then, so the write gate closes a cycle or more after the
+  watchdog, not in the next cycle as the microarchitecture manual says. The
+  formal job `errmgr_watchdog`, a known failure, finds this 12 cycles after
+  reset. The error manager checker's
+  `gate_closes` assertion expects the next cycle and would fail in such a
+  run, while the formal property closes the gate from the cycle after the
+  watchdog's event is taken. No test that has run fails on it.
+- The error manager's log proof is bounded at 24 cycles, and the step
+  window proof takes the presence of each entry from the design's own
+  state, as the Formal properties section of the microarchitecture manual
+  explains.
+- The array idles for two cycles at the start of every 64-row tile command,
+  because the scratchpad refuses the stream's first two requests of the
+  command, whose lane stride differs from that of the request before. In a
+  trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
+  between the first and the last of its 768 commands, and it costs about 125
+  cycles in the attention of the target layer.
+- Coverage, layout, equivalence checking and the gate-level test are not in
+  place yet, so a release is not possible.
