@@ -250,16 +250,17 @@ or higher is taken, the sources present at most one loggable event a cycle
 the cycle in which it is first presented. Each unit presents the events of a
 step before the completion that END waits for:
 
-* the scratchpad holds back a write acknowledgement until every event posted
-  up to the write's check stage has been taken, and a step's reads are
-  checked before its last write is requested;
-* a STORE never issues a beat that came back poisoned;
-* the DMA holds back ``ld_done`` and ``st_done`` while it holds an event, a
-  failed weight block gets no ``wt_block_ok`` and END does not pass after a
-  program fetch error;
-* the accumulator presents a parity fault in the cycle after the read that
-  found it, ahead of the acknowledgement of that row's output write;
-* a decode fault stops the ports before END is decoded.
+* The scratchpad holds back a write acknowledgement until every event
+  posted up to the write's check stage has been taken, and a step's reads
+  are checked before its last write is requested.
+* A STORE never issues a beat that came back poisoned.
+* The DMA holds back ``ld_done`` and ``st_done`` while it holds an event. A
+  failed weight block gets no ``wt_block_ok``, and END does not pass after
+  a program fetch error.
+* The accumulator presents a parity fault within two cycles of the read
+  that found it, well ahead of the acknowledgement of that row's output
+  write.
+* A decode fault stops the ports before END is decoded.
 
 ``RECORD_ERR`` comes with ``retire_done`` and is taken during the
 retirement of its own job.

@@ -159,4 +159,4 @@ TESTS += top_event_reads top_d256_event_reads
 top_event_reads_MODEL := top_default
 top_event_reads_ARGS := +case=event_reads $(SRAM_SCOPES)
 top_d256_event_reads_MODEL := top_d256
-top_d256_event_reads_ARGS := +case=event_reads
+top_d256_event_reads_ARGS := +case=event_reads +sram_scopes=$(CURDIR)/dv/top/sram_scopes_d256.txt
