@@ -207,9 +207,11 @@ void run_reader(Env& env, Layout& layout, SpadRams& rams, Reader reader, unsigne
       row_bytes = c.n;
       request_bytes = 0;
     } else {
+      // with its lane enables the array reads a row's words of one K chunk at a time
       plant_base = placed.fields.x_addr;
       pitch = placed.fields.x_pitch;
       row_bytes = 32;
+      request_bytes = std::min(32u, env.build.pe_mults);
     }
     by_row = true;
   }
