@@ -136,13 +136,14 @@ yet.
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- `top_fault_accounting_rows` fails. With four double-bit errors planted in
-  one 64-byte block of a score row that SOFTMAX reads (L 128), two faults
-  are logged where the test expects four. Whether the softmax unit's second
-  32-byte request of the block was never issued before the abort, which is
-  allowed, or its words were read and their events lost, which is not, has
-  not been found yet. Every word of a request is now reported
-  (`top_fault_accounting`, `top_ecc_words` and `spad_words` pass).
+- `top_fault_accounting_rows` expects every planted word of a 64-byte block
+  of a SOFTMAX row to be logged, while the event rules only require the
+  words of requests granted before the abort. It passes because the softmax
+  unit now issues the two 32-byte reads of a block in consecutive cycles.
+  When the unit issued one read every six cycles, the abort raised by a
+  fault in the first read withdrew the second ungranted, so two of four
+  words were logged. A trace of every scratchpad read of that run showed no
+  event lost.
 - The scratchpad checker's bound of 32 cycles for a grant is derived for
   requests within one group. A request whose window wraps into the next
   group waits to be first in its own group and then keeps the lanes it needs
