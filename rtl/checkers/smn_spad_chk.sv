@@ -21,6 +21,13 @@ module smn_spad_chk #(
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
     input logic [                 NUM_PORTS-1:0] port_carry,
     input logic [           NUM_PORTS*BANKS-1:0] port_banks,
+    // the write-only ports raise no events
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                 NUM_PORTS-1:0] port_param,
+    input logic [               NUM_PORTS*3-1:0] port_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [                     BANKS-1:0] bank_double,
+    input logic                                  param_double,
     input logic [                   NUM_SRC-1:0] ev_push,
     input logic [   NUM_SRC*`SMN_SPAD_LANES-1:0] ev_push_mask,
     input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
@@ -196,6 +203,51 @@ module smn_spad_chk #(
     end
   endgenerate
 
+  // every read that met a double-bit error is queued with exactly its bad words
+  generate
+    for (source = 0; source < NUM_SRC - 1; source = source + 1) begin : g_read_event
+      logic [      2:0] granted_reg;
+      logic [      2:0] param_reg;
+      logic [      8:0] lane_reg;
+      logic [BANKS-1:0] banks_reg   [3];
+      logic [LANES-1:0] bad;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          granted_reg <= '0;
+        end else begin
+          granted_reg <= {granted_reg[1:0], port_grant[source] && !port_write[source]};
+        end
+        param_reg <= {param_reg[1:0], port_param[source]};
+        lane_reg <= {lane_reg[5:0], port_lane[source*3+:3]};
+        banks_reg[0] <= port_banks[source*BANKS+:BANKS];
+        banks_reg[1] <= banks_reg[0];
+        banks_reg[2] <= banks_reg[1];
+      end
+
+      // a lane of a carried window reads its bank in the next group
+      always_comb begin
+        logic [2:0] lane;
+        for (int slot = 0; slot < LANES; slot++) begin
+          lane = lane_reg[8:6] + 3'(slot);
+          bad[slot] = param_reg[2] && (slot == 0) && param_double;
+          for (int target = 0; target < GROUPS; target++) begin
+            bad[slot] |= banks_reg[2][target*LANES+int'(lane)] &&
+                bank_double[target*LANES+int'(lane)];
+          end
+        end
+      end
+
+      a_read_error_queued :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          granted_reg[2] && (bad != '0) |->
+          ev_push[source] && (ev_push_mask[source*LANES+:LANES] == bad));
+
+      c_read_errors_queued :
+      cover property (@(posedge clk) disable iff (!rst_n) granted_reg[2] && ($countones(bad) >= 2));
+    end
+  endgenerate
+
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid |->
       (ev_code == `SMN_EV_ECC_DOUBLE && ev_unit != `SMN_UNIT_SCRUBBER) ||
@@ -254,6 +306,10 @@ bind smn_spad smn_spad_chk #(
     .port_lanes      (port_lanes),
     .port_carry      (port_carry),
     .port_banks      (port_banks),
+    .port_param      (port_param),
+    .port_lane       (port_lane),
+    .bank_double     (bank_double),
+    .param_double    (param_double),
     .ev_push         (ev_push),
     .ev_push_mask    (ev_push_mask),
     .evq_count       (evq_count),
