@@ -275,8 +275,10 @@ module smn_spad_grant #(
         assign wanted = follow_lanes[port*LANES+:LANES];
 
         for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
-          assign merge_clash[other] = group_grant[other*GROUPS+group] &&
-              (|(wanted & port_merge[other*LANES+:LANES]));
+          assign merge_clash[other] = (home_grant[other*GROUPS+group] &&
+              (|(wanted & port_merge[other*LANES+:LANES] & ~carry_lanes[other*LANES+:LANES]))) ||
+              (next_grant[other*GROUPS+group] &&
+              (|(wanted & port_merge[other*LANES+:LANES] & carry_lanes[other*LANES+:LANES])));
           assign held_clash[other] = held_here[other] && (|(wanted & port_lanes[other*LANES+:LANES]));
           if (other < port) begin : g_ahead
             assign ahead_clash[other] = follow_here[other] &&
@@ -287,7 +289,8 @@ module smn_spad_grant #(
         end
 
         assign follow_win[port*GROUPS+group] = follow_here[port] &&
-            ((wanted & bank_busy_next[group*LANES+:LANES]) == {LANES{1'b0}}) &&
+            ((wanted & (bank_busy_next[group*LANES+:LANES] | carry_hold[group*LANES+:LANES])) ==
+            {LANES{1'b0}}) &&
             (merge_clash == {NUM_PORTS{1'b0}}) && (held_clash == {NUM_PORTS{1'b0}}) &&
             (ahead_clash == {NUM_PORTS{1'b0}});
       end
