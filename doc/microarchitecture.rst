@@ -229,7 +229,15 @@ events, logs them, closes the write gate, drives ``engine_abort`` and
 A job-fatal event taken while an attempt runs, the watchdog, a drop, a
 software abort or an engine reset request starts a drain. The write gate
 closes and ``engine_abort`` rises in the next cycle, also while the command
-queue is still fetching the descriptor or the mask. The drain ends under the
+queue is still fetching the descriptor or the mask.
+
+The watchdog acts in the cycle in which it fires, whatever the log queue
+holds. It becomes the attempt's first fault if the attempt has none, and
+decides the drain like any class 2 event. Its log entry, however, is queued
+like a unit's event, in the first cycle with room, behind the events taken
+in that cycle. The entry is never secondary and carries the drained
+attempt's number, because the watchdog fires only while an attempt runs and
+the drain cannot end before the entry is logged. The drain ends under the
 conditions of the error rewrite port above, which include ``idle`` of the
 command queue, the command processor, the DMA, the array, the accumulator,
 the requantizer and the scratchpad.
@@ -658,8 +666,8 @@ error manager log       every event taken, other than class 0, is        2 sourc
 (``smn_errmgr``)        logged exactly once and in order, one entry in   watchdog
                         every cycle while any is held
 error manager           the write gate is closed from the cycle after a  2 sources and the     PDR
-write gate              job-fatal event (class 2 or more) or the         watchdog
-                        watchdog is taken while a job runs, until
+write gate              job-fatal event (class 2 or more) is taken or    watchdog
+                        the watchdog fires while a job runs, until
                         ``job_restart`` or ``retire_valid``
 step window             the entering step records exactly the older      8 entries, ranges of  PDR
 (``smn_scoreboard``)    steps it conflicts with by the table of the      3 bits
@@ -696,12 +704,8 @@ room returns, and keeps the arbiter's pointer from moving, so a third port
 with overlapping lanes waits 32 cycles or more. That job
 (``spad_grant_room``) is listed as a known failure.
 
-The rule that the write gate closes in the cycle after the watchdog fires
-is checked by the job ``errmgr_watchdog``, which fails. When the fault-log
-queue is full, the error manager holds the watchdog's event until the queue
-has room, and the drain, with the closing of the gate, starts only when the
-event is taken. The write gate proof above therefore counts from the cycle
-in which the watchdog's event is taken.
+The job ``errmgr_watchdog`` checks that the write gate is closed in the
+cycle after the watchdog fires, also while the fault-log queue is full.
 
 The step window proof takes the presence of each entry and the release of
 a STORE's ranges from the design's own state, so it does not check that

@@ -147,6 +147,7 @@ module smn_errmgr #(
   wire    [        SOURCES-1:0] in_valid;
   wire    [SOURCES*ENTRY_W-1:0] in_entry;
   wire    [        SOURCES-1:0] in_loggable;
+  wire    [        SOURCES-1:0] in_fault;
   wire    [        SOURCES-1:0] in_job_fault;
   wire    [        SOURCES-1:0] in_final_fault;
   wire    [        SOURCES-1:0] in_engine_fault;
@@ -203,13 +204,16 @@ module smn_errmgr #(
       wire [    AW-1:0] addr;
       wire [       2:0] event_class;
       wire [CODE_W-1:0] logged_code;
+      wire              arrived;
       if (s == WATCHDOG_SOURCE) begin : g_watchdog
         assign in_valid[s] = watchdog_pending && room;
+        assign arrived = watchdog_fire;
         assign code = `SMN_EV_WATCHDOG;
         assign unit = `SMN_UNIT_ERRMGR;
         assign addr = {AW{1'b0}};
       end else begin : g_unit
         assign in_valid[s] = ev_valid[s] && room;
+        assign arrived = in_valid[s];
         assign code = ev_code[s*CODE_W+:CODE_W];
         assign unit = ev_unit[s*UNIT_W+:UNIT_W];
         assign addr = ev_addr[s*AW+:AW];
@@ -217,9 +221,10 @@ module smn_errmgr #(
       end
       assign event_class = code[6:4];
       assign in_loggable[s] = in_valid[s] && (event_class != `SMN_CLASS_CORRECTED);
-      assign in_job_fault[s] = in_valid[s] && (event_class == `SMN_CLASS_JOB);
-      assign in_final_fault[s] = in_valid[s] && (event_class == `SMN_CLASS_JOB_FINAL);
-      assign in_engine_fault[s] = in_valid[s] && (event_class >= `SMN_CLASS_ENGINE);
+      assign in_fault[s] = arrived && (event_class != `SMN_CLASS_CORRECTED);
+      assign in_job_fault[s] = arrived && (event_class == `SMN_CLASS_JOB);
+      assign in_final_fault[s] = arrived && (event_class == `SMN_CLASS_JOB_FINAL);
+      assign in_engine_fault[s] = arrived && (event_class >= `SMN_CLASS_ENGINE);
       // an engine fault during an engine reset is logged as a reset fault
       assign logged_code = (resetting_reg && event_class >= `SMN_CLASS_ENGINE) ?
           `SMN_EV_RESET_FAULT : code;
@@ -384,7 +389,7 @@ module smn_errmgr #(
 
   // first fault of the job
   always @(*) begin
-    first_onehot = in_loggable & ~(in_loggable -{{(SOURCES - 1) {1'b0}}, 1'b1});
+    first_onehot = in_fault & ~(in_fault -{{(SOURCES - 1) {1'b0}}, 1'b1});
     first_entry  = {ENTRY_W{1'b0}};
     for (i = 0; i < SOURCES; i = i + 1) begin
       if (first_onehot[i]) begin
@@ -399,7 +404,7 @@ module smn_errmgr #(
       first_unit_reg  <= {UNIT_W{1'b0}};
       first_code_reg  <= {CODE_W{1'b0}};
       first_addr_reg  <= {AW{1'b0}};
-    end else if (job_running && !(first_valid_reg && !new_job) && |in_loggable) begin
+    end else if (job_running && !(first_valid_reg && !new_job) && |in_fault) begin
       first_valid_reg <= 1'b1;
       {first_code_reg, first_unit_reg, first_addr_reg} <= first_entry;
     end else if (!job_in_progress || new_job) begin
@@ -435,7 +440,10 @@ module smn_errmgr #(
     end
   end
 
-  // watchdog of the current attempt, held like a unit's event
+  // watchdog of the current attempt. It starts the drain as it fires, but its
+  // log entry waits for room like a unit's event. The watchdog fires only
+  // while an attempt runs, so its entry is never secondary, even when it
+  // enters the queue during the drain.
   assign watchdog_fire = (state_reg == ST_RUN) && watchdog_hit_reg;
   assign watchdog_pending = watchdog_fire || watchdog_held_reg;
 
@@ -536,7 +544,7 @@ module smn_errmgr #(
       flog_valid_reg <= |pick_valid;
       if (|pick_valid) begin
         flog_entry_reg     <= pick_entry;
-        flog_secondary_reg <= pick_body[8+TAG_W];
+        flog_secondary_reg <= pick_body[8+TAG_W] && !pick_onehot[WATCHDOG_SOURCE];
         flog_attempt_reg   <= pick_body[TAG_W+:8];
         flog_job_reg       <= pick_body[TAG_W-1:0];
       end

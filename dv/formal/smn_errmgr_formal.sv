@@ -205,7 +205,7 @@ module smn_errmgr_formal #(
   always_ff @(posedge clk) begin
     if (!rst_n) faulted_reg <= 1'b0;
     else if (job_restart || retire_valid) faulted_reg <= 1'b0;
-    else if (dut.job_running && ((|dut.in_drain_fault) || taken[NUM_EV])) faulted_reg <= 1'b1;
+    else if (dut.job_running && ((|dut.in_drain_fault) || dut.watchdog_fire)) faulted_reg <= 1'b1;
   end
 
   generate

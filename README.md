@@ -231,15 +231,6 @@ not yet built.
   first port's banks are held, and a third port with overlapping lanes
   waits 32 cycles or more. Whether the ports' room can change that way in
   the whole block has not been checked.
-- When the watchdog fires while the fault-log queue is full, the error
-  manager holds the watchdog's event until the queue has room and starts the
-  drain only then, so the write gate closes a cycle or more after the
-  watchdog, not in the next cycle as the microarchitecture manual says. The
-  formal job `errmgr_watchdog`, a known failure, finds this 12 cycles after
-  reset. The error manager checker's
-  `gate_closes` assertion expects the next cycle and would fail in such a
-  run, while the formal property closes the gate from the cycle after the
-  watchdog's event is taken. No test that has run fails on it.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the microarchitecture manual
