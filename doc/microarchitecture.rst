@@ -109,7 +109,13 @@ many lanes as its last one did. ``*_req_ready`` is high when the request
 fits the banks reserved for its port, so it depends only on the port's own
 request and registers. A request that is not reserved for waits one cycle,
 and a port that asks in every cycle with a steady stride in one group is
-served in every cycle.
+served in every cycle. A port without room (see the event queues below)
+gets no reservation. The round-robin pointer of a group moves one step on
+in every cycle in which the port it points at has no request with room for
+that group, and otherwise past the first waiting request once that request
+is served. A port whose room comes and goes therefore cannot hold the
+pointer in place while other ports keep its banks busy with
+read-modify-writes.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the
@@ -653,7 +659,7 @@ scratchpad arbiter      a lane is granted to one requester at most and   4 reque
 (``smn_spad_arb``)      never while busy, and the first requester in     4 lanes
                         round-robin order is granted whenever its lanes
                         are free
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 24
+scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 34
 (``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
@@ -696,13 +702,12 @@ engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
 take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
-The grant bound is proved only with every port's room held high. With the
-room of each port free to change in any cycle, the proof fails: a port that
-is first in round-robin order but loses its room in some cycles lets a
-second port take its banks by read-modify-writes, finds them held when its
-room returns, and keeps the arbiter's pointer from moving, so a third port
-with overlapping lanes waits 32 cycles or more. That job
-(``spad_grant_room``) is listed as a known failure.
+The grant bound is proved by k-induction with every port's room held high.
+In the block, room falls and rises with the requests in flight, the event
+queue entries and the error manager's ``ev_ready``, so the job
+``spad_grant_room`` lets the room of each port change in any cycle. It
+checks the bound by a bounded run of 60 cycles from reset, which is longer
+than the bound.
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.

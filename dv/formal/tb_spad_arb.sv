@@ -3,6 +3,7 @@ module tb_spad_arb;
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   logic [ 3:0] req = '0;
+  logic [ 3:0] absent = '0;
   logic [15:0] req_lanes = '0;
   logic [ 3:0] busy = '0;
   int          grants = 0;
@@ -27,7 +28,8 @@ module tb_spad_arb;
           req_lanes[index*4+:4] = 4'($urandom_range(1, 15));
         end
       end
-      busy = ($urandom_range(2) == 0) ? 4'($urandom) : '0;
+      busy   = ($urandom_range(2) == 0) ? 4'($urandom) : '0;
+      absent = 4'($urandom) & ~req;
     end
     if (grants < 5000) $error("only %0d grants", grants);
     $display("PASS tb_spad_arb");
