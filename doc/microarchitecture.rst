@@ -235,7 +235,10 @@ events, logs them, closes the write gate, drives ``engine_abort`` and
 A job-fatal event taken while an attempt runs, the watchdog, a drop, a
 software abort or an engine reset request starts a drain. The write gate
 closes and ``engine_abort`` rises in the next cycle, also while the command
-queue is still fetching the descriptor or the mask.
+queue is still fetching the descriptor or the mask. The drain ends under the
+conditions of the error rewrite port above, which include ``idle`` of the
+command queue, the command processor, the DMA, the array, the accumulator,
+the requantizer and the scratchpad.
 
 The watchdog acts in the cycle in which it fires, whatever the log queue
 holds. It becomes the attempt's first fault if the attempt has none, and
@@ -243,10 +246,7 @@ decides the drain like any class 2 event. Its log entry, however, is queued
 like a unit's event, in the first cycle with room, behind the events taken
 in that cycle. The entry is never secondary and carries the drained
 attempt's number, because the watchdog fires only while an attempt runs and
-the drain cannot end before the entry is logged. The drain ends under the
-conditions of the error rewrite port above, which include ``idle`` of the
-command queue, the command processor, the DMA, the array, the accumulator,
-the requantizer and the scratchpad.
+the drain cannot end before the entry is logged.
 
 Events carry no attempt number. The idle rule is enough to keep the
 attempts apart: a unit keeps ``idle`` low while an event is in its pipeline
