@@ -226,11 +226,15 @@ not yet built.
   every port has room. With each port's room free to change in any cycle,
   the formal job `spad_grant_room` checks it by a bounded run of 60 cycles
   from reset.
-- The event queue proof `formal_spad_events` fails on `a_counted` six
-  cycles after reset, and `make formal-sim` fails on the same harness
-  (`tb_spad_events`, seeds 1 to 3), first on `a_events_oldest_first`. Both
-  fail on the event queue and harness as they were when the formal target
-  was merged. The cause has not been looked into.
+- The event queue's checker and its formal harness still take one event
+  for each queued request, while the queue presents one for each word with
+  a double-bit error. Once an entry holds two such words, the checker's
+  `a_events_oldest_first` stops `top_recovery`, `top_drain_events_ecc`,
+  `top_fault_accounting` and `top_error_rewrite`, the proof
+  `formal_spad_events` fails on `a_counted` six cycles after reset, and
+  `make formal-sim` fails on `tb_spad_events`. `top_fault_accounting` and
+  `top_recovery` fail in the same cycles without the error manager and
+  grant changes, and the proof fails there too.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the microarchitecture manual
