@@ -212,7 +212,10 @@ not yet built.
   reservation of the next cycle's banks (`u_grant.resv_valid_reg`, 591 ps
   before). About 950 ps of it pass before the grant, in the lane decode and
   the fit test. The ready outputs miss by at most 87 ps there. The layout
-  estimate meets with 16 ps to spare.
+  estimate meets with 16 ps to spare. A later pair of runs, before and
+  after the pointer rule for ports without room, gave -318 and -430 ps into
+  the reservation, -74 and -267 ps to a pointer, +70 and -70 ps at the ready
+  outputs, and +2 and +18 ps by the layout estimate.
 - The layer-norm tests do not reach a tie of a negative product (a value
   exactly half way after the shift). A lane that rounds such a tie up
   instead of away from zero passes `ln_random` and `ln_extremes`. The
