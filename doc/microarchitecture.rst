@@ -112,7 +112,14 @@ and a port that asks in every cycle with a steady stride in one group is
 served in every cycle. A request whose window wraps into the next group
 is reserved only after it has been first in its own group's round-robin
 order for a cycle, and its lanes of the next group are then kept from the
-other ports, so such a request waits at least two cycles.
+other ports, so such a request waits at least two cycles. A port without
+room (see the event queues below) gets no reservation. The round-robin
+pointer of a group moves one step on in every cycle in which the port it
+points at has no request with room for that group, and otherwise past the
+first waiting request once that request is served and its lanes of the next
+group, if any, are reserved. A port whose room comes and goes therefore
+cannot hold the pointer in place while other ports keep its banks busy with
+read-modify-writes.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the
@@ -236,6 +243,14 @@ queue is still fetching the descriptor or the mask. The drain ends under the
 conditions of the error rewrite port above, which include ``idle`` of the
 command queue, the command processor, the DMA, the array, the accumulator,
 the requantizer and the scratchpad.
+
+The watchdog acts in the cycle in which it fires, whatever the log queue
+holds. It becomes the attempt's first fault if the attempt has none, and
+decides the drain like any class 2 event. Its log entry, however, is queued
+like a unit's event, in the first cycle with room, behind the events taken
+in that cycle. The entry is never secondary and carries the drained
+attempt's number, because the watchdog fires only while an attempt runs and
+the drain cannot end before the entry is logged.
 
 Events carry no attempt number. The idle rule is enough to keep the
 attempts apart: a unit keeps ``idle`` low while an event is in its pipeline

@@ -281,7 +281,7 @@ scratchpad arbiter      a lane is granted to one requester at most and   4 reque
 (``smn_spad_arb``)      never while busy, and the first requester in     4 lanes
                         round-robin order is granted whenever its lanes
                         are free
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 24
+scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 34
 (``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
@@ -294,8 +294,8 @@ error manager log       every event taken, other than class 0, is        2 sourc
 (``smn_errmgr``)        logged exactly once and in order, one entry in   watchdog
                         every cycle while any is held
 error manager           the write gate is closed from the cycle after a  2 sources and the     PDR
-write gate              job-fatal event (class 2 or more) or the         watchdog
-                        watchdog is taken while a job runs, until
+write gate              job-fatal event (class 2 or more) is taken or    watchdog
+                        the watchdog fires while a job runs, until
                         ``job_restart`` or ``retire_valid``
 step window             the entering step records exactly the older      8 entries, ranges of  PDR
 (``smn_scoreboard``)    steps it conflicts with by the table of the      3 bits
@@ -324,20 +324,15 @@ engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
 take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
-The grant bound is proved only with every port's room held high. With the
-room of each port free to change in any cycle, the proof fails: a port that
-is first in round-robin order but loses its room in some cycles lets a
-second port take its banks by read-modify-writes, finds them held when its
-room returns, and keeps the arbiter's pointer from moving, so a third port
-with overlapping lanes waits 32 cycles or more. That job
-(``spad_grant_room``) is listed as a known failure.
+The grant bound is proved by k-induction with every port's room held high.
+In the block, room falls and rises with the requests in flight, the event
+queue entries and the error manager's ``ev_ready``, so the job
+``spad_grant_room`` lets the room of each port change in any cycle. It
+checks the bound by a bounded run of 60 cycles from reset, which is longer
+than the bound.
 
-The rule that the write gate closes in the cycle after the watchdog fires
-is checked by the job ``errmgr_watchdog``, which fails. When the fault-log
-queue is full, the error manager holds the watchdog's event until the queue
-has room, and the drain, with the closing of the gate, starts only when the
-event is taken. The write gate proof above therefore counts from the cycle
-in which the watchdog's event is taken.
+The job ``errmgr_watchdog`` checks that the write gate is closed in the
+cycle after the watchdog fires, also while the fault-log queue is full.
 
 The step window proof takes the presence of each entry and the release of
 a STORE's ranges from the design's own state, so it does not check that

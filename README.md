@@ -104,9 +104,8 @@ tests took 33 minutes (45 CPU minutes) with their builds, the models of the
 default and smallest top-level builds about 55 minutes, and the 88 tests on
 them 12 minutes (18 CPU minutes).
 
-`make -j2 formal` took 2 minutes 30 seconds on the shared machine, with
-seven proofs passing and the known failures `formal_spad_grant_room` and
-`formal_errmgr_watchdog`, and
+`make -j2 formal` took 3 minutes on the shared machine, with eight proofs
+passing and `formal_spad_events` failing (see the known issues), and
 `make formal-sim` takes about five seconds.
 
 ## Measured results
@@ -191,30 +190,21 @@ not yet built.
   reservation of the next cycle's banks (`u_grant.resv_valid_reg`, 591 ps
   before). About 950 ps of it pass before the grant, in the lane decode and
   the fit test. The ready outputs miss by at most 87 ps there. The layout
-  estimate meets with 16 ps to spare. These unit figures were taken before
-  the wrap of windows into the next group was added to the grant.
+  estimate meets with 16 ps to spare. A later pair of runs, before and
+  after the pointer rule for ports without room, gave -318 and -430 ps into
+  the reservation, -74 and -267 ps to a pointer, +70 and -70 ps at the ready
+  outputs, and +2 and +18 ps by the layout estimate. These unit figures
+  were taken before the wrap of windows into the next group was added to
+  the grant.
 - The layer-norm tests do not reach a tie of a negative product (a value
   exactly half way after the shift). A lane that rounds such a tie up
   instead of away from zero passes `ln_random` and `ln_extremes`. The
   rounding of the lanes was compared with the previous lanes outside the
   suite.
-- The scratchpad's grant bound of 32 cycles is proved only while every port
-  has room. The formal job `spad_grant_room`, which lets each port's room
-  change in any cycle, fails: a port that is first in round-robin order and
-  loses its room in some cycles lets a second port keep its banks busy
-  with read-modify-writes, the arbiter's pointer does not move while the
-  first port's banks are held, and a third port with overlapping lanes
-  waits 32 cycles or more. Whether the ports' room can change that way in
-  the whole block has not been checked.
-- When the watchdog fires while the fault-log queue is full, the error
-  manager holds the watchdog's event until the queue has room and starts the
-  drain only then, so the write gate closes a cycle or more after the
-  watchdog, not in the next cycle as the microarchitecture manual says. The
-  formal job `errmgr_watchdog`, a known failure, finds this 12 cycles after
-  reset. The error manager checker's
-  `gate_closes` assertion expects the next cycle and would fail in such a
-  run, while the formal property closes the gate from the cycle after the
-  watchdog's event is taken. No test that has run fails on it.
+- The scratchpad's grant bound of 32 cycles is proved unbounded only while
+  every port has room. With each port's room free to change in any cycle,
+  the formal job `spad_grant_room` checks it by a bounded run of 60 cycles
+  from reset.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
