@@ -3,13 +3,15 @@ module smn_spad_arb_formal (
     input logic        rst_n,
     input logic [ 3:0] req,
     input logic [15:0] req_lanes,
-    input logic [ 3:0] busy
+    input logic [ 3:0] busy,
+    input logic [ 3:0] confirm
 );
 
   localparam NUM_REQ = 4;
   localparam LANES = 4;
 
   logic [NUM_REQ-1:0] grant;
+  logic [NUM_REQ-1:0] head;
 
   smn_spad_arb #(
       .NUM_REQ(NUM_REQ),
@@ -20,7 +22,9 @@ module smn_spad_arb_formal (
       .req      (req),
       .req_lanes(req_lanes),
       .busy     (busy),
-      .grant    (grant)
+      .confirm  (confirm),
+      .grant    (grant),
+      .head     (head)
   );
 
   // reset first
@@ -29,7 +33,7 @@ module smn_spad_arb_formal (
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
   // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once it is served
+  // the first requester once its grant is confirmed
   logic [1:0] pointer_reg;
   logic [1:0] first;
   logic       first_found;
@@ -47,7 +51,7 @@ module smn_spad_arb_formal (
 
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_reg <= '0;
-    else if (first_found && grant[first]) pointer_reg <= first + 1'b1;
+    else if (first_found && grant[first] && confirm[first]) pointer_reg <= first + 1'b1;
   end
 
   wire first_free = (req_lanes[first*LANES+:LANES] & busy) == '0;
@@ -56,6 +60,7 @@ module smn_spad_arb_formal (
     if (!init_reg) begin
       a_first_served : assert (!(first_found && first_free) || grant[first]);
       a_grant_requested : assert ((grant & ~req) == '0);
+      a_head : assert (head == (first_found ? NUM_REQ'(1) << first : '0));
     end
   end
 

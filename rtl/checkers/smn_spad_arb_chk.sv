@@ -7,11 +7,13 @@ module smn_spad_arb_chk #(
     input logic [      NUM_REQ-1:0] req,
     input logic [NUM_REQ*LANES-1:0] req_lanes,
     input logic [        LANES-1:0] busy,
-    input logic [      NUM_REQ-1:0] grant
+    input logic [      NUM_REQ-1:0] confirm,
+    input logic [      NUM_REQ-1:0] grant,
+    input logic [      NUM_REQ-1:0] head
 );
 
   // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once it is served
+  // the first requester once its grant is confirmed
   int               pointer_reg;
   int               first;
   logic             first_found;
@@ -39,7 +41,7 @@ module smn_spad_arb_chk #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_reg <= 0;
-    else if (first_found && grant[first]) pointer_reg <= (first + 1) % NUM_REQ;
+    else if (first_found && grant[first] && confirm[first]) pointer_reg <= (first + 1) % NUM_REQ;
   end
 
   // one owner for each lane, never a busy one
@@ -54,8 +56,15 @@ module smn_spad_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       first_found && (req_lanes[first*LANES+:LANES] & busy) == '0 |-> grant[first]);
 
+  a_arb_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head == (first_found ? NUM_REQ'(1) << first : '0));
+
   c_arb_first_busy :
   cover property (@(posedge clk) disable iff (!rst_n) first_found && !grant[first]);
+
+  c_arb_unconfirmed :
+  cover property (@(posedge clk) disable iff (!rst_n) first_found && grant[first] && !confirm[first]);
 
 endmodule
 
@@ -68,5 +77,7 @@ bind smn_spad_arb smn_spad_arb_chk #(
     .req      (req),
     .req_lanes(req_lanes),
     .busy     (busy),
-    .grant    (grant)
+    .confirm  (confirm),
+    .grant    (grant),
+    .head     (head)
 );
