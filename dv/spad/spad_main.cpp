@@ -1524,11 +1524,16 @@ std::vector<int> pick_slots(Bench& bench, int slots, int count) {
   return all;
 }
 
-// two flipped bits in each word of bad_slots
+// two flipped bits in each word of bad_slots; the model lists only the
+// slots that are part of the request, so each slot is looked up by number
 void plant_slots(Bench& bench, const Request& request, const std::vector<int>& bad_slots) {
-  std::vector<uint32_t> words = bench.model().words_of(request);
+  std::vector<int> slots;
+  std::vector<uint32_t> words = bench.model().words_of(request, &slots);
   for (int slot : bad_slots) {
-    while (bench.model().flips_of(words[slot]) < 2) plant(bench, words[slot], 1);
+    auto found = std::find(slots.begin(), slots.end(), slot);
+    if (found == slots.end()) fail("bad slot " + std::to_string(slot) + " is not part of the request");
+    uint32_t word = words[found - slots.begin()];
+    while (bench.model().flips_of(word) < 2) plant(bench, word, 1);
   }
 }
 
