@@ -7,6 +7,7 @@ module smn_spad_grant_formal #(
     input logic [ 2:0] port_valid,
     input logic [ 2:0] port_room,
     input logic [ 2:0] port_param,
+    input logic [ 2:0] port_carry,
     input logic [ 8:0] port_group,
     input logic [ 8:0] port_start,
     input logic [23:0] port_lanes,
@@ -46,6 +47,7 @@ module smn_spad_grant_formal #(
       .port_valid     (port_valid),
       .port_room      (port_room),
       .port_param     (port_param),
+      .port_carry     (port_carry),
       .port_group     (port_group),
       .port_start     (port_start),
       .port_lanes     (port_lanes),
@@ -71,6 +73,34 @@ module smn_spad_grant_formal #(
   assign open_now  = rst_n && open_reg;
   assign open_next = open_reg || sweep_end;
 
+  // lanes of each port below its start lane that a carried request takes
+  // from the next group
+  logic [NUM_PORTS*LANES-1:0] carried;
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      carried[port*LANES+:LANES] = port_carry[port] ?
+          port_lanes[port*LANES+:LANES] & ~({LANES{1'b1}} << port_start[port*3+:3]) : '0;
+    end
+  end
+
+  // lanes and merged lanes of each port in each group
+  logic [LANES-1:0] lanes_of [NUM_PORTS][GROUPS];
+  logic [LANES-1:0] merges_of[NUM_PORTS][GROUPS];
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        logic [LANES-1:0] part;
+        part = '0;
+        if (!port_param[port] && int'(port_group[port*3+:3]) == group)
+          part = ~carried[port*LANES+:LANES];
+        else if (!port_param[port] && port_carry[port] && int'(port_group[port*3+:3]) + 1 == group)
+          part = carried[port*LANES+:LANES];
+        lanes_of[port][group]  = port_lanes[port*LANES+:LANES] & part;
+        merges_of[port][group] = port_merge[port*LANES+:LANES] & part;
+      end
+    end
+  end
+
   // a bank is held by a read-modify-write in its first two stages, as the
   // bank controller reports it
   logic [BANKS-1:0] merge1_reg;
@@ -85,9 +115,8 @@ module smn_spad_grant_formal #(
     param_merge_now = scrub_grant && scrub_fix;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int group = 0; group < GROUPS; group++) begin
-        if (group_grant[port*GROUPS+group]) begin
-          merge_now[group*LANES+:LANES] = merge_now[group*LANES+:LANES] |
-              port_merge[port*LANES+:LANES];
+        if (port_grant[port]) begin
+          merge_now[group*LANES+:LANES] = merge_now[group*LANES+:LANES] | merges_of[port][group];
         end
       end
       if (param_grant[port] && port_merge[port*LANES]) param_merge_now = 1'b1;
@@ -118,10 +147,11 @@ module smn_spad_grant_formal #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       logic held_reg;
-      logic [22:0] held_request_reg;
+      logic [23:0] held_request_reg;
       logic [5:0] wait_reg;
-      wire [22:0] request = {
+      wire [23:0] request = {
         port_param[port],
+        port_carry[port],
         port_group[port*3+:3],
         port_start[port*3+:3],
         port_lanes[port*LANES+:LANES],
@@ -143,6 +173,11 @@ module smn_spad_grant_formal #(
           assume ((port_merge[port*LANES+:LANES] & ~port_lanes[port*LANES+:LANES]) == '0);
           assume (port_group[port*3+:3] < GROUPS);
         end
+        // a window wraps into the next group, never past the last one
+        if (port_carry[port]) begin
+          assume (!port_param[port] && port_group[port*3+:3] < GROUPS - 1);
+          assume (carried[port*LANES+:LANES] != '0);
+        end
       end
 
       always_ff @(posedge clk) begin
@@ -158,16 +193,21 @@ module smn_spad_grant_formal #(
 
   logic [  BANKS-1:0] seen;
   logic [  BANKS-1:0] overlap;
+  logic [NUM_PORTS*GROUPS-1:0] expected_groups;
 
   always_comb begin
     seen = '0;
     overlap = '0;
+    expected_groups = '0;
     for (int index = 0; index < NUM_PORTS; index++) begin
       for (int group = 0; group < GROUPS; group++) begin
+        if (port_grant[index] && !port_param[index] && (int'(port_group[index*3+:3]) == group ||
+            (port_carry[index] && int'(port_group[index*3+:3]) + 1 == group)))
+          expected_groups[index*GROUPS+group] = 1'b1;
         if (group_grant[index*GROUPS+group]) begin
           overlap[group*LANES+:LANES] = overlap[group*LANES+:LANES] |
-              (seen[group*LANES+:LANES] & port_lanes[index*LANES+:LANES]);
-          seen[group*LANES+:LANES] = seen[group*LANES+:LANES] | port_lanes[index*LANES+:LANES];
+              (seen[group*LANES+:LANES] & lanes_of[index][group]);
+          seen[group*LANES+:LANES] = seen[group*LANES+:LANES] | lanes_of[index][group];
         end
       end
     end
@@ -176,6 +216,7 @@ module smn_spad_grant_formal #(
   always_ff @(posedge clk) begin
     if (!init_reg) begin
       a_one_owner : assert (overlap == '0);
+      a_groups : assert (group_grant == expected_groups);
       a_not_held : assert ((seen & (merge1_reg | merge2_reg)) == '0);
       a_param_one_owner : assert ((param_owners & (param_owners - 1'b1)) == '0);
       a_param_not_held :

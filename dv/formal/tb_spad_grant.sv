@@ -6,6 +6,7 @@ module tb_spad_grant;
   logic [ 2:0] port_valid = '0;
   logic [ 2:0] port_room = '1;
   logic [ 2:0] port_param = '0;
+  logic [ 2:0] port_carry = '0;
   logic [ 8:0] port_group = '0;
   logic [ 8:0] port_start = '0;
   logic [23:0] port_lanes = '0;
@@ -13,6 +14,7 @@ module tb_spad_grant;
   logic        scrub_req = 1'b0;
   logic        scrub_fix = 1'b0;
   int          grants = 0;
+  int          carries = 0;
 
   smn_spad_grant_formal u_formal (.*);
 
@@ -32,6 +34,7 @@ module tb_spad_grant;
     repeat (20000) begin
       @(posedge clk);
       grants += $countones(u_formal.port_grant);
+      carries += $countones(u_formal.port_grant & port_carry);
       @(negedge clk);
       sweep_end = 1'b0;
       for (int port = 0; port < 3; port++) begin
@@ -47,6 +50,9 @@ module tb_spad_grant;
           port_start[port*3+:3] = start;
           port_lanes[port*8+:8] = lanes;
           port_merge[port*8+:8] = $urandom_range(1) ? lanes & 8'($urandom) : '0;
+          // windows of group 0 that wrap may carry into group 1
+          port_carry[port] = !port_param[port] && port_group[port*3+:3] == 3'd0 &&
+              (lanes & ~(8'hff << start)) != '0 && $urandom_range(1);
         end
       end
       port_room = '1;
@@ -54,6 +60,7 @@ module tb_spad_grant;
       scrub_fix = $urandom_range(1);
     end
     if (grants < 10000) $error("only %0d grants", grants);
+    if (carries < 1000) $error("only %0d carried grants", carries);
     $display("PASS tb_spad_grant");
     $finish;
   end

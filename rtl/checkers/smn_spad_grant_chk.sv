@@ -5,6 +5,9 @@ module smn_spad_grant_chk #(
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic [       NUM_PORTS-1:0] port_carry,
+    input logic [     NUM_PORTS*3-1:0] port_group,
+    input logic [     NUM_PORTS*3-1:0] port_start,
     input logic [ NUM_PORTS*LANES-1:0] port_lanes,
     input logic [ NUM_PORTS*LANES-1:0] port_merge,
     input logic [NUM_PORTS*GROUPS-1:0] group_grant,
@@ -34,11 +37,17 @@ module smn_spad_grant_chk #(
     merged = '0;
     param_merged = scrub_grant && scrub_fix;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [LANES-1:0] carried;
+      carried = port_carry[port] ? port_lanes[port*LANES+:LANES] &
+          ~({LANES{1'b1}} << port_start[port*3+:3]) : '0;
       for (int group = 0; group < GROUPS; group++) begin
+        logic [LANES-1:0] lanes;
+        lanes = (int'(port_group[port*3+:3]) == group) ? port_lanes[port*LANES+:LANES] & ~carried :
+            carried;
         if (group_grant[port*GROUPS+group]) begin
-          overlap[group*LANES+:LANES] |= granted[group*LANES+:LANES] & port_lanes[port*LANES+:LANES];
-          granted[group*LANES+:LANES] |= port_lanes[port*LANES+:LANES];
-          merged[group*LANES+:LANES] |= port_merge[port*LANES+:LANES];
+          overlap[group*LANES+:LANES] |= granted[group*LANES+:LANES] & lanes;
+          granted[group*LANES+:LANES] |= lanes;
+          merged[group*LANES+:LANES] |= port_merge[port*LANES+:LANES] & lanes;
         end
       end
       if (param_grant[port] && port_merge[port*LANES]) param_merged = 1'b1;
@@ -63,6 +72,24 @@ module smn_spad_grant_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) overlap == '0 && $onehot0(
       {param_grant, scrub_grant}
   ));
+
+  // a port is granted its home group, and the next group when it carries
+  logic [NUM_PORTS*GROUPS-1:0] expected_groups;
+  always_comb begin
+    expected_groups = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_grant[port] && !param_grant[port]) begin
+        for (int group = 0; group < GROUPS; group++) begin
+          if (int'(port_group[port*3+:3]) == group ||
+              (port_carry[port] && int'(port_group[port*3+:3]) + 1 == group))
+            expected_groups[port*GROUPS+group] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_grant_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) group_grant == expected_groups);
 
   a_grant_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) (granted & (merge1_reg | merge2_reg)) == '0);
@@ -98,6 +125,9 @@ bind smn_spad_grant smn_spad_grant_chk #(
 ) u_grant_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .port_carry   (port_carry),
+    .port_group   (port_group),
+    .port_start   (port_start),
     .port_lanes   (port_lanes),
     .port_merge   (port_merge),
     .group_grant  (group_grant),
