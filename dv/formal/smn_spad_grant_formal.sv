@@ -189,10 +189,10 @@ module smn_spad_grant_formal #(
   endgenerate
 
   // every bank and the parameter store have one owner in a cycle
-  wire  [NUM_PORTS:0] param_owners = {param_grant, scrub_grant};
+  wire [NUM_PORTS:0] param_owners = {param_grant, scrub_grant};
 
-  logic [  BANKS-1:0] seen;
-  logic [  BANKS-1:0] overlap;
+  logic [BANKS-1:0] seen;
+  logic [BANKS-1:0] overlap;
   logic [NUM_PORTS*GROUPS-1:0] expected_groups;
 
   always_comb begin

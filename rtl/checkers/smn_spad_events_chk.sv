@@ -44,8 +44,8 @@ module smn_spad_events_chk #(
 
   // reference list of words, one event each, with the last word of every
   // entry marked; lower sources first within a cycle, lowest address first
-  logic [EVENT_W-1:0] model_reg                   [CAPACITY];
-  logic               model_last_reg              [CAPACITY];
+  logic [EVENT_W-1:0] model_reg         [CAPACITY];
+  logic               model_last_reg    [CAPACITY];
   int                 model_count_reg;
   int                 model_entries_reg;
 
