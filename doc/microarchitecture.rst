@@ -645,18 +645,21 @@ unit                    property                                         size   
 DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
 (``smn_dma_fifo``)      count is the number held
 scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
-(``smn_spad_arb``)      never while busy, and the first requester in     4 lanes
+(``smn_spad_arb``)      never while busy, the first requester in         4 lanes
                         round-robin order is granted whenever its lanes
-                        are free
+                        are free and stays first until its grant is
+                        confirmed, and ``head`` marks it
 scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 24
 (``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
-scratchpad event        every posted event is presented once, oldest     2 sources of 2        PDR
-queues                  first and lower sources first within a cycle,    entries
-(``smn_spad_events``)   an event waiting in a queue reaches the output
-                        as soon as the output is free, and ``posted``
-                        minus ``taken`` is the number of events held
+scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
+queues                  oldest entry first, lower sources first within   entries, 256 rows
+(``smn_spad_events``)   a cycle and lowest address first within an
+                        entry, an entry waiting in a queue reaches the
+                        output as soon as the output is free, and
+                        ``posted`` minus ``taken`` is the number of
+                        entries held
 error manager log       every event taken, other than class 0, is        2 sources and the     bounded, 24 cycles
 (``smn_errmgr``)        logged exactly once and in order, one entry in   watchdog
                         every cycle while any is held
@@ -676,9 +679,12 @@ withdraws it, since withdrawals happen only in an engine abort. The step
 window starts a step only while ``head_go`` is high for its port, and the
 units complete the steps of a port in the order they took them, with a
 STORE read before it completes. The event queues are pushed only while they
-have room. The error manager's events carry three class bits, one more code
-bit and one address bit. The log moves entries without reading them, so
-these bits are enough for a watched entry to differ from those around it.
+have room, and every entry holds at least one word. The event proof starts
+its requests in row 0 or in the last row of group 0 or 1, so that the words
+of an entry carry into the next group. The error manager's events carry
+three class bits, one more code bit and one address bit. The log moves
+entries without reading them, so these bits are enough for a watched entry
+to differ from those around it.
 
 The log proof is bounded at 24 cycles from reset, because unbounded proofs
 by PDR and by k-induction did not finish within ten minutes. The log holds at

@@ -1,20 +1,23 @@
 `include "smn_defs.vh"
 
 module smn_spad_events_formal (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [                       1:0] push,
-    input logic [       2*`SMN_SPAD_AW-1:0] push_addr,
-    input logic                              ev_ready,
-    input logic                              watch,
-    input logic                              watch_source
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                  1:0] push,
+    input logic [   2*`SMN_SPAD_AW-1:0] push_addr,
+    input logic [2*`SMN_SPAD_LANES-1:0] push_mask,
+    input logic                         ev_ready,
+    input logic                         watch,
+    input logic                         watch_source
 );
 
   localparam NUM_SRC = 2;
   localparam DEPTH = 2;
+  localparam SPAD_DEPTH = 256;
   localparam SEQ_W = 3;
   localparam COUNT_W = $clog2(DEPTH) + 1;
   localparam SAW = `SMN_SPAD_AW;
+  localparam LANES = `SMN_SPAD_LANES;
   localparam UNIT_W = `SMN_UNIT_W;
 
   // distinct units tell the sources apart at the output
@@ -32,16 +35,18 @@ module smn_spad_events_formal (
   logic [    `SMN_AXI_AW-1:0] ev_addr;
 
   smn_spad_events #(
-      .NUM_SRC (NUM_SRC),
-      .DEPTH   (DEPTH),
-      .SEQ_W   (SEQ_W),
-      .SRC_UNIT(SRC_UNIT),
-      .SRC_CODE(SRC_CODE)
+      .NUM_SRC   (NUM_SRC),
+      .DEPTH     (DEPTH),
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .SEQ_W     (SEQ_W),
+      .SRC_UNIT  (SRC_UNIT),
+      .SRC_CODE  (SRC_CODE)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (push),
       .push_addr(push_addr),
+      .push_mask(push_mask),
       .count    (count),
       .posted   (posted),
       .taken    (taken),
@@ -57,72 +62,125 @@ module smn_spad_events_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // the scratchpad pushes only into a queue with room
+  // pushes carry at least one word, only into a queue with room, and start
+  // in row 0 or the last row of group 0 or 1, so that windows wrap into the
+  // next group and never past group 7
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_room
-      always_ff @(posedge clk) if (push[source]) assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
+      wire [SAW-1:0] address = push_addr[source*SAW+:SAW];
 
-      // ordering does not depend on the address, so two bits of it are enough
-      always_ff @(posedge clk) assume (push_addr[source*SAW+2+:SAW-2] == '0);
+      always_ff @(posedge clk) begin
+        if (push[source]) begin
+          assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
+          assume (push_mask[source*LANES+:LANES] != '0);
+        end
+        assume (address[2:0] == '0);
+        assume (address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == '0 ||
+                address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == SPAD_DEPTH - 1);
+        assume (address[SAW-1:`SMN_SPAD_GROUP_LSB+1] == '0);
+      end
     end
   endgenerate
 
-  wire take = ev_valid && ev_ready;
-  wire queued = count != '0;
+  // word address of a lane, carried past the last built row into row 0 of
+  // the next group
+  function automatic logic [SAW-1:0] word_address(input logic [SAW-1:0] base,
+                                                  input logic [2:0] lane);
+    logic [SAW-1:0] word;
+    word = base + {lane, 3'b000};
+    if (word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == SPAD_DEPTH) begin
+      word[SAW-1:`SMN_SPAD_GROUP_LSB] = word[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1;
+      word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = '0;
+    end
+    return word;
+  endfunction
 
-  // events posted and not taken, and one watched event with the number of
-  // events posted ahead of it, lower sources first within a cycle
-  logic [SEQ_W-1:0] inflight_reg;
-  logic             armed_reg;
-  logic [SEQ_W-1:0] ahead_reg;
-  logic [  SAW-1:0] watched_addr_reg;
-  logic [UNIT_W-1:0] watched_unit_reg;
-  logic [`SMN_CODE_W-1:0] watched_code_reg;
+  // lane of the lowest set bit
+  function automatic logic [2:0] lowest_lane(input logic [LANES-1:0] mask);
+    logic [2:0] lane;
+    lane = '0;
+    for (int index = LANES - 1; index >= 0; index--) begin
+      if (mask[index]) lane = 3'(index);
+    end
+    return lane;
+  endfunction
+
+  wire              take = ev_valid && ev_ready;
+  wire              queued = count != '0;
+  wire  [SEQ_W-1:0] pushes = SEQ_W'(push[0]) + SEQ_W'(push[1]);
+
+  // posted counts the entries pushed, taken those whose last word was taken
+  logic             counted_reg;
+  logic [SEQ_W-1:0] posted_next_reg;
+  logic [SEQ_W-1:0] taken_last_reg;
+  logic             take_last_reg;
   logic             free_queued_reg;
 
-  logic [SEQ_W-1:0] below;
-  always_comb begin
-    below = '0;
-    for (int index = 0; index < NUM_SRC; index++) begin
-      if (index < int'(watch_source)) below = below + SEQ_W'(push[index]);
-    end
+  always_ff @(posedge clk) begin
+    counted_reg     <= rst_n;
+    posted_next_reg <= posted + pushes;
+    taken_last_reg  <= taken;
+    take_last_reg   <= take;
+    free_queued_reg <= rst_n && (!ev_valid || ev_ready) && queued;
   end
 
-  wire watch_now = watch && push[watch_source];
+  // one watched entry, numbered as the entries are posted, lower sources
+  // first within a cycle; it is at the head once taken reaches its number,
+  // and its words go out lowest address first
+  logic                   armed_reg;
+  logic [      SEQ_W-1:0] watched_seq_reg;
+  logic [        SAW-1:0] watched_addr_reg;
+  logic [      LANES-1:0] watched_left_reg;
+  logic [     UNIT_W-1:0] watched_unit_reg;
+  logic [`SMN_CODE_W-1:0] watched_code_reg;
+  logic                   checked_reg;
+  logic                   checked_last_reg;
+
+  wire                    watch_now = watch && push[watch_source];
+  wire                    at_head = armed_reg && taken == watched_seq_reg;
+  wire  [      LANES-1:0] watched_after = watched_left_reg & (watched_left_reg - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inflight_reg    <= '0;
-      armed_reg       <= 1'b0;
-      free_queued_reg <= 1'b0;
+      armed_reg   <= 1'b0;
+      checked_reg <= 1'b0;
     end else begin
-      inflight_reg <= inflight_reg + SEQ_W'(push[0]) + SEQ_W'(push[1]) -
-          SEQ_W'(take);
-      free_queued_reg <= (!ev_valid || ev_ready) && queued;
+      checked_reg      <= at_head && take;
+      checked_last_reg <= watched_after == '0;
       if (armed_reg) begin
-        if (take) begin
-          if (ahead_reg == '0) armed_reg <= 1'b0;
-          else ahead_reg <= ahead_reg - 1'b1;
+        if (at_head && take) begin
+          watched_left_reg <= watched_after;
+          if (watched_after == '0) armed_reg <= 1'b0;
         end
       end else if (watch_now) begin
         armed_reg        <= 1'b1;
-        ahead_reg        <= inflight_reg - SEQ_W'(take) + below;
+        watched_seq_reg  <= posted + SEQ_W'(watch_source && push[0]);
         watched_addr_reg <= push_addr[watch_source*SAW+:SAW];
+        watched_left_reg <= push_mask[watch_source*LANES+:LANES];
         watched_unit_reg <= SRC_UNIT[watch_source*UNIT_W+:UNIT_W];
         watched_code_reg <= SRC_CODE[watch_source*`SMN_CODE_W+:`SMN_CODE_W];
       end
     end
   end
 
+  wire [  SAW-1:0] watched_word = word_address(watched_addr_reg, lowest_lane(watched_left_reg));
+  wire [SEQ_W-1:0] held = posted - taken;
+
   always_ff @(posedge clk) begin
-    if (!init_reg) begin
-      a_counted : assert (posted - taken == inflight_reg);
-      a_none_invented : assert (!ev_valid || inflight_reg != '0);
-      a_oldest_first : assert (!(armed_reg && ahead_reg == '0 && ev_valid) ||
-          (ev_addr == {{(`SMN_AXI_AW - SAW){1'b0}}, watched_addr_reg} &&
+    if (!init_reg && rst_n && counted_reg) begin
+      a_posted : assert (posted == posted_next_reg);
+      a_taken :
+      assert (taken == taken_last_reg || (take_last_reg && taken == taken_last_reg + 1'b1));
+      a_taken_last : assert (!checked_reg || taken == taken_last_reg + SEQ_W'(checked_last_reg));
+    end
+    if (!init_reg && rst_n) begin
+      a_none_invented : assert (!ev_valid || held != '0);
+      a_oldest_first :
+      assert (!(at_head && ev_valid) ||
+          (ev_addr == {{(`SMN_AXI_AW - SAW){1'b0}}, watched_word} &&
            ev_unit == watched_unit_reg && ev_code == watched_code_reg));
-      a_kept : assert (!armed_reg || ahead_reg < inflight_reg);
+      a_kept : assert (!armed_reg || watched_seq_reg - taken < held);
       a_no_stall : assert (!free_queued_reg || ev_valid);
     end
   end

@@ -3,15 +3,18 @@
 module tb_spad_events;
 
   localparam SAW = `SMN_SPAD_AW;
+  localparam LANES = `SMN_SPAD_LANES;
 
-  logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
-  logic [      1:0] push = '0;
-  logic [2*SAW-1:0] push_addr = '0;
-  logic             ev_ready = 1'b0;
-  logic             watch = 1'b0;
-  logic             watch_source = 1'b0;
-  int               taken = 0;
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b0;
+  logic [        1:0] push = '0;
+  logic [  2*SAW-1:0] push_addr = '0;
+  logic [2*LANES-1:0] push_mask = '0;
+  logic               ev_ready = 1'b0;
+  logic               watch = 1'b0;
+  logic               watch_source = 1'b0;
+  int                 taken = 0;
+  int                 wrapped = 0;
 
   smn_spad_events_formal u_formal (.*);
 
@@ -23,15 +26,28 @@ module tb_spad_events;
     repeat (20000) begin
       @(negedge clk);
       for (int source = 0; source < 2; source++) begin
+        logic [SAW-1:0] address;
         push[source] = $urandom_range(2) == 0 && u_formal.count[source*2+:2] < 2;
-        push_addr[source*SAW+:SAW] = SAW'($urandom_range(3));
+        address = '0;
+        address[`SMN_SPAD_GROUP_LSB] = 1'($urandom_range(1));
+        address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = $urandom_range(1) ? 11'd255 : 11'd0;
+        address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = 3'($urandom_range(7));
+        push_addr[source*SAW+:SAW] = address;
+        push_mask[source*LANES+:LANES] = $urandom_range(1) ? 8'($urandom_range(1, 255)) :
+            8'(1 << $urandom_range(7));
       end
       ev_ready = $urandom_range(3) != 0;
       watch = $urandom_range(7) == 0;
-      watch_source = $urandom_range(1);
-      if (u_formal.ev_valid && ev_ready) taken++;
+      watch_source = 1'($urandom_range(1));
+      if (u_formal.ev_valid && ev_ready) begin
+        taken++;
+        if (u_formal.ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == '0 &&
+            u_formal.ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] == 3'd2)
+          wrapped++;
+      end
     end
     if (taken < 1000) $error("only %0d events were taken", taken);
+    if (wrapped < 20) $error("only %0d events were carried into group 2", wrapped);
     $display("PASS tb_spad_events");
     $finish;
   end
