@@ -143,16 +143,18 @@ not yet built.
   allowed, or its words were read and their events lost, which is not, has
   not been found yet. Every word of a request is now reported
   (`top_fault_accounting`, `top_ecc_words` and `spad_words` pass).
-- `formal_spad_grant` fails, and so does `tb_spad_grant` in
-  `make formal-sim`. A follow-on reservation is tested against the banks
+- `formal_spad_grant`, `spad_carry` and `spad_carry_d256` fail, and so does
+  `tb_spad_grant` in `make formal-sim`. A follow-on reservation is tested against the banks
   that read-modify-writes hold, but not against the lanes of the next group
   that a carried request keeps from other reservations (`carry_hold` in
   `smn_spad_grant`). A port served in one cycle can therefore reserve a
   bank that a wrapped request of another port is granted in the same next
-  cycle, and the proof finds two ports owning one bank six cycles after
-  reset. With the follow-on lanes also tested against `carry_hold`, the
-  proof finds no such case within 24 cycles and the random testbench
-  passes, but the induction step of the grant bound is left undecided.
+  cycle. The proof finds two ports owning one bank six cycles after reset,
+  and `spad_carry` stops on the scratchpad checker's one-owner assertion at
+  cycle 21,491. With the follow-on lanes also tested against `carry_hold`,
+  `spad_carry` and the random testbench pass and the proof finds no such
+  case within 24 cycles, but the induction step of the grant bound is left
+  undecided.
 - The scratchpad checker's bound of 32 cycles for a grant is derived for
   requests within one group. A request whose window wraps into the next
   group waits to be first in its own group and then keeps the lanes it needs
