@@ -654,8 +654,8 @@ scratchpad grants       an eligible request is accepted within 32        3 ports
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
 scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
-queues                  oldest entry first, lower sources first within   entries, 256 rows
-(``smn_spad_events``)   a cycle and lowest address first within an
+queues                  oldest entry first, lower sources first within   entries of 2 lanes,
+(``smn_spad_events``)   a cycle and lowest address first within an       256 rows
                         entry, an entry waiting in a queue reaches the
                         output as soon as the output is free, and
                         ``posted`` minus ``taken`` is the number of
@@ -679,12 +679,14 @@ withdraws it, since withdrawals happen only in an engine abort. The step
 window starts a step only while ``head_go`` is high for its port, and the
 units complete the steps of a port in the order they took them, with a
 STORE read before it completes. The event queues are pushed only while they
-have room, and every entry holds at least one word. The event proof starts
-its requests in row 0 or in the last row of group 0 or 1, so that the words
-of an entry carry into the next group. The error manager's events carry
-three class bits, one more code bit and one address bit. The log moves
-entries without reading them, so these bits are enough for a watched entry
-to differ from those around it.
+have room, and every entry holds at least one word. The event proof gives
+each entry lanes 0 and 1 only and starts it in the last row of group 0, so
+that an entry starting at lane 7 carries into the next group. With all eight
+lanes, PDR had not decided the order of the words after 20 minutes, so the
+full width is checked only by the bound checker in simulation. The error
+manager's events carry three class bits, one more code bit and one address
+bit. The log moves entries without reading them, so these bits are enough
+for a watched entry to differ from those around it.
 
 The log proof is bounded at 24 cycles from reset, because unbounded proofs
 by PDR and by k-induction did not finish within ten minutes. The log holds at

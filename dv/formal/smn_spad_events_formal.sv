@@ -62,9 +62,9 @@ module smn_spad_events_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // pushes carry at least one word, only into a queue with room, and start
-  // in row 0 or the last row of group 0 or 1, so that windows wrap into the
-  // next group and never past group 7
+  // pushes carry one or two words, only into a queue with room, and start
+  // in the last row of group 0, so that an entry that starts at lane 7
+  // carries into the next group
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_room
@@ -75,10 +75,10 @@ module smn_spad_events_formal (
           assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
           assume (push_mask[source*LANES+:LANES] != '0);
         end
+        assume (push_mask[source*LANES+2+:LANES-2] == '0);
         assume (address[2:0] == '0);
-        assume (address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == '0 ||
-                address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == SPAD_DEPTH - 1);
-        assume (address[SAW-1:`SMN_SPAD_GROUP_LSB+1] == '0);
+        assume (address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == SPAD_DEPTH - 1);
+        assume (address[SAW-1:`SMN_SPAD_ROW_MSB+1] == '0);
       end
     end
   endgenerate

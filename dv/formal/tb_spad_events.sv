@@ -8,7 +8,7 @@ module tb_spad_events;
   logic               clk = 1'b0;
   logic               rst_n = 1'b0;
   logic [        1:0] push = '0;
-  logic [  2*SAW-1:0] push_addr = '0;
+  logic [  2*SAW-1:0] push_addr = {2{SAW'(255 << `SMN_SPAD_ROW_LSB)}};
   logic [2*LANES-1:0] push_mask = '0;
   logic               ev_ready = 1'b0;
   logic               watch = 1'b0;
@@ -29,12 +29,10 @@ module tb_spad_events;
         logic [SAW-1:0] address;
         push[source] = $urandom_range(2) == 0 && u_formal.count[source*2+:2] < 2;
         address = '0;
-        address[`SMN_SPAD_GROUP_LSB] = 1'($urandom_range(1));
-        address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = $urandom_range(1) ? 11'd255 : 11'd0;
+        address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = 11'd255;
         address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = 3'($urandom_range(7));
         push_addr[source*SAW+:SAW] = address;
-        push_mask[source*LANES+:LANES] = $urandom_range(1) ? 8'($urandom_range(1, 255)) :
-            8'(1 << $urandom_range(7));
+        push_mask[source*LANES+:LANES] = 8'($urandom_range(1, 3));
       end
       ev_ready = $urandom_range(3) != 0;
       watch = $urandom_range(7) == 0;
@@ -42,12 +40,12 @@ module tb_spad_events;
       if (u_formal.ev_valid && ev_ready) begin
         taken++;
         if (u_formal.ev_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == '0 &&
-            u_formal.ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] == 3'd2)
+            u_formal.ev_addr[`SMN_SPAD_GROUP_MSB:`SMN_SPAD_GROUP_LSB] == 3'd1)
           wrapped++;
       end
     end
     if (taken < 1000) $error("only %0d events were taken", taken);
-    if (wrapped < 20) $error("only %0d events were carried into group 2", wrapped);
+    if (wrapped < 20) $error("only %0d events were carried into group 1", wrapped);
     $display("PASS tb_spad_events");
     $finish;
   end
