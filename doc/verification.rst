@@ -262,8 +262,8 @@ build reaches, and its line numbers must follow the file when it changes.
 Formal properties
 -----------------
 
-The unit contracts of the microarchitecture manual that simulation checks least well are proved on small
-instances of the units that keep them. Each proof runs on a harness in
+The unit contracts of the microarchitecture manual that simulation checks
+least well are proved on small instances of the units that keep them. Each proof runs on a harness in
 ``dv/formal/`` that instantiates the unit at the size given below, states the
 unit's input contract as assumptions and the property as assertions, and
 starts from reset. A proof is unbounded, by property-directed reachability
@@ -278,18 +278,21 @@ unit                    property                                         size   
 DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
 (``smn_dma_fifo``)      count is the number held
 scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
-(``smn_spad_arb``)      never while busy, and the first requester in     4 lanes
+(``smn_spad_arb``)      never while busy, the first requester in         4 lanes
                         round-robin order is granted whenever its lanes
-                        are free
+                        are free and stays first until its grant is
+                        confirmed, and ``head`` marks it
 scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 34
 (``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
-scratchpad event        every posted event is presented once, oldest     2 sources of 2        PDR
-queues                  first and lower sources first within a cycle,    entries
-(``smn_spad_events``)   an event waiting in a queue reaches the output
-                        as soon as the output is free, and ``posted``
-                        minus ``taken`` is the number of events held
+scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
+queues                  oldest entry first, lower sources first within   entries of 2 lanes,
+(``smn_spad_events``)   a cycle and lowest address first within an       256 rows
+                        entry, an entry waiting in a queue reaches the
+                        output as soon as the output is free, and
+                        ``posted`` minus ``taken`` is the number of
+                        entries held
 error manager log       every event taken, other than class 0, is        2 sources and the     bounded, 24 cycles
 (``smn_errmgr``)        logged exactly once and in order, one entry in   watchdog
                         every cycle while any is held
@@ -309,7 +312,12 @@ withdraws it, since withdrawals happen only in an engine abort. The step
 window starts a step only while ``head_go`` is high for its port, and the
 units complete the steps of a port in the order they took them, with a
 STORE read before it completes. The event queues are pushed only while they
-have room. The error manager's events carry three class bits, one more code
+have room, and every entry holds at least one word. The event proof gives
+each entry lanes 0 and 1 only and starts it in the last row of group 0, so
+that an entry starting at lane 7 carries into the next group. With all eight
+lanes, PDR had not decided the order of the words after 20 minutes, so the
+full width is checked only by the bound checker in simulation. The error
+manager's events carry three class bits, one more code
 bit and one address bit. The log moves entries without reading them, so
 these bits are enough for a watched entry to differ from those around it.
 

@@ -25,22 +25,15 @@ module smn_spad_events_chk #(
 
   localparam SAW = `SMN_SPAD_AW;
   localparam LANES = `SMN_SPAD_LANES;
-  localparam ENTRY_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
-  localparam CAPACITY = NUM_SRC * DEPTH * LANES + 1;
+  localparam EVENT_W = `SMN_CODE_W + `SMN_UNIT_W + `SMN_AXI_AW;
+  localparam CAPACITY = (NUM_SRC * DEPTH + 1) * LANES;
 
-  wire                take = ev_valid && ev_ready;
+  wire take = ev_valid && ev_ready;
 
-  // reference list of posted words, lower sources first within a cycle and
-  // lower lanes first within an entry, each marked if it ends its entry
-  logic [ENTRY_W-1:0] model_reg                   [CAPACITY];
-  logic               model_last_reg              [CAPACITY];
-  int                 model_count_reg;
-  int                 model_entries_reg;
-
-  // a word past the last built row lies in row 0 of the next group
-  function automatic logic [SAW-1:0] word_address(logic [SAW-1:0] request, int slot);
+  // byte address of the word in a lane of a request
+  function automatic logic [SAW-1:0] word_address(input logic [SAW-1:0] base, input int lane);
     logic [SAW-1:0] word;
-    word = request + SAW'(8 * slot);
+    word = base + SAW'(8 * lane);
     if (!word[`SMN_SPAD_PARAM_BIT] && SPAD_DEPTH < 2048 &&
         int'(word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB]) == SPAD_DEPTH) begin
       word[SAW-1:`SMN_SPAD_GROUP_LSB] = word[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1;
@@ -49,16 +42,23 @@ module smn_spad_events_chk #(
     return word;
   endfunction
 
+  // reference list of words, one event each, with the last word of every
+  // entry marked; lower sources first within a cycle, lowest address first
+  logic [EVENT_W-1:0] model_reg         [CAPACITY];
+  logic               model_last_reg    [CAPACITY];
+  int                 model_count_reg;
+  int                 model_entries_reg;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_count_reg   <= 0;
       model_entries_reg <= 0;
     end else begin
-      logic [ENTRY_W-1:0] list[CAPACITY+NUM_SRC*LANES];
-      logic last[CAPACITY+NUM_SRC*LANES];
+      logic [EVENT_W-1:0] list[CAPACITY+NUM_SRC*LANES];
+      logic list_last[CAPACITY+NUM_SRC*LANES];
       int length;
       int entries;
-      int remaining;
+      int final_lane;
       length  = 0;
       entries = model_entries_reg;
       for (int index = 0; index < model_count_reg; index++) begin
@@ -66,23 +66,25 @@ module smn_spad_events_chk #(
           if (model_last_reg[0]) entries--;
         end else begin
           list[length] = model_reg[index];
-          last[length] = model_last_reg[index];
+          list_last[length] = model_last_reg[index];
           length++;
         end
       end
       for (int source = 0; source < NUM_SRC; source++) begin
         if (push[source]) begin
-          remaining = $countones(push_mask[source*LANES+:LANES]);
-          for (int slot = 0; slot < LANES; slot++) begin
-            if (push_mask[source*LANES+slot]) begin
-              remaining--;
+          final_lane = 0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (push_mask[source*LANES+lane]) final_lane = lane;
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (push_mask[source*LANES+lane]) begin
               list[length] = {
                 SRC_CODE[source*`SMN_CODE_W+:`SMN_CODE_W],
                 SRC_UNIT[source*`SMN_UNIT_W+:`SMN_UNIT_W],
                 {(`SMN_AXI_AW - SAW) {1'b0}},
-                word_address(push_addr[source*SAW+:SAW], slot)
+                word_address(push_addr[source*SAW+:SAW], lane)
               };
-              last[length] = remaining == 0;
+              list_last[length] = lane == final_lane;
               length++;
             end
           end
@@ -92,7 +94,7 @@ module smn_spad_events_chk #(
       for (int index = 0; index < CAPACITY; index++) begin
         if (index < length) begin
           model_reg[index] <= list[index];
-          model_last_reg[index] <= last[index];
+          model_last_reg[index] <= list_last[index];
         end
       end
       model_count_reg   <= length;
@@ -100,10 +102,23 @@ module smn_spad_events_chk #(
     end
   end
 
-  // nothing lost or duplicated, oldest first
+  // an entry holds at least one word
+  logic mask_missing;
+  always_comb begin
+    mask_missing = 1'b0;
+    for (int source = 0; source < NUM_SRC; source++) begin
+      if (push[source] && push_mask[source*LANES+:LANES] == '0) mask_missing = 1'b1;
+    end
+  end
+
+  a_events_push_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !mask_missing);
+
+  // posted and taken count entries, an entry being taken with its last word
   a_events_counted :
   assert property (@(posedge clk) disable iff (!rst_n) posted - taken == SEQ_W'(model_entries_reg));
 
+  // nothing lost or duplicated, oldest first
   a_events_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid |-> model_count_reg != 0 && {ev_code, ev_unit, ev_addr} == model_reg[0]);
@@ -114,7 +129,10 @@ module smn_spad_events_chk #(
       (!ev_valid || ev_ready) && count != '0 |=> ev_valid);
 
   c_events_backlog :
-  cover property (@(posedge clk) disable iff (!rst_n) model_count_reg >= 3);
+  cover property (@(posedge clk) disable iff (!rst_n) model_entries_reg >= 3);
+
+  c_events_words :
+  cover property (@(posedge clk) disable iff (!rst_n) model_count_reg >= 2 * LANES);
 
 endmodule
 
