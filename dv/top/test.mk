@@ -150,3 +150,9 @@ top_d256_layer_spill_chunk12_MODEL := top_d256
 top_d256_layer_spill_chunk12_ARGS := +case=layer_spill +chunk=12 +max_cycles=12000000
 top_d256_gemm_group_end_MODEL := top_d256
 top_d256_gemm_group_end_ARGS := +case=gemm_group_end
+
+# partial-sum parity faults, drops and a full event queue
+COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_queue_full event_queue_full_words
+top_default_CPP += dv/top/cover_cases.cpp
+TESTS += $(addprefix top_,$(COVER_CASES))
+$(foreach case,$(COVER_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))

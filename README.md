@@ -229,6 +229,14 @@ not yet built.
   trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
   between the first and the last of its 768 commands, and it costs about 125
   cycles in the attention of the target layer.
+- `top_event_queue_full_words` fails. The activation stream of the second
+  K chunk of a GEMM reads 16 rows whose four words of the chunk each hold a
+  double-bit error (64 words), while every row of the partial-sum bank holds
+  a parity error. At cycle 2775 the scratchpad's event checker fails
+  `a_events_counted` and `a_events_oldest_first`, so an event of a request
+  with several bad words is lost or duplicated between the read and the
+  error manager. `top_ecc_words` stops on the same two assertions in this
+  tree. The variant with one bad word a row (`top_event_queue_full`) passes.
 - Three cover points of the verification plan are hit by no passing test,
   so they stand in `dv/known_failures.txt` as `cover_c_event_queue_full` (no
   top-level test fills the error manager's queue), `cover_c_event_accum` and
