@@ -361,14 +361,14 @@ void burst(Env& env, unsigned elements_per_row, unsigned ecc_first, unsigned ecc
 // while the second chunk of the next tile reads the other bank, so the
 // accumulator can find two parity faults in one cycle and more than it holds
 // in a few. The second bank's rows are planted after their first write, and
-// the rows of the first bank that the drain has not reached, judged by the
-// output rows written, once the second bank is full. Whether the drain still
+// the rows of the first bank from drain_gap past the output rows written,
+// once the second bank is full. Whether the drain still
 // runs then is not fixed, so the outcome is checked as it comes. Planting
 // from second_from in the second bank, and double-bit errors in the second
 // chunk's activation words of ecc_rows rows from ecc_first once the second
 // bank is full, lets the stream's faults arrive with both of the
 // accumulator's.
-void overlap(Env& env, unsigned second_from, unsigned ecc_first, unsigned ecc_rows) {
+void overlap(Env& env, unsigned second_from, unsigned drain_gap, unsigned ecc_first, unsigned ecc_rows) {
   bring_up(env);
   env.model.build_all_steps();
   Bench bench(env);
@@ -441,7 +441,7 @@ void overlap(Env& env, unsigned second_from, unsigned ecc_first, unsigned ecc_ro
       if (output_word(row) != outputs[row]) drained = row + 1;
     }
     std::printf("second bank full at cycle %" PRIu64 " with %u output rows of the first written\n", env.now(), drained);
-    for (unsigned row = drained + 8; row < kPsumRows; ++row) plant(static_cast<unsigned>(first_bank), row);
+    for (unsigned row = drained + drain_gap; row < kPsumRows; ++row) plant(static_cast<unsigned>(first_bank), row);
     for (unsigned row = ecc_first; row < ecc_first + ecc_rows; ++row) {
       uint32_t word = placed.fields.x_addr + row * placed.fields.x_pitch + env.build.pe_mults;
       bench.spad.flip_double(word);
@@ -455,9 +455,9 @@ void overlap(Env& env, unsigned second_from, unsigned ecc_first, unsigned ecc_ro
   expect_result(env, job, out, "job after two read streams");
 }
 
-void test_psum_overlap(Env& env) { overlap(env, 0, 0, 0); }
+void test_psum_overlap(Env& env) { overlap(env, 0, 8, 0, 0); }
 
-void test_psum_three_sources(Env& env) { overlap(env, 16, 24, 8); }
+void test_psum_three_sources(Env& env) { overlap(env, 16, 16, 24, 8); }
 
 void test_event_queue_full(Env& env) { burst(env, 4, 8, 8, 1); }
 

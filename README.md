@@ -237,11 +237,20 @@ not yet built.
   with several bad words is lost or duplicated between the read and the
   error manager. `top_ecc_words` stops on the same two assertions in this
   tree. The variant with one bad word a row (`top_event_queue_full`) passes.
-- Three cover points of the verification plan are hit by no passing test,
-  so they stand in `dv/known_failures.txt` as `cover_c_event_queue_full` (no
-  top-level test fills the error manager's queue), `cover_c_event_accum` and
-  `cover_c_event_dropped` (no top-level test plants a partial-sum parity
-  fault). `make coverage` reports them and fails on any other missed point.
+- Two cover points of the verification plan are hit by no passing test, so
+  they stand in `dv/known_failures.txt` as `cover_c_event_queue_full` (no
+  top-level test fills the error manager's queue) and `cover_c_event_dropped`
+  (no top-level test makes the accumulator drop a parity fault). `make
+  coverage` reports them and fails on any other missed point. A read reports
+  one `PSUM_PARITY` fault however many of its elements mismatch, so a drop
+  needs more than one faulty read per cycle for several cycles. The
+  specification leaves open whether each bad element is a fault of its own
+  and which column a read with several reports, and `top_psum_dropped`
+  accepts either. In `top_psum_overlap` and `top_psum_three_sources` the
+  requantizer's drain of one bank, the second K chunk's reads of the other
+  and the activation stream's double-bit errors overlap, but the abort stops
+  the reads after three to eight faults, before a fault is dropped or the
+  queue fills.
 - The instrumented top-level builds of `top_pe8_m32_d512` and
   `top_pe32_m8_d2048` have not been completed, so the coverage figures
   above lack their two runs. An instrumented top-level
