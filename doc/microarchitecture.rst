@@ -114,12 +114,8 @@ is reserved only after it has been first in its own group's round-robin
 order for a cycle, and its lanes of the next group are then kept from the
 other ports, so such a request waits at least two cycles. A port without
 room (see the event queues below) gets no reservation. The round-robin
-pointer of a group moves one step on in every cycle in which the port it
-points at has no request with room for that group, and otherwise past the
-first waiting request once that request is served and its lanes of the next
-group, if any, are reserved. A port whose room comes and goes therefore
-cannot hold the pointer in place while other ports keep its banks busy with
-read-modify-writes.
+pointer of a group moves past the first waiting request once that request
+is served and its lanes of the next group, if any, are reserved.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the

@@ -282,7 +282,7 @@ scratchpad arbiter      a lane is granted to one requester at most and   4 reque
                         round-robin order is granted whenever its lanes
                         are free and stays first until its grant is
                         confirmed, and ``head`` marks it
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction, k = 34
+scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     bounded, 34 cycles
 (``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
                         owner in a cycle, and no grant reaches a bank
                         that a read-modify-write still holds
@@ -332,12 +332,13 @@ engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
 take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
-The grant bound is proved by k-induction with every port's room held high.
-In the block, room falls and rises with the requests in flight, the event
-queue entries and the error manager's ``ev_ready``, so the job
-``spad_grant_room`` lets the room of each port change in any cycle. It
-checks the bound by a bounded run of 60 cycles from reset, which is longer
-than the bound.
+The grant properties are checked for 34 cycles from reset with every port's
+room held high, two cycles more than the grant bound. Since windows wrap
+into the next group, k-induction no longer closes at that depth. In the
+block, room falls and rises with the requests in flight, the event queue
+entries and the error manager's ``ev_ready``, so the job ``spad_grant_room``
+lets the room of each port change in any cycle and checks the bound for 60
+cycles from reset. It fails (see the known issues of the README).
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.

@@ -5,7 +5,6 @@ module smn_spad_arb #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [      NUM_REQ-1:0] req,
-    input  wire [      NUM_REQ-1:0] absent,
     input  wire [NUM_REQ*LANES-1:0] req_lanes,
     input  wire [        LANES-1:0] busy,
     input  wire [      NUM_REQ-1:0] confirm,
@@ -65,11 +64,8 @@ module smn_spad_arb #(
 
   assign head = first;
 
-  // pointer moves one step on from a requester that has no request it may
-  // make, and otherwise past the first requester once it is served. The
-  // first rule sees only early signals and wins, so that the grants of this
-  // cycle enter only the last gates. A grant that another arbiter did not
-  // confirm leaves the requester first.
+  // pointer moves past the first requester once it is served; a grant
+  // that another arbiter did not confirm leaves it first
   always @(*) begin
     first_index = {PTR_W{1'b0}};
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
@@ -78,9 +74,7 @@ module smn_spad_arb #(
       end
     end
     ptr_next = ptr_reg;
-    if (absent[ptr_reg]) begin
-      ptr_next = ({1'b0, ptr_reg} == LAST) ? {PTR_W{1'b0}} : ptr_reg + 1'b1;
-    end else if (|(first & grant & confirm)) begin
+    if (|(first & grant & confirm)) begin
       ptr_next = ({1'b0, first_index} == LAST) ? {PTR_W{1'b0}} : first_index + 1'b1;
     end
   end

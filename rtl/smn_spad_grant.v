@@ -40,7 +40,6 @@ module smn_spad_grant #(
   reg  [     NUM_PORTS*3-1:0] before_start_reg;
 
   wire [       NUM_PORTS-1:0] held;
-  wire [       NUM_PORTS-1:0] present;
   wire [       NUM_PORTS-1:0] follow;
   wire [ NUM_PORTS*LANES-1:0] follow_lanes;
   wire [     NUM_PORTS*3-1:0] follow_group;
@@ -183,10 +182,6 @@ module smn_spad_grant #(
   assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
   assign param_held = held & port_param;
 
-  // a port without room must not hold the round-robin pointer, or a port
-  // behind it can wait on banks that others keep busy for as long as its
-  // room keeps changing
-  assign present = port_valid & port_room & {NUM_PORTS{open_next}};
 
   // A carried request arbitrates in its own group only. Once it has been
   // first there for a cycle, its lanes of the next group are kept from
@@ -242,15 +237,12 @@ module smn_spad_grant #(
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
       wire [NUM_PORTS-1:0] held_here;
-      wire [NUM_PORTS-1:0] absent_here;
       wire [NUM_PORTS-1:0] follow_here;
       wire [NUM_PORTS-1:0] exact_grant;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
         assign held_here[port] = held[port] && !port_param[port] &&
             (port_group[port*3+:3] == group);
-        assign absent_here[port] = !(present[port] && !port_param[port] &&
-            (port_group[port*3+:3] == group));
         assign follow_here[port] = follow[port] && !follow_param[port] &&
             (follow_group[port*3+:3] == group);
         assign exact_win[port*GROUPS+group] = exact_grant[port];
@@ -264,7 +256,6 @@ module smn_spad_grant #(
           .clk      (clk),
           .rst_n    (rst_n),
           .req      (held_here),
-          .absent   (absent_here),
           .req_lanes(port_lanes),
           .busy     (busy_next[group*LANES+:LANES]),
           .confirm  (carry_clear),
@@ -319,7 +310,6 @@ module smn_spad_grant #(
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (param_held),
-      .absent   (~(present & port_param)),
       .req_lanes({NUM_PORTS{1'b1}}),
       .busy     (param_next),
       .confirm  ({NUM_PORTS{1'b1}}),

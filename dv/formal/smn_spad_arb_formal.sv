@@ -2,7 +2,6 @@ module smn_spad_arb_formal (
     input logic        clk,
     input logic        rst_n,
     input logic [ 3:0] req,
-    input logic [ 3:0] absent,
     input logic [15:0] req_lanes,
     input logic [ 3:0] busy,
     input logic [ 3:0] confirm
@@ -21,7 +20,6 @@ module smn_spad_arb_formal (
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (req),
-      .absent   (absent),
       .req_lanes(req_lanes),
       .busy     (busy),
       .confirm  (confirm),
@@ -34,12 +32,8 @@ module smn_spad_arb_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // a requester is absent only while it does not request
-  always_comb assume ((absent & req) == '0);
-
   // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once its grant is confirmed, unless it is at an
-  // absent one, which it leaves by one step
+  // the first requester once its grant is confirmed
   logic [1:0] pointer_reg;
   logic [1:0] first;
   logic       first_found;
@@ -57,7 +51,6 @@ module smn_spad_arb_formal (
 
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_reg <= '0;
-    else if (absent[pointer_reg]) pointer_reg <= pointer_reg + 1'b1;
     else if (first_found && grant[first] && confirm[first]) pointer_reg <= first + 1'b1;
   end
 

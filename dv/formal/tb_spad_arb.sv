@@ -3,7 +3,6 @@ module tb_spad_arb;
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   logic [ 3:0] req = '0;
-  logic [ 3:0] absent = '0;
   logic [15:0] req_lanes = '0;
   logic [ 3:0] busy = '0;
   logic [ 3:0] confirm = '0;
@@ -31,7 +30,6 @@ module tb_spad_arb;
         end
       end
       busy    = ($urandom_range(2) == 0) ? 4'($urandom) : '0;
-      absent  = 4'($urandom) & ~req;
       confirm = ($urandom_range(3) == 0) ? 4'($urandom) : '1;
     end
     if (grants < 5000) $error("only %0d grants", grants);

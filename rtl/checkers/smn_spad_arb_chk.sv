@@ -5,7 +5,6 @@ module smn_spad_arb_chk #(
     input logic                     clk,
     input logic                     rst_n,
     input logic [      NUM_REQ-1:0] req,
-    input logic [      NUM_REQ-1:0] absent,
     input logic [NUM_REQ*LANES-1:0] req_lanes,
     input logic [        LANES-1:0] busy,
     input logic [      NUM_REQ-1:0] confirm,
@@ -14,8 +13,7 @@ module smn_spad_arb_chk #(
 );
 
   // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once its grant is confirmed, unless it is at an
-  // absent one, which it leaves by one step
+  // the first requester once its grant is confirmed
   int               pointer_reg;
   int               first;
   logic             first_found;
@@ -43,7 +41,6 @@ module smn_spad_arb_chk #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_reg <= 0;
-    else if (absent[pointer_reg]) pointer_reg <= (pointer_reg + 1) % NUM_REQ;
     else if (first_found && grant[first] && confirm[first]) pointer_reg <= (first + 1) % NUM_REQ;
   end
 
@@ -78,7 +75,6 @@ bind smn_spad_arb smn_spad_arb_chk #(
     .clk      (clk),
     .rst_n    (rst_n),
     .req      (req),
-    .absent   (absent),
     .req_lanes(req_lanes),
     .busy     (busy),
     .confirm  (confirm),

@@ -201,10 +201,19 @@ not yet built.
   instead of away from zero passes `ln_random` and `ln_extremes`. The
   rounding of the lanes was compared with the previous lanes outside the
   suite.
-- The scratchpad's grant bound of 32 cycles is proved unbounded only while
-  every port has room. With each port's room free to change in any cycle,
-  the formal job `spad_grant_room` checks it by a bounded run of 60 cycles
-  from reset.
+- The scratchpad's grant bound of 32 cycles can be broken when a port's
+  room changes from cycle to cycle, and room does change that way in the
+  block (it follows the requests in flight, the event queue entries and the
+  write acknowledgements). The formal job `formal_spad_grant_room` fails: a
+  port that is first in round-robin order but lacks room in some cycles keeps
+  the arbiter's pointer while a second port keeps its banks busy with
+  read-modify-writes, and a third port with overlapping lanes waits 32
+  cycles or more. A pointer that stepped past a port without room met the
+  bound in the proof but starved ports in `spad_carry`, where wrapped
+  requests must stay first until their next-group lanes are reserved, so it
+  was taken out again. With every port's room held high the grant
+  properties are checked for 34 cycles from reset (`formal_spad_grant`),
+  since k-induction no longer closes with wrapped windows.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
@@ -215,14 +224,6 @@ not yet built.
   trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
   between the first and the last of its 768 commands, and it costs about 125
   cycles in the attention of the target layer.
-- `top_event_queue_full_words` fails. The activation stream of the second
-  K chunk of a GEMM reads 16 rows whose four words of the chunk each hold a
-  double-bit error (64 words), while every row of the partial-sum bank holds
-  a parity error. At cycle 2775 the scratchpad's event checker fails
-  `a_events_counted` and `a_events_oldest_first`, so an event of a request
-  with several bad words is lost or duplicated between the read and the
-  error manager. `top_ecc_words` stops on the same two assertions in this
-  tree. The variant with one bad word a row (`top_event_queue_full`) passes.
 - Two cover points of the verification plan are hit by no passing test, so
   they stand in `dv/known_failures.txt` as `cover_c_event_queue_full` (no
   top-level test fills the error manager's queue) and `cover_c_event_dropped`
