@@ -130,8 +130,8 @@ passing and `formal_spad_events` failing (see the known issues), and
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +80 ps by the layout estimate, -208 ps with ideal unbuffered nets (layer-norm square root), 913 endpoints below zero | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 827,296 cells, 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (775 of 781) and 99.0% of branch points (1,414 of 1,428), 34 of 39 cover points hit, without the runs `top_pe8_m32_d512_layer_random` and `top_pe32_m8_d2048_layer_random` | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
@@ -172,9 +172,12 @@ not yet built.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
-- Synthesis of the default build meets the clock by the layout estimate
-  (+80 ps) but misses by up to 208 ps with ideal unbuffered nets, at 913
-  endpoints, 886 of them in the layer-norm square root, whose stages each
+- Synthesis of the landed default build meets the clock by the layout
+  estimate (+77 ps) but misses by up to 267 ps with ideal unbuffered nets,
+  from the DMA's load buffer through a scratchpad request into the grant's
+  reservation registers, after the wrap of windows into the next group was
+  added to the grant. The run before that change missed by up to 208 ps at
+  913 endpoints, 886 of them in the layer-norm square root, whose stages each
   hold a 63-bit subtract and a select of about 110 loads. A carry-select
   split and a deferred update of r*V did not help, since synthesis merged
   the parts back into one adder. The others are the scratchpad's
