@@ -95,18 +95,17 @@ The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
 
 Each build of a test model is compiled once for all the tests that use it,
-and a mutant rebuilds only the model of its own test. From an empty build
-folder, `make -j8 lint elab test` took 11 minutes 45 seconds on eight cores
-and 57 CPU minutes, so two cores need at least about half an hour for the
-same targets. The mutants were not timed, and no run limited to two cores
-was completed. With `COVERAGE=1` and `-j2` on a loaded machine, the unit
-tests took 33 minutes (45 CPU minutes) with their builds, the models of the
-default and smallest top-level builds about 55 minutes, and the 88 tests on
-them 12 minutes (18 CPU minutes).
+and a mutant rebuilds only the model of its own test. `.ci/run` on a clean
+clone took 37 minutes 15 seconds on eight cores while a second run, limited
+to two of those cores, shared the machine. That run limited to two cores was
+stopped after 38 minutes, in its instrumented top-level builds, so no time on
+two cores has been measured. From an empty build folder, `make -j8 lint elab
+test` without coverage took 11 minutes 45 seconds and 57 CPU minutes before
+this landing's tests were added.
 
-`make -j2 formal` took 3 minutes on the shared machine, with eight proofs
-passing and `formal_spad_events` failing (see the known issues), and
-`make formal-sim` takes about five seconds.
+`make formal` proves or checks eight jobs in about five minutes on eight
+cores, most of it in the event-queue proof, with the known failure
+`formal_spad_grant_room`, and `make formal-sim` takes about five seconds.
 
 ## Measured results
 
@@ -125,7 +124,7 @@ passing and `formal_spad_events` failing (see the known issues), and
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 133, 11, 6 and 4 cycles to the log entry, port quiet 14, 85, 130 and 47 cycles after it; 64 more double-bit errors logged within 368 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,239,606 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 695 s of simulation on the shared machine | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,482 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 877 s of simulation on the shared machine | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
