@@ -96,8 +96,9 @@ builds are listed in `rtl/build_*.f`.
 
 Each build of a test model is compiled once for all the tests that use it,
 and a mutant rebuilds only the model of its own test. `.ci/run` on a clean
-clone took 37 minutes 15 seconds on eight cores while a second run, limited
-to two of those cores, shared the machine. That run limited to two cores was
+clone took 37 minutes 15 seconds on eight cores, on the commit before the
+last grant fix (it failed on `spad_carry` and two formal jobs), while a
+second run, limited to two of those cores, shared the machine. That run limited to two cores was
 stopped after 38 minutes, in its instrumented top-level builds, so no time on
 two cores has been measured. From an empty build folder, `make -j8 lint elab
 test` without coverage took 11 minutes 45 seconds and 57 CPU minutes before
@@ -131,7 +132,7 @@ cores, most of it in the event-queue proof, with the known failure
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (775 of 781) and 99.0% of branch points (1,414 of 1,428), 34 of 39 cover points hit, without the runs `top_pe8_m32_d512_layer_random` and `top_pe32_m8_d2048_layer_random` | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
 Layout (`make pnr`) and equivalence checking have not been run
@@ -240,12 +241,6 @@ not yet built.
   and the activation stream's double-bit errors overlap, but the abort stops
   the reads after three to eight faults, before a fault is dropped or the
   queue fills.
-- The instrumented top-level builds of `top_pe8_m32_d512` and
-  `top_pe32_m8_d2048` have not been completed, so the coverage figures
-  above lack their two runs. An instrumented top-level
-  model took 35 minutes (`top_d256`) and about 50 minutes (`top_default`) in
-  a run of two jobs on a loaded machine, much of it in one generated file of
-  about 4 MB that the test flags compile with `-O2`.
 - Line coverage counts blocks and case items only. Continuous assignments
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
