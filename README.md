@@ -167,7 +167,13 @@ not yet built.
   row to the pass completion, against about 135 in the plan. The bank is
   released 135 cycles after its last row, and the last row then takes 20
   more through the requantizer's lanes, its write and the scratchpad's
-  acknowledgement.
+  acknowledgement. Two attempts were taken out again: marking the bank full
+  while its last rows were still on their way to the RAM broke the contract
+  that `requant_pe8` and `requant_parity` rely on, and a bypass of the
+  requantizer's output added a path from the scratchpad's ready.
+- No run of `.ci/run` limited to two cores has been completed, so its time
+  there is not known. The run on eight cores took 37 minutes, above the aim
+  of half an hour.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
