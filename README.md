@@ -96,13 +96,11 @@ builds are listed in `rtl/build_*.f`.
 
 Each build of a test model is compiled once for all the tests that use it,
 and a mutant rebuilds only the model of its own test. `.ci/run` on a clean
-clone took 37 minutes 15 seconds on eight cores, on the commit before the
-last grant fix (it failed on `spad_carry` and two formal jobs), while a
-second run, limited to two of those cores, shared the machine. That run limited to two cores was
-stopped after 38 minutes, in its instrumented top-level builds, so no time on
-two cores has been measured. From an empty build folder, `make -j8 lint elab
-test` without coverage took 11 minutes 45 seconds and 57 CPU minutes before
-this landing's tests were added.
+clone passed in 34 minutes 5 seconds on eight cores and used 189 CPU
+minutes, while a synthesis run and `make layer-max` shared the machine for
+part of it. A run limited to two cores was stopped unfinished after 38
+minutes, so no time on two cores has been measured; the CPU time puts it at
+95 minutes or more.
 
 `make formal` proves or checks eight jobs in about five minutes on eight
 cores, most of it in the event-queue proof, with the known failure
@@ -171,9 +169,9 @@ not yet built.
   while its last rows were still on their way to the RAM broke the contract
   that `requant_pe8` and `requant_parity` rely on, and a bypass of the
   requantizer's output added a path from the scratchpad's ready.
-- No run of `.ci/run` limited to two cores has been completed, so its time
-  there is not known. The run on eight cores took 37 minutes, above the aim
-  of half an hour.
+- No run of `.ci/run` limited to two cores has been completed. The run on
+  eight cores took 34 minutes and 189 CPU minutes, above the aim of half an
+  hour, so two cores would need 95 minutes or more.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
