@@ -732,9 +732,9 @@ module smn_spad #(
       .NUM_SRC   (NUM_SRC),
       .DEPTH     (EVQ_DEPTH),
       .SPAD_DEPTH(SPAD_DEPTH),
-      .SEQ_W   (SEQ_W),
-      .SRC_UNIT(SRC_UNIT),
-      .SRC_CODE(SRC_CODE)
+      .SEQ_W     (SEQ_W),
+      .SRC_UNIT  (SRC_UNIT),
+      .SRC_CODE  (SRC_CODE)
   ) u_events (
       .clk      (clk),
       .rst_n    (rst_n),

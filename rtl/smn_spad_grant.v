@@ -26,6 +26,8 @@ module smn_spad_grant #(
     output wire [       NUM_PORTS-1:0] port_eligible
 );
 
+  localparam BANKS = GROUPS * LANES;
+
   // reservations made in the previous cycle
   reg  [       NUM_PORTS-1:0] resv_valid_reg;
   reg  [       NUM_PORTS-1:0] resv_param_reg;
@@ -49,6 +51,7 @@ module smn_spad_grant #(
   wire [ NUM_PORTS*LANES-1:0] carry_lanes;
   wire [NUM_PORTS*GROUPS-1:0] home_grant;
   wire [NUM_PORTS*GROUPS-1:0] next_grant;
+  wire [ NUM_PORTS*BANKS-1:0] grant_merge;
   wire [       NUM_PORTS-1:0] exact_all;
   wire [       NUM_PORTS-1:0] carry_clear;
   wire [    GROUPS*LANES-1:0] carry_hold;
@@ -99,6 +102,11 @@ module smn_spad_grant #(
             (port_group[port*3+:3] + 3'd1 == group);
         assign group_grant[port*GROUPS+group] = home_grant[port*GROUPS+group] ||
             next_grant[port*GROUPS+group];
+
+        // merged lanes granted in this group, the carried ones in the next
+        assign grant_merge[port*BANKS+group*LANES+:LANES] = port_merge[port*LANES+:LANES] &
+            (({LANES{home_grant[port*GROUPS+group]}} & ~carry_lanes[port*LANES+:LANES]) |
+            ({LANES{next_grant[port*GROUPS+group]}} & carry_lanes[port*LANES+:LANES]));
       end
     end
   endgenerate
@@ -110,23 +118,13 @@ module smn_spad_grant #(
 
   // banks that a read-modify-write granted now keeps busy next cycle
   integer source;
-  integer bank;
   reg [GROUPS*LANES-1:0] merge_sum;
   reg param_merge_sum;
   always @(*) begin
     merge_sum = {GROUPS * LANES{1'b0}};
     param_merge_sum = scrub_grant && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      for (bank = 0; bank < GROUPS; bank = bank + 1) begin
-        if (home_grant[source*GROUPS+bank]) begin
-          merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
-              (port_merge[source*LANES+:LANES] & ~carry_lanes[source*LANES+:LANES]);
-        end
-        if (next_grant[source*GROUPS+bank]) begin
-          merge_sum[bank*LANES+:LANES] = merge_sum[bank*LANES+:LANES] |
-              (port_merge[source*LANES+:LANES] & carry_lanes[source*LANES+:LANES]);
-        end
-      end
+      merge_sum = merge_sum | grant_merge[source*BANKS+:BANKS];
       if (param_grant[source] && port_merge[source*LANES]) begin
         param_merge_sum = 1'b1;
       end
@@ -181,7 +179,6 @@ module smn_spad_grant #(
   assign held = port_valid & ~port_grant & port_room & {NUM_PORTS{open_next}};
   assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
   assign param_held = held & port_param;
-
 
   // A carried request arbitrates in its own group only. Once it has been
   // first there for a cycle, its lanes of the next group are kept from
@@ -276,10 +273,7 @@ module smn_spad_grant #(
         assign wanted = follow_lanes[port*LANES+:LANES];
 
         for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
-          assign merge_clash[other] = (home_grant[other*GROUPS+group] &&
-              (|(wanted & port_merge[other*LANES+:LANES] & ~carry_lanes[other*LANES+:LANES]))) ||
-              (next_grant[other*GROUPS+group] &&
-              (|(wanted & port_merge[other*LANES+:LANES] & carry_lanes[other*LANES+:LANES])));
+          assign merge_clash[other] = |(wanted & grant_merge[other*BANKS+group*LANES+:LANES]);
           assign held_clash[other] = held_here[other] && (|(wanted & port_lanes[other*LANES+:LANES]));
           if (other < port) begin : g_ahead
             assign ahead_clash[other] = follow_here[other] &&
