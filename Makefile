@@ -136,12 +136,28 @@ TEST_DIR := $(BUILD)/$(SIM)$(if $(filter 1,$(COVERAGE)),-cov)
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
+# The same runtime and harness files are compiled for every build and every
+# mutant, so even a clean run gains from a compiler cache. The cache sits in
+# the build folder, and the builds go without it where ccache is missing.
+ifndef OBJCACHE
+OBJCACHE := $(if $(shell command -v ccache),ccache)
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # the harness and the fast model files at -O2; the large generated files of
 # settings and initial values, which run once, at -O0
-MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 
 model_of = $(or $($(1)_MODEL),$(1))
+model_coverage = $(if $(filter $(1),$(UNINSTRUMENTED_MODELS)),,$(SIM_COVERAGE))
 MODELS := $(sort $(foreach test,$(TESTS),$(call model_of,$(test))))
+
+# A run keeps the digest of the sources with its seed and arguments, so that
+# a later step can take its result instead of running it again. The digest
+# is worked out once per call, and only when a recipe asks for it.
+SOURCES_DIGEST = $(eval SOURCES_DIGEST := $$(shell find -L rtl dv include tools Makefile -type f \
+	! -path '*/__pycache__/*' | LC_ALL=C sort | xargs sha256sum | sha256sum | cut -c1-16))$(SOURCES_DIGEST)
+run_key = $(strip $(SOURCES_DIGEST) seed=$(or $($(1)_SEED),$(SEED)) $($(1)_ARGS))
 
 # a build writes "ok" or "failed" into its stamp and never stops make
 define model_rule
@@ -151,7 +167,7 @@ $(TEST_DIR)/model/$(1)/stamp: FORCE
 	@if [ -z "$$($(1)_TOP)" ] || [ -z "$$($(1)_CPP)" ]; then \
 	  echo "build $(1): $(1)_TOP or $(1)_CPP is not set" > $$(@D)/build.log; \
 	  echo failed > $$@; \
-	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(SIM_COVERAGE) $$(WAIVERS) \
+	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(call model_coverage,$(1)) $$(WAIVERS) \
 	    --Mdir $$(@D)/obj --top-module $$($(1)_TOP) -o V$(1) \
 	    $$($(1)_FLAGS) $$($(1)_RTL) $$(abspath $$($(1)_CPP)) \
 	    > $$(@D)/build.log 2>&1 && \
@@ -169,7 +185,7 @@ $(foreach model,$(MODELS),$(eval $(call model_rule,$(model))))
 define test_rule
 $(TEST_DIR)/$(1)/status: $(TEST_DIR)/model/$(call model_of,$(1))/stamp
 	@mkdir -p $$(@D)
-	@rm -f $$@ $$(@D)/coverage.dat
+	@rm -f $$@ $$(@D)/coverage.dat $$(@D)/run.key
 	@model=$(TEST_DIR)/model/$(call model_of,$(1)); \
 	seed=$$(or $$($(1)_SEED),$$(SEED)); \
 	if [ "$$$$(cat $$$$model/stamp)" != ok ]; then \
@@ -195,11 +211,14 @@ $(TEST_DIR)/$(1)/status: $(TEST_DIR)/model/$(call model_of,$(1))/stamp
 	    echo "fail FAIL $(1): ended with exit code $$$$code, see $$(@D)/run.log" > $$@; \
 	  fi; \
 	fi; \
+	echo '$$(call run_key,$(1))' > $$(@D)/run.key; \
 	cut -d ' ' -f 2- $$@
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rule,$(test))))
 
-TEST_STATUS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/status)
+# the longest tests first, so that their builds start at once
+TEST_ORDER := $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
+TEST_STATUS := $(foreach test,$(TEST_ORDER),$(TEST_DIR)/$(test)/status)
 
 test: $(TEST_STATUS)
 	@if [ -z "$(strip $(VERILATE))" ]; then \
@@ -239,10 +258,14 @@ layer-max: $(TEST_DIR)/model/top_default/stamp
 
 include dv/coverage/coverage.mk
 
+.PHONY: run-keys
+run-keys:
+	@$(foreach test,$(TESTS),echo '$(test) $(call run_key,$(test))';)
+
 # mutants
 
 mutants:
-	@dv/mutants/run --enabled
+	@BUILD=$(BUILD) dv/mutants/run --enabled
 
 clean:
 	rm -rf $(BUILD)

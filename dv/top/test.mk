@@ -166,3 +166,8 @@ COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_qu
 top_default_CPP += dv/top/cover_cases.cpp
 TESTS += $(addprefix top_,$(COVER_CASES))
 $(foreach case,$(COVER_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
+
+# the longest runs, whose builds start first
+TESTS_FIRST += top_d256_layer_spill_chunk12 top_d256_layer_spill top_layer_random top_d256_layer_random \
+	top_attn_random top_attn_random_seed4 top_d256_attn_random top_pe16_m16_d1024_layer_random \
+	top_pe8_m32_d512_layer_random top_pe32_m8_d2048_layer_random
