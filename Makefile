@@ -133,9 +133,13 @@ include $(wildcard dv/formal/*.mk)
 
 # instrumented runs keep their own folder, so the two kinds never mix
 TEST_DIR := $(BUILD)/$(SIM)$(if $(filter 1,$(COVERAGE)),-cov)
+# Harness files are named by their real path, because a mutant's copy of the
+# tree links to them and its compiles should hit the compiler cache. Large
+# model functions are split, which halves the compile time of an instrumented
+# build and leaves its results and coverage data unchanged.
 VERILATE_FLAGS := --cc --exe -Wno-fatal --assert \
-	--x-assign unique --x-initial unique \
-	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/include"
+	--x-assign unique --x-initial unique --output-split-cfuncs 3000 \
+	-CFLAGS "-std=c++17 -I$(realpath dv/common) -I$(realpath include)"
 # The same runtime and harness files are compiled for every build and every
 # mutant, so even a clean run gains from a compiler cache. The cache sits in
 # the build folder, and the builds go without it where ccache is missing.
@@ -149,7 +153,6 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 
 model_of = $(or $($(1)_MODEL),$(1))
-model_coverage = $(if $(filter $(1),$(UNINSTRUMENTED_MODELS)),,$(SIM_COVERAGE))
 MODELS := $(sort $(foreach test,$(TESTS),$(call model_of,$(test))))
 
 # A run keeps the digest of the sources with its seed and arguments, so that
@@ -167,9 +170,9 @@ $(TEST_DIR)/model/$(1)/stamp: FORCE
 	@if [ -z "$$($(1)_TOP)" ] || [ -z "$$($(1)_CPP)" ]; then \
 	  echo "build $(1): $(1)_TOP or $(1)_CPP is not set" > $$(@D)/build.log; \
 	  echo failed > $$@; \
-	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(call model_coverage,$(1)) $$(WAIVERS) \
+	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(SIM_COVERAGE) $$(WAIVERS) \
 	    --Mdir $$(@D)/obj --top-module $$($(1)_TOP) -o V$(1) \
-	    $$($(1)_FLAGS) $$($(1)_RTL) $$(abspath $$($(1)_CPP)) \
+	    $$($(1)_FLAGS) $$($(1)_RTL) $$(realpath $$($(1)_CPP)) \
 	    > $$(@D)/build.log 2>&1 && \
 	  $$(MAKE) -C $$(@D)/obj -f V$$($(1)_TOP).mk $$(MODEL_MAKE_FLAGS) \
 	    >> $$(@D)/build.log 2>&1; then \

@@ -8,16 +8,13 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_PLAN := doc/verification.rst
 COVERAGE_MIN := 90
 
-UNINSTRUMENTED_MODELS :=
-COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $(filter $(call model_of,$(test)),$(UNINSTRUMENTED_MODELS)),,$(test)))
-
 # Run after the tests when both are asked for in one call, and never
 # start a test from here, so that CI runs each test once.
 .PHONY: coverage
 coverage: $(filter test,$(MAKECMDGOALS))
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/tests.txt
-	@for test in $(COVERAGE_TESTS); do echo "$$test"; done > $(COVERAGE_DIR)/tests.txt
+	@for test in $(TESTS); do echo "$$test"; done > $(COVERAGE_DIR)/tests.txt
 	@python3 dv/scripts/coverage_report.py \
 	    --runs $(COVERAGE_RUNS) --tests $(COVERAGE_DIR)/tests.txt \
 	    --merge-tool "$(VERILATOR_COVERAGE)" --merged $(COVERAGE_DIR)/merged.dat \

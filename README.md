@@ -73,11 +73,13 @@ design review are in [doc/](doc/). The register header for software is
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make COVERAGE=1 lint test elab && make COVERAGE=1 coverage && make formal formal-sim && make mutants
+make COVERAGE=1 test formal elab lint formal-sim && make COVERAGE=1 coverage && make mutants
 ```
 
 The tests run once, built with line and branch coverage, and `coverage`
-reads what they wrote.
+reads what they wrote. The proofs and the synthesis lint share the first
+call with the tests, which start with the longest runs so that their builds
+are not left to the end.
 
 | target | what it does |
 |---|---|
@@ -95,7 +97,13 @@ The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
 
 Each build of a test model is compiled once for all the tests that use it,
-and a mutant rebuilds only the model of its own test. `.ci/run` on a clean
+and a mutant rebuilds only the model of its own test. Every run records a
+digest of the sources with its seed and arguments (`run.key` in the test
+folder), and `make mutants` takes the unchanged design's result of a
+mutant's test from the last `make test` or `make COVERAGE=1 test` when they
+match, building and running the test again otherwise. Where ccache is
+installed, the model builds and the mutants share one compiler cache in
+`build/ccache`. `.ci/run` on a clean
 clone passed in 34 minutes 5 seconds on eight cores and used 189 CPU
 minutes, while a synthesis run and `make layer-max` shared the machine for
 part of it. A run limited to two cores was stopped unfinished after 38
