@@ -172,7 +172,7 @@ $(TEST_DIR)/model/$(1)/stamp: FORCE
 	  echo failed > $$@; \
 	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(SIM_COVERAGE) $$(WAIVERS) \
 	    --Mdir $$(@D)/obj --top-module $$($(1)_TOP) -o V$(1) \
-	    $$($(1)_FLAGS) $$($(1)_RTL) $$(realpath $$($(1)_CPP)) \
+	    $$($(1)_FLAGS) $$($(1)_RTL) $$(foreach file,$$($(1)_CPP),$$(or $$(realpath $$(file)),$$(abspath $$(file)))) \
 	    > $$(@D)/build.log 2>&1 && \
 	  $$(MAKE) -C $$(@D)/obj -f V$$($(1)_TOP).mk $$(MODEL_MAKE_FLAGS) \
 	    >> $$(@D)/build.log 2>&1; then \
