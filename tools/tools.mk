@@ -100,3 +100,6 @@ formal-sim:
 	done; \
 	echo "formal-sim: $$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+
+# gate-level runs
+include tools/gls.mk
