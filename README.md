@@ -90,6 +90,8 @@ reads what they wrote.
 | `make coverage` | merges the data that `make COVERAGE=1 test` wrote and reports line and branch coverage of the shipped RTL by unit, with the cover points of the [verification plan](doc/verification.rst); it starts no test, so `make COVERAGE=1 lint test elab coverage` runs each test once, and it fails below 90% lines or branches, on a missed cover point or on missing data |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
+| `make gls` | one top-level test (`top_d256_gemm_boundary`) on the synthesized netlist of the smallest build, through the same harness and model, passed by its own PASS line (not in CI) |
+| `make gls-x` | the same netlist started with every register, net and RAM word unknown, reset, and checked for known handshake and interrupt outputs in the first cycle after reset (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -130,11 +132,15 @@ cores, most of it in the event-queue proof, with the known failure
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| cells and macros of the smallest build (`pe8_m8_d256`), the netlist of the gate-level runs | 549,989 cells (110,300 registers), 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth SYNTH_BUILD=pe8_m8_d256` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 100 s to build and run | the test's PASS line | `make gls` |
+| that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
 Layout (`make pnr`) and equivalence checking have not been run
-yet.
+yet. The gate-level test and the start from unknown state run on the
+netlist of the smallest build only, as `tools/README.rst` describes.
 
 ## Known issues
 
@@ -249,5 +255,27 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- Layout, equivalence checking and the gate-level test are not in place
-  yet, so a release is not possible.
+- Layout and equivalence checking are not in place yet, so a release is
+  not possible.
+- The gate-level runs use the netlist of the smallest build only, with cell
+  models that carry no timing, so they check the netlist's logic but not its
+  delays or hold. The default build has not been simulated at gate level.
+- The gate-level test is one GEMM test, and it starts from the harness's
+  random register values, not from unknown state. The start from unknown
+  state is checked with idle inputs only (3,000 cycles and two register
+  reads), so an unknown value that a job could draw from a register without
+  reset is not looked for.
+- The specification gives no minimum length for `rst_n`. The netlist leaves
+  reset with known control outputs after one cycle and after eight, which
+  the top-level harness holds.
+- Synthesis of the smallest build turns 5,589 register bits into constants,
+  taking each register that no reset sets to start at its constant value.
+  Those bits are known from the start in the gate-level runs although the
+  RTL starts them unknown.
+- Synthesis warns that the reads of `op_a_reg` and `op_b_reg` in the command
+  processor's range check and of `tail_reg` in the scoreboard can index
+  past the end of their arrays. RTL simulation gives an unknown value there
+  and the netlist any value, so the two can differ if such an index is
+  reached. Whether it can be reached has not been checked.
+- The bound checkers are not compiled into the gate-level runs, because the
+  RTL scopes they bind to are not in the netlist.
