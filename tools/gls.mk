@@ -2,6 +2,9 @@
 GLS_BUILD ?= pe8_m8_d256
 GLS_TEST ?= top_d256_gemm_boundary
 GLS_RESET_CYCLES ?= 1 8
+# plusargs added to the test's own, such as a RAM scope list for a test
+# whose arguments lack one
+GLS_ARGS ?=
 GLS_NETLIST = $(BUILD)/synth/$(GLS_BUILD)/$(TOP).v
 GLS_DIR = $(BUILD)/gls/$(GLS_BUILD)
 
@@ -40,7 +43,7 @@ gls: gls-netlist
 	built=$$(date +%s); \
 	( cd $$dir/run && timeout $(TEST_TIMEOUT) ../obj/Vgls \
 	    +verilator+rand+reset+2 +verilator+seed+$(or $($(GLS_TEST)_SEED),$(SEED)) \
-	    +seed=$(or $($(GLS_TEST)_SEED),$(SEED)) +test=$(GLS_TEST) $($(GLS_TEST)_ARGS) ) > $$dir/run.log 2>&1; \
+	    +seed=$(or $($(GLS_TEST)_SEED),$(SEED)) +test=$(GLS_TEST) $($(GLS_TEST)_ARGS) $(GLS_ARGS) ) > $$dir/run.log 2>&1; \
 	code=$$?; \
 	finished=$$(date +%s); \
 	last=$$(tail -n 1 $$dir/run.log); \
