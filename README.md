@@ -279,3 +279,9 @@ not yet built.
   reached. Whether it can be reached has not been checked.
 - The bound checkers are not compiled into the gate-level runs, because the
   RTL scopes they bind to are not in the netlist.
+- `top_d256_late_end` and `top_d256_late_boundary` plant their faults
+  through the RAM models, which they find only in the scope dump, and
+  `dv/top/test.mk` gives them no scope list. The project's simulator lists
+  no scopes, so on the netlist both fail at their first check unless
+  `GLS_ARGS` names `dv/top/sram_scopes_d256.txt`, and with it both pass. The
+  same two tests of the RTL on that simulator have not been run.
