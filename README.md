@@ -260,11 +260,14 @@ not yet built.
 - The gate-level runs use the netlist of the smallest build only, with cell
   models that carry no timing, so they check the netlist's logic but not its
   delays or hold. The default build has not been simulated at gate level.
-- The gate-level test is one GEMM test, and it starts from the harness's
-  random register values, not from unknown state. The start from unknown
-  state is checked with idle inputs only (3,000 cycles and two register
-  reads), so an unknown value that a job could draw from a register without
-  reset is not looked for.
+- `make gls` runs one GEMM test, and it starts from the harness's random
+  register values, not from unknown state. Of the other tests of the
+  smallest build, 14 passed on the netlist, and the 13 that were compared
+  with the RTL took as many cycles there. The three whole-layer tests
+  (`top_d256_layer_random`, `top_d256_layer_spill` and
+  `top_d256_layer_spill_chunk12`) were not run on it. The start from unknown state is checked with idle inputs only
+  (3,000 cycles and two register reads), so an unknown value that a job
+  could draw from a register without reset is not looked for.
 - The specification gives no minimum length for `rst_n`. The netlist leaves
   reset with known control outputs after one cycle and after eight, which
   the top-level harness holds.
