@@ -68,9 +68,10 @@ softmax                                   ``softmax_rows``, ``softmax_keys``,
                                           ``top_softmax_edges``, ``top_softmax_accuracy``
 layer norm                                ``ln_hidden``, ``ln_extremes``, ``ln_random``,
                                           ``ln_inplace``, ``ln_backtoback``, ``ln_stalls``,
-                                          ``ln_throughput``, ``ln_isqrt``,
+                                          ``ln_throughput``, ``ln_isqrt``, ``ln_ties``,
                                           ``top_layernorm_random``,
-                                          ``top_layernorm_accuracy``
+                                          ``top_layernorm_accuracy``,
+                                          ``top_layernorm_ties``
 whole layers and spills                   ``top_layer_target``, ``top_layer_random``,
                                           ``top_layer_boundary``, ``top_rows_chunked``,
                                           ``top_d256_layer_random``,

@@ -9,6 +9,7 @@
 
 #include "../model/smn_arith.h"
 #include "Vsmn_layernorm.h"
+#include "smn_norm_ties.h"
 #include "smn_tb.h"
 
 namespace {
@@ -172,9 +173,20 @@ class Harness {
       }
       values[k] = static_cast<int8_t>(v);
     }
+    write_row(step, row, values);
+  }
+
+  void write_row(const Step& step, int row, const std::vector<int8_t>& values) {
     for (int c = 0; c < step.hidden / kChunk; ++c) {
       uint32_t addr = step.src + static_cast<uint32_t>(row) * step.src_pitch + c * kChunk;
       for (int i = 0; i < kChunk; ++i) memory_[byte_address(addr, i)] = static_cast<uint8_t>(values[c * kChunk + i]);
+    }
+  }
+
+  void write_params(const Step& step, const std::vector<int8_t>& gamma, const std::vector<int8_t>& beta) {
+    for (int k = 0; k < step.hidden; ++k) {
+      param_[step.gamma + k] = static_cast<uint8_t>(gamma[k]);
+      param_[step.beta + k] = static_cast<uint8_t>(beta[k]);
     }
   }
 
@@ -775,6 +787,50 @@ void scenario_throughput(Harness& h) {
   }
 }
 
+// Rows and gammas that make products fall exactly half way after the
+// shift, for every power-of-two H. Only negative ties tell rounding away
+// from zero from rounding up, so they are counted by element position.
+void scenario_ties(Harness& h) {
+  constexpr unsigned kPositions = 32;
+  unsigned ties = 0;
+  std::vector<unsigned> by_position(kPositions, 0);
+  for (unsigned hidden = 64; hidden <= 1024 && h.bench().running(); hidden *= 2) {
+    for (unsigned spread = 0; spread <= 2; ++spread) {
+      for (unsigned shift : {32u + spread, 33u + spread + h.rng().below(7 - spread)}) {
+        smn::TieStep tie{hidden, spread, shift};
+        if (!smn::tie_step_possible(tie)) continue;
+        h.ready_percent = h.rng().chance(50) ? 100 : 60 + static_cast<int>(h.rng().below(40));
+        h.ack_max = 1 + static_cast<int>(h.rng().below(6));
+        int rows = 4 + static_cast<int>(h.rng().below(hidden <= 256 ? 12 : 5));
+        Step step = h.random_step(static_cast<int>(hidden), rows, h.rng().chance(40));
+        step.shift = static_cast<int>(shift);
+        std::vector<int8_t> gamma = smn::tie_gamma(h.rng(), tie);
+        std::vector<int8_t> beta = smn::tie_beta(h.rng(), hidden);
+        unsigned step_ties = 0;
+        for (int row = 0; row < rows; ++row) {
+          std::vector<int8_t> x = smn::tie_row(h.rng(), tie);
+          h.write_row(step, row, x);
+          for (unsigned k : smn::negative_ties(x, gamma, beta, shift)) {
+            ++step_ties;
+            ++by_position[k % kPositions];
+          }
+        }
+        h.write_params(step, gamma, beta);
+        std::printf("H %u, e %u, shift %u, %d rows: %u negative ties\n", hidden, spread, shift, rows, step_ties);
+        ties += step_ties;
+        h.submit(step);
+        if (!h.run_step(h.step_limit(step))) return;
+        h.check_image();
+      }
+    }
+  }
+  unsigned missed = static_cast<unsigned>(std::count(by_position.begin(), by_position.end(), 0u));
+  std::printf("%u negative ties, %u of %u element positions modulo %u without one\n", ties, missed, kPositions,
+              kPositions);
+  h.report().check(ties > 0, "no negative tie was reached");
+  h.report().check(missed == 0, "%u element positions modulo %u reached no negative tie", missed, kPositions);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -805,6 +861,8 @@ int main(int argc, char** argv) {
     scenario_reset(h);
   } else if (scenario == "poison") {
     scenario_poison(h);
+  } else if (scenario == "ties") {
+    scenario_ties(h);
   } else if (scenario == "throughput") {
     scenario_throughput(h);
   } else {

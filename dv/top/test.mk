@@ -166,3 +166,9 @@ COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_qu
 top_default_CPP += dv/top/cover_cases.cpp
 TESTS += $(addprefix top_,$(COVER_CASES))
 $(foreach case,$(COVER_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
+
+# layer-norm products exactly half way after the shift
+top_default_CPP += dv/top/norm_tie_cases.cpp
+TESTS += top_layernorm_ties
+top_layernorm_ties_MODEL := top_default
+top_layernorm_ties_ARGS := +case=layernorm_ties

@@ -203,11 +203,6 @@ not yet built.
   outputs, and +2 and +18 ps by the layout estimate. These unit figures
   were taken before the wrap of windows into the next group was added to
   the grant.
-- The layer-norm tests do not reach a tie of a negative product (a value
-  exactly half way after the shift). A lane that rounds such a tie up
-  instead of away from zero passes `ln_random` and `ln_extremes`. The
-  rounding of the lanes was compared with the previous lanes outside the
-  suite.
 - The scratchpad's grant bound of 32 cycles can be broken when a port's
   room changes from cycle to cycle, and room does change that way in the
   block (it follows the requests in flight, the event queue entries and the
