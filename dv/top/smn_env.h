@@ -59,6 +59,9 @@ enum Reg : uint32_t {
   kRegFaultAddrLo = 0x08c,
   kRegFaultAddrHi = 0x090,
   kRegFaultJob = 0x094,
+  kRegFaultAck = 0x098,
+  kRegFaultLost = 0x09c,
+  kRegFaultDropped = 0x0a0,
 };
 
 constexpr uint32_t kCtrlEnable = 1;
