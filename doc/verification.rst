@@ -127,7 +127,9 @@ descriptor and mask fetch errors          ``top_fetch_retry``, ``top_fetch_fail`
 events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
                                           ``ctrl_random_events``, ``ctrl_errors``,
                                           ``dma_events_*``, ``top_drain_events``,
-                                          ``top_fault_accounting``, ``cmdproc_faults``,
+                                          ``top_fault_accounting``,
+                                          ``top_psum_drop_phases``,
+                                          ``top_queue_full_slverr``, ``cmdproc_faults``,
                                           ``cmdproc_small_faults``, ``requant_parity``,
                                           ``requant_parity_pair``
 watchdog, abort and resets                ``top_watchdog``, ``top_abort``,

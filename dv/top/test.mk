@@ -172,3 +172,9 @@ top_default_CPP += dv/top/norm_tie_cases.cpp
 TESTS += top_layernorm_ties
 top_layernorm_ties_MODEL := top_default
 top_layernorm_ties_ARGS := +case=layernorm_ties
+
+# bursts of events from several sources, up to a full event queue and a drop
+BURST_CASES := psum_drop_phases queue_full_slverr
+top_default_CPP += dv/top/burst_cases.cpp
+TESTS += $(addprefix top_,$(BURST_CASES))
+$(foreach case,$(BURST_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
