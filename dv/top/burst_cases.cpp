@@ -12,8 +12,6 @@ namespace {
 
 using namespace fault;
 
-constexpr uint64_t kRecoveryBound = 2000;
-
 // Fixed latencies and no stalls, so that jobs of the same shape run alike
 // and only the planted rows move from one job to the next.
 void steady_memory(Env& env) {
@@ -186,13 +184,7 @@ void queue_full(Env& env, unsigned held_rows, unsigned planted_rows) {
   bool complete = reported <= 8;
   if (!complete) env.model.set_retry_limit(0);
   size_t first = env.results.size();
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == job.slot) {
-      script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, words.front()});
-    }
-    return script;
-  });
+  run_model_with(env, job.slot, {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, words.front()});
   env.model.set_retry_limit(2);
   if (env.report().check(env.results.size() == first + 1, "one job retired by the model")) {
     env.report().check_eq(env.results[first].status, complete ? kStatusOk : kStatusFailed, "job status");

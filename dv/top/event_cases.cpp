@@ -13,9 +13,6 @@ namespace {
 
 using namespace fault;
 
-constexpr uint32_t kRegFaultAck = 0x098;
-constexpr uint32_t kRegFaultDropped = 0x0a0;
-
 enum Reader { kReadSoftmax, kReadLayernorm, kReadActivation, kReadResidual };
 
 const char* reader_name(Reader reader) {
@@ -244,11 +241,7 @@ void run_reader(Env& env, Layout& layout, SpadRams& rams, Reader reader, unsigne
   if (log.empty()) return;
   uint32_t first = static_cast<uint32_t>(log.front().address);
   size_t results = env.results.size();
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == job.slot) script.injections.push_back({0, index_of(job, opcode), kEvEccDouble, unit, first});
-    return script;
-  });
+  run_model_with(env, job.slot, {0, index_of(job, opcode), kEvEccDouble, unit, first});
   if (env.results.size() == results + 1) {
     env.report().check_eq(env.results[results].status, kStatusOk, what.c_str());
     env.report().check_eq(env.results[results].retries, 1, what.c_str());

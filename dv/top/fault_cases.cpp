@@ -14,10 +14,6 @@ namespace {
 
 using namespace fault;
 
-// cycles from a fault's cause to its log entry, and from the entry until no
-// AXI transaction is outstanding
-constexpr uint64_t kRecoveryBound = 2000;
-
 // A double-bit error in the weight half that is being filled while the array
 // computes from the other half.
 void test_ecc_prefetch(Env& env) {
@@ -92,11 +88,7 @@ void test_ecc_prefetch(Env& env) {
   env.wait_idle(400000);
 
   int gemm = index_of(job, kOpGemm);
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == job.slot) script.injections.push_back({0, gemm, kEvEccDouble, kUnitArray, target});
-    return script;
-  });
+  run_model_with(env, job.slot, {0, gemm, kEvEccDouble, kUnitArray, target});
   env.report().check_eq(env.results.at(1).status, kStatusOk, "job with the double-bit error in the weight half");
   env.report().check_eq(env.results.at(1).retries, 1, "retries of the job with the double-bit error");
   env.report().check_eq(env.results.at(2).status, kStatusOk, "job after it");
@@ -481,11 +473,7 @@ void test_engine_reset_traffic(Env& env) {
   }
   std::printf("engine halted by the time-out with %u transactions orphaned\n", env.mem.outstanding());
   uint64_t orphan = env.mem.held_addresses.back();
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == stuck.slot) script.injections.push_back({0, index_of(stuck, kOpLoad), kEvAxiTimeout, kUnitDma, orphan});
-    return script;
-  });
+  run_model_with(env, stuck.slot, {0, index_of(stuck, kOpLoad), kEvAxiTimeout, kUnitDma, orphan});
   env.report().check_eq(env.results.back().status, kStatusEngineFault, "job with the timed-out read");
   gemm_job(env, layout, 0x24004, {make_gemm(env, 24, 2 * unit, 2 * unit)});
   env.ring_doorbell();
@@ -623,11 +611,7 @@ void test_recovery(Env& env) {
       env.ring_doorbell();
       env.wait_idle(400000);
       size_t first = env.results.size();
-      env.run_model([&](unsigned slot) {
-        JobScript script;
-        if (slot == job.slot) script.injections.push_back(injection);
-        return script;
-      });
+      run_model_with(env, job.slot, injection);
       if (env.results.size() == first + 2) {
         env.report().check_eq(env.results[first].status, kStatusOk, "retried job status");
         env.report().check_eq(env.results[first].retries, 1, "retries of the faulted job");
@@ -1182,10 +1166,6 @@ void test_ecc_single_random(Env& env) {
   finish_checks(env);
 }
 
-constexpr uint32_t kRegFaultAck = 0x098;
-constexpr uint32_t kRegFaultLost = 0x09c;
-constexpr uint32_t kRegFaultDropped = 0x0a0;
-
 // reads the entries logged since acked and acknowledges them
 void take_log(Env& env, uint32_t& acked, std::vector<FaultEntry>& seen) {
   uint32_t count = env.read(kRegFaultCount);
@@ -1322,11 +1302,7 @@ void test_fault_accounting(Env& env) {
     uint32_t address = static_cast<uint32_t>(first->address);
     if (!retried) env.model.set_retry_limit(0);
     size_t results = env.results.size();
-    env.run_model([&](unsigned slot) {
-      JobScript script;
-      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
-      return script;
-    });
+    run_model_with(env, job.slot, {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
     env.model.set_retry_limit(2);
     if (env.results.size() == results + 2) {
       env.report().check_eq(env.results[results].status, retried ? kStatusOk : kStatusFailed, "job with the planted errors");
@@ -1428,11 +1404,7 @@ void test_ecc_words(Env& env) {
     uint32_t address = static_cast<uint32_t>(first->address);
     if (!complete) env.model.set_retry_limit(0);
     size_t results = env.results.size();
-    env.run_model([&](unsigned slot) {
-      JobScript script;
-      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
-      return script;
-    });
+    run_model_with(env, job.slot, {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, address});
     env.model.set_retry_limit(2);
     if (env.results.size() == results + 1) {
       env.report().check_eq(env.results[results].status, complete ? kStatusOk : kStatusFailed, "job with the planted errors");
@@ -1487,11 +1459,7 @@ void test_error_rewrite(Env& env) {
     env.model.memory.write(source, cleared.data(), cleared.size());
     env.model.dont_care.fill(source, 1, 8);
     size_t first = env.results.size();
-    env.run_model([&](unsigned slot) {
-      JobScript script;
-      if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word});
-      return script;
-    });
+    run_model_with(env, job.slot, {0, index_of(job, kOpGemm), kEvEccDouble, kUnitArray, word});
     if (env.results.size() == first + 2) {
       env.report().check_eq(env.results[first].status, kStatusOk, "job retried after the rewrite");
       env.report().check_eq(env.results[first].retries, 1, "retries");

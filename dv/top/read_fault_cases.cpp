@@ -12,9 +12,6 @@ namespace {
 
 using namespace fault;
 
-constexpr uint32_t kRegFaultDropped = 0x0a0;
-constexpr uint64_t kRecoveryBound = 2000;
-
 uint64_t instr_rows_bytes(const Instr& instr) { return static_cast<uint64_t>(instr.word[4] >> 16) * (instr.word[4] & 0xffff); }
 
 // random rows in memory, packed, and their LOAD
@@ -165,11 +162,7 @@ void spill_fault(Env& env, bool write) {
   env.ring_doorbell();
   env.wait_idle(400000);
 
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == layer.job.slot) script.injections.push_back({0, target, code, kUnitDma, error.address});
-    return script;
-  });
+  run_model_with(env, layer.job.slot, {0, target, code, kUnitDma, error.address});
   if (env.report().check(env.results.size() == 2, "%zu jobs retired in the model", env.results.size())) {
     env.report().check_eq(env.results[0].status, kStatusOk, "status of the layer job");
     env.report().check_eq(env.results[0].retries, 1, "retries of the layer job");

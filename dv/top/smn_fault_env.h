@@ -14,6 +14,10 @@
 namespace smn {
 namespace fault {
 
+// cycles from a fault's cause to its log entry, and from the entry until no
+// AXI transaction is outstanding
+constexpr uint64_t kRecoveryBound = 2000;
+
 struct Layout {
   Allocator progs{kProgBase};
   Allocator inputs{kInputBase};
@@ -164,6 +168,15 @@ inline bool expect_entries(Env& env, uint32_t count_before, const std::vector<Ex
     for (const FaultEntry& entry : got) print_entry(entry);
   }
   return ok;
+}
+
+// the model's run of the queued jobs, with one fault injected into the job in slot
+inline void run_model_with(Env& env, unsigned slot, const Injection& injection) {
+  env.run_model([&](unsigned job_slot) {
+    JobScript script;
+    if (job_slot == slot) script.injections.push_back(injection);
+    return script;
+  });
 }
 
 // the registers the model keeps, less the fault log

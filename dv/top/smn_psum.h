@@ -221,11 +221,7 @@ inline void expect_result(Env& env, const Job& job, const Outcome& out, const ch
   bool complete = out.dropped == 0 && out.words <= 8;
   if (!complete) env.model.set_retry_limit(0);
   size_t first = env.results.size();
-  env.run_model([&](unsigned slot) {
-    JobScript script;
-    if (slot == job.slot) script.injections.push_back({0, index_of(job, kOpGemm), head.code, head.unit, head.address});
-    return script;
-  });
+  run_model_with(env, job.slot, {0, index_of(job, kOpGemm), head.code, head.unit, head.address});
   env.model.set_retry_limit(2);
   if (env.report().check(env.results.size() == first + 1, "%s: one job retired by the model", what)) {
     env.report().check_eq(env.results[first].status, complete ? kStatusOk : kStatusFailed, what);
