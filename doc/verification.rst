@@ -68,9 +68,10 @@ softmax                                   ``softmax_rows``, ``softmax_keys``,
                                           ``top_softmax_edges``, ``top_softmax_accuracy``
 layer norm                                ``ln_hidden``, ``ln_extremes``, ``ln_random``,
                                           ``ln_inplace``, ``ln_backtoback``, ``ln_stalls``,
-                                          ``ln_throughput``, ``ln_isqrt``,
+                                          ``ln_throughput``, ``ln_isqrt``, ``ln_ties``,
                                           ``top_layernorm_random``,
-                                          ``top_layernorm_accuracy``
+                                          ``top_layernorm_accuracy``,
+                                          ``top_layernorm_ties``
 whole layers and spills                   ``top_layer_target``, ``top_layer_random``,
                                           ``top_layer_boundary``, ``top_rows_chunked``,
                                           ``top_d256_layer_random``,
@@ -126,7 +127,9 @@ descriptor and mask fetch errors          ``top_fetch_retry``, ``top_fetch_fail`
 events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
                                           ``ctrl_random_events``, ``ctrl_errors``,
                                           ``dma_events_*``, ``top_drain_events``,
-                                          ``top_fault_accounting``, ``cmdproc_faults``,
+                                          ``top_fault_accounting``,
+                                          ``top_psum_drop_phases``,
+                                          ``top_queue_full_slverr``, ``cmdproc_faults``,
                                           ``cmdproc_small_faults``, ``requant_parity``,
                                           ``requant_parity_pair``
 watchdog, abort and resets                ``top_watchdog``, ``top_abort``,

@@ -90,7 +90,7 @@ top_d256_gemm_boundary_POST := $(GEMM_CHECK)
 D256_FAULT_CASES := late_end late_boundary
 TESTS += $(addprefix top_d256_,$(D256_FAULT_CASES))
 $(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_MODEL := top_d256))
-$(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_ARGS += +case=$(case)))
+$(foreach case,$(D256_FAULT_CASES),$(eval top_d256_$(case)_ARGS += +case=$(case) +sram_scopes=$(CURDIR)/dv/top/sram_scopes_d256.txt))
 
 # attention, layer norm and whole layers, named by build: top_ is the
 # default build, top_d256_ the smallest and the others their file lists
@@ -166,6 +166,18 @@ COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_qu
 top_default_CPP += dv/top/cover_cases.cpp
 TESTS += $(addprefix top_,$(COVER_CASES))
 $(foreach case,$(COVER_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
+
+# layer-norm products exactly half way after the shift
+top_default_CPP += dv/top/norm_tie_cases.cpp
+TESTS += top_layernorm_ties
+top_layernorm_ties_MODEL := top_default
+top_layernorm_ties_ARGS := +case=layernorm_ties
+
+# bursts of events from several sources, up to a full event queue and a drop
+BURST_CASES := psum_drop_phases queue_full_slverr
+top_default_CPP += dv/top/burst_cases.cpp
+TESTS += $(addprefix top_,$(BURST_CASES))
+$(foreach case,$(BURST_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
 
 # the longest runs, whose builds start first
 TESTS_FIRST += top_d256_layer_spill_chunk12 top_d256_layer_spill top_layer_random top_d256_layer_random \
