@@ -90,10 +90,11 @@ The layer-norm unit follows the three-stage pipeline of "Hardware
 Acceleration of Fully Quantized BERT for Efficient Natural Language
 Processing" (section III-B). Stage one reads a row into the row buffer and
 forms its sum and sum of squares. Stage two forms the variance term exactly
-and its inverse square root one result bit per pipeline stage. Stage three
-applies the centred value, the inverse square root, gamma, the rounding
-shift and beta in 32 lanes. Its scratchpad port moves 64 bytes a cycle, so a
-row of 256 or more elements keeps 32 elements a cycle.
+and its inverse square root one result bit per pipeline stage of two
+cycles. Stage three applies the centred value, the inverse square root,
+gamma, the rounding shift and beta in 32 lanes. Its scratchpad port moves
+64 bytes a cycle, so a row of 256 or more elements keeps 32 elements a
+cycle.
 
 Errors and recovery
 -------------------

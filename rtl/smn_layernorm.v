@@ -55,8 +55,8 @@ module smn_layernorm (
   localparam BUF_PTR_W = 6;
 
   // rows from their first read until their last chunk enters the lanes
-  localparam ROWS_MAX = 32;
-  localparam ROW_PTR_W = 5;
+  localparam ROWS_MAX = 64;
+  localparam ROW_PTR_W = 6;
   localparam ROW_ENTRY_W = ROOT_W + SUM_W;
 
   // parameter words, four of gamma then four of beta per half chunk

@@ -11,7 +11,8 @@ namespace {
 
 using Dut = Vsmn_isqrt;
 
-constexpr int kStages = 32;
+// two cycles per result bit
+constexpr int kLatency = 64;
 constexpr uint64_t kTagMask = (1ull << 24) - 1;
 constexpr uint64_t kVarTop = (1ull << 34) - 1;
 
@@ -101,7 +102,7 @@ int main(int argc, char** argv) {
       dut->flush = 0;
       flushed = pending.size();
       pending.clear();
-      for (int i = 0; i < kStages + 4 && bench.running(); ++i) {
+      for (int i = 0; i < kLatency + 4 && bench.running(); ++i) {
         dut->eval();
         report.check(!dut->out_valid, "result after a flush");
         bench.tick();
@@ -127,7 +128,7 @@ int main(int argc, char** argv) {
         uint64_t want = reference_root(head.value);
         report.check(dut->out_tag == (head.tag & kTagMask), "tag order at V=%llu",
                      static_cast<unsigned long long>(head.value));
-        report.check(bench.cycle() - head.cycle == kStages, "latency %llu at V=%llu",
+        report.check(bench.cycle() - head.cycle == kLatency, "latency %llu at V=%llu",
                      static_cast<unsigned long long>(bench.cycle() - head.cycle),
                      static_cast<unsigned long long>(head.value));
         report.check(dut->out_root == want, "root of V=%llu: got %llu, expected %llu",

@@ -29,8 +29,8 @@ module smn_layernorm_chk (
     input logic                         poison_reg,
     input logic                         params_ready,
     input logic [                  6:0] buf_free_reg,
-    input logic [                  5:0] rows_flight_reg,
-    input logic [                  5:0] row_fill_reg,
+    input logic [                  6:0] rows_flight_reg,
+    input logic [                  6:0] row_fill_reg,
     input logic                         root_valid,
     input logic                         row_take,
     input logic [                  5:0] ack_count_reg,
@@ -41,7 +41,7 @@ module smn_layernorm_chk (
 
   localparam LAT = `SMN_SPAD_RD_LAT;
   localparam BUF_DEPTH = 64;
-  localparam ROWS_MAX = 32;
+  localparam ROWS_MAX = 64;
   localparam ACKS_MAX = 32;
   localparam OUT_DEPTH = 8;
   localparam PARAM_BYTES = 16384;
