@@ -77,18 +77,23 @@ module smn_dma_track #(
   assign head_drop = (drop_reg != {CNT_W{1'b0}});
   assign head_orphan = orphans;
 
-  // the tracker reads the time base through a kept copy of its own, one
+  // the tracker reads the time base through kept copies of its own, one
   // cycle late, to keep the loads of the counter low
-  // stamps and ages both read the copy, so no age changes, and the copy
-  // leaves reset one count behind
+  // stamps and ages read equal copies, so no age changes, and the copies
+  // leave reset one count behind. The age subtract has a copy apart because
+  // the time table loads the stamp copy too heavily for it.
   (* keep *)
   reg [31:0] now_reg;
+  (* keep *)
+  reg [31:0] age_now_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg <= 32'hffff_ffff;
+      now_reg     <= 32'hffff_ffff;
+      age_now_reg <= 32'hffff_ffff;
     end else begin
-      now_reg <= now;
+      now_reg     <= now;
+      age_now_reg <= now;
     end
   end
 
@@ -168,7 +173,7 @@ module smn_dma_track #(
     start_index_reg <= live_index;
     start_reg <= time_mem[live_index];
     age_index_reg <= start_index_reg;
-    age_reg <= now_reg - start_reg;
+    age_reg <= age_now_reg - start_reg;
   end
 
   assign tmo_valid = age_valid_reg && (age_reg >= limit_reg) && enable_reg &&
