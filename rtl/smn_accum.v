@@ -189,24 +189,23 @@ module smn_accum #(
     add_old_reg  <= fill_data;
   end
 
-  wire [RAM_W-1:0] fill_sum;
+  wire [PSUM_W-1:0] fill_sum;
 
   generate
     for (col = 0; col < NUM_PE; col = col + 1) begin : g_add
       wire [ACC_W-1:0] old_value = add_old_reg[col*ACC_W+:ACC_W];
       wire [ACC_W-1:0] new_value = add_data_reg[col*ACC_W+:ACC_W];
-      wire [ACC_W-1:0] sum = old_value + new_value;
 
-      assign fill_sum[col*CELL_W+:CELL_W] = {^sum, sum};
+      assign fill_sum[col*ACC_W+:ACC_W] = old_value + new_value;
     end
   endgenerate
 
   // write-back stage
-  reg             wb_valid_reg;
-  reg             wb_bank_reg;
-  reg [ROW_W-1:0] wb_row_reg;
-  reg             wb_end_reg;
-  reg [RAM_W-1:0] wb_data_reg;
+  reg              wb_valid_reg;
+  reg              wb_bank_reg;
+  reg [ ROW_W-1:0] wb_row_reg;
+  reg              wb_end_reg;
+  reg [PSUM_W-1:0] wb_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +222,19 @@ module smn_accum #(
     wb_data_reg <= fill_sum;
   end
 
-  wire              wb_write = wb_valid_reg && !abort;
+  wire             wb_write = wb_valid_reg && !abort;
+
+  // the parity is formed after the register, because after the add it
+  // missed the clock
+  wire [RAM_W-1:0] wb_cells;
+
+  generate
+    for (col = 0; col < NUM_PE; col = col + 1) begin : g_parity
+      wire [ACC_W-1:0] sum = wb_data_reg[col*ACC_W+:ACC_W];
+
+      assign wb_cells[col*CELL_W+:CELL_W] = {^sum, sum};
+    end
+  endgenerate
 
   // drain read, data and biases two cycles after the request
   reg               drain_valid_reg;
@@ -287,7 +298,7 @@ module smn_accum #(
       wire [ROW_W-1:0] rd_addr = fill_here ? in_row_reg : rd_row;
       wire             wr_en = sweep_active_reg || (wb_write && (wb_bank_reg == bank));
       wire [ROW_W-1:0] wr_addr = sweep_active_reg ? sweep_row_reg : wb_row_reg;
-      wire [RAM_W-1:0] wr_data = sweep_active_reg ? {RAM_W{1'b0}} : wb_data_reg;
+      wire [RAM_W-1:0] wr_data = sweep_active_reg ? {RAM_W{1'b0}} : wb_cells;
 
       smn_ram_1r1w #(
           .WIDTH(RAM_W),
