@@ -194,7 +194,9 @@ module smn_requant_lane (
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [32:0] s4_low_reg;
-  reg signed [33:0] s4_mid_reg;
+  // the middle sum in halves, whose carry joins the high half in stage 5
+  reg [16:0] s4_mid_low_reg;
+  reg signed [17:0] s4_mid_high_reg;
   reg [HIGH_W-1:0] s4_high_reg;
   reg signed [RES_W-1:0] s4_res_reg;
   reg s4_sat_reg;
@@ -204,7 +206,8 @@ module smn_requant_lane (
 
   always @(posedge clk) begin
     s4_low_reg        <= {1'b0, s3_ll_reg} + {1'b0, s3_offset_reg[31:0]};
-    s4_mid_reg        <= {s3_lh_reg[32], s3_lh_reg} + {s3_hl_reg[32], s3_hl_reg};
+    s4_mid_low_reg    <= {1'b0, s3_lh_reg[15:0]} + {1'b0, s3_hl_reg[15:0]};
+    s4_mid_high_reg   <= {s3_lh_reg[32], s3_lh_reg[32:16]} + {s3_hl_reg[32], s3_hl_reg[32:16]};
     s4_high_reg       <= {s3_hh_reg[31], s3_hh_reg} + {2'b00, s3_offset_reg[ROUND_W-1:32]};
     s4_res_reg        <= res_rounded[RES_W-1:0];
     s4_sat_reg        <= s3_sat_reg;
@@ -214,6 +217,8 @@ module smn_requant_lane (
   end
 
   // stage 5, middle products into the two halves
+  wire [HIGH_W-1:0] mid_high = {{(HIGH_W - 18) {s4_mid_high_reg[17]}}, s4_mid_high_reg};
+
   reg [LOW_W-1:0] s5_low_reg;
   reg [HIGH_W-1:0] s5_high_reg;
   reg signed [RES_W-1:0] s5_res_reg;
@@ -223,8 +228,8 @@ module smn_requant_lane (
   reg s5_gelu_reg;
 
   always @(posedge clk) begin
-    s5_low_reg        <= {1'b0, s4_low_reg} + {2'b00, s4_mid_reg[15:0], 16'd0};
-    s5_high_reg       <= s4_high_reg + {{(HIGH_W - 18) {s4_mid_reg[33]}}, s4_mid_reg[33:16]};
+    s5_low_reg        <= {1'b0, s4_low_reg} + {2'b00, s4_mid_low_reg[15:0], 16'd0};
+    s5_high_reg       <= s4_high_reg + mid_high + {{(HIGH_W - 1) {1'b0}}, s4_mid_low_reg[16]};
     s5_res_reg        <= s4_res_reg;
     s5_sat_reg        <= s4_sat_reg;
     s5_shift_reg      <= s4_shift_reg;
