@@ -90,6 +90,38 @@ report_checks -path_count 200 -format end > $out/endpoints.txt
 report_checks -path_count 200 -format end -from [all_registers -clock_pins] \
   > $out/register_endpoints.txt
 report_checks -path_count 20 > $out/paths.txt
+
+# worst endpoint of each top-level instance, at register data pins, over every
+# start point and then from registers alone
+set instances {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  set dot [string first . $name]
+  if {$dot > 0} {
+    dict set instances [string range $name 0 [expr {$dot - 1}]] 1
+  }
+}
+set summary [open $out/instance_endpoints.txt w]
+foreach instance [lsort [dict keys $instances]] {
+  set pins [get_pins -quiet $instance.*/D]
+  if {[llength $pins] == 0} {
+    continue
+  }
+  report_checks -path_count 1 -format end -to $pins > $out/instance.tmp
+  report_checks -path_count 1 -format end -from [all_registers -clock_pins] -to $pins \
+    > $out/instance_register.tmp
+  foreach {kind file} [list all $out/instance.tmp register $out/instance_register.tmp] {
+    set channel [open $file r]
+    foreach line [split [read $channel] "\n"] {
+      if {[string match "Endpoint*" $line]} {
+        puts $summary "$instance $kind $line"
+      }
+    }
+    close $channel
+    file delete $file
+  }
+}
+close $summary
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
