@@ -391,7 +391,6 @@ module smn_cmdproc_check #(
   reg  [END_W-1:0] c_end_reg;
   reg  [     43:0] span_reg;
   reg  [     11:0] param_end_reg;
-  reg  [     35:0] mem_base_reg;
   reg  [     45:0] mem_end_reg;
   reg  [     35:0] wt_end_reg;
   reg  [     19:6] a_last_reg;
@@ -425,10 +424,9 @@ module smn_cmdproc_check #(
       c_end_reg     <= tensor_end(c_addr, prod_reg[2], c_bytes_reg);
       span_reg      <= {12'd0, prod_reg[3]} + ({12'd0, prod_reg[4]} << 16);
       param_end_reg <= {3'd0, word[3][13:5]} + row_lines_reg[11:0];
-      mem_base_reg  <= {1'b0, mem_first} + {20'd0, row_lines_reg};
     end
     if (phase_reg == PH_SUM_B) begin
-      mem_end_reg <= {10'd0, mem_base_reg} + {2'd0, span_reg};
+      mem_end_reg <= {11'd0, mem_first} + {2'd0, span_reg} + {30'd0, row_lines_reg};
       wt_end_reg  <= {1'd0, mem_first} + {4'd0, prod_reg[5]};
       a_last_reg  <= last_row(a_end_reg[19:0]);
       b_last_reg  <= last_row(b_end_reg[19:0]);
