@@ -90,7 +90,7 @@ module smn_softmax_norm (
 
   reg               y2_valid_reg;
   reg               y2_half_reg;
-  (* keep *)reg [RECIP_W-1:0] y2_recip_reg [0:LANES/2-1];
+  reg [RECIP_W-1:0] y2_recip_reg;
   reg [ HALF_W-1:0] y2_exp_reg;
 
   always @(posedge clk) begin
@@ -101,16 +101,10 @@ module smn_softmax_norm (
     end
   end
 
-  // each pair of lanes reads a copy of the reciprocal of its own, which
-  // synthesis must keep apart, so a bit of it drives two products
-  integer copy;
-
   always @(posedge clk) begin
-    y2_half_reg <= y1_half_reg;
-    for (copy = 0; copy < LANES / 2; copy = copy + 1) begin
-      y2_recip_reg[copy] <= y1_recip_reg;
-    end
-    y2_exp_reg <= y1_half_reg ? y1_upper_reg : exp_rd_data[HALF_W-1:0];
+    y2_half_reg  <= y1_half_reg;
+    y2_recip_reg <= y1_recip_reg;
+    y2_exp_reg   <= y1_half_reg ? y1_upper_reg : exp_rd_data[HALF_W-1:0];
   end
 
   // products, of which only the bits from the rounding bit up are kept
@@ -124,7 +118,7 @@ module smn_softmax_norm (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      product = y2_exp_reg[lane*8+:8] * y2_recip_reg[lane>>1];
+      product = y2_exp_reg[lane*8+:8] * y2_recip_reg;
       product_kept[lane*KEPT_W+:KEPT_W] = product[PRODUCT_W-1:15];
     end
   end
