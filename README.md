@@ -113,7 +113,7 @@ cores, most of it in the event-queue proof, with the known failure
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,975 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 60,040 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
 | attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
@@ -123,13 +123,13 @@ cores, most of it in the event-queue proof, with the known failure
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 133, 11, 6 and 4 cycles to the log entry, port quiet 14, 85, 130 and 47 cycles after it; 64 more double-bit errors logged within 368 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,482 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 877 s of simulation on the shared machine | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,482 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 877 s of simulation on the shared machine, taken before the square root stages took two cycles | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
-| layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
-| layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
+| layer-norm unit alone at the slow corner, 2.5 ns | +34 ps by the layout estimate, -56 ps with ideal unbuffered nets (from `rst_n`), +7 ps from a register (lane products), square root +68 ps, 169,662 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
+| default build at the slow corner, 2.5 ns | +51 ps by the layout estimate, -129 ps with ideal unbuffered nets (from the requantizer's address register into the scratchpad's reservation registers) at 11 endpoints, layer-norm square root +41 ps | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 853,598 cells (169,733 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
@@ -176,21 +176,21 @@ not yet built.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
-- Synthesis of the landed default build meets the clock by the layout
-  estimate (+77 ps) but misses by up to 267 ps with ideal unbuffered nets,
-  from the DMA's load buffer through a scratchpad request into the grant's
-  reservation registers, after the wrap of windows into the next group was
-  added to the grant. The run before that change missed by up to 208 ps at
-  913 endpoints, 886 of them in the layer-norm square root, whose stages each
-  hold a 63-bit subtract and a select of about 110 loads. A carry-select
-  split and a deferred update of r*V did not help, since synthesis merged
-  the parts back into one adder. The others are the scratchpad's
-  reservation registers (-77 ps from the error manager, -133 ps from the
-  array tile loader in an earlier run), the DMA's time-out ages (-52 ps),
-  the command processor's range check (-37 ps), the requantizer's middle
-  sum (-24 ps), the accumulator's add stage, the softmax product and the
-  layer-norm gamma read (-8 ps or less). These figures move by up to about
-  150 ps between runs on unchanged RTL. Hold is not timed before layout.
+- Synthesis of the default build meets the clock by the layout estimate
+  (+51 ps) but misses by up to 129 ps with ideal unbuffered nets, at 11
+  endpoints. Seven are the scratchpad's reservation registers, reached
+  through a scratchpad request from the requantizer's address register,
+  the DMA's load buffer, the error manager or the array tile loader, and
+  three are bank arbiter pointers of the grant (-2 ps or less). The last
+  is a layer-norm lane product (-10 ps, +17 ps in another run). The
+  layer-norm square root, whose stages now take two cycles each, has
+  +41 ps. The softmax product, from the exponent bits through the
+  multiplier's recoding, and the command processor's range check met in
+  the last run (+4 and +7 ps) but missed by 133 and 79 ps in an earlier
+  run on the same RTL. A copy of the reciprocal per pair of softmax lanes
+  and an earlier add of the row lines in the range check did not gain and
+  were taken out. These figures move by up to about 150 ps between runs on
+  unchanged RTL. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone misses by
   up to 394 ps under the 750 ps input budget, from a request address
   through the grant to a bank arbiter's pointer, and by 340 ps into the
