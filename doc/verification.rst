@@ -278,14 +278,14 @@ unit                    property                                         size   
 DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
 (``smn_dma_fifo``)      count is the number held
 scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
-(``smn_spad_arb``)      never while busy, the first requester in         4 lanes
-                        round-robin order is granted whenever its lanes
-                        are free and stays first until its grant is
-                        confirmed, and ``head`` marks it
+(``smn_spad_arb``)      never while busy, and a requester is granted     4 lanes
+                        exactly when none of its lanes is busy or
+                        wanted by a requester that has waited longer
 scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     bounded, 34 cycles
-(``smn_spad_grant``)    cycles, a bank and the parameter store have one  of 8 banks
-                        owner in a cycle, and no grant reaches a bank
-                        that a read-modify-write still holds
+(``smn_spad_grant``)    cycles and within the derived wait of 12, a      of 8 banks            with room kept,
+                        bank and the parameter store have one owner in                         40 cycles with room
+                        a cycle, and no grant reaches a bank that a                            changing
+                        read-modify-write still holds
 scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
 queues                  oldest entry first, lower sources first within   entries of 2 lanes,
 (``smn_spad_events``)   a cycle and lowest address first within an       256 rows
@@ -333,12 +333,15 @@ take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
 The grant properties are checked for 34 cycles from reset with every port's
-room held high, two cycles more than the grant bound. Since windows wrap
-into the next group, k-induction no longer closes at that depth. In the
-block, room falls and rises with the requests in flight, the event queue
-entries and the error manager's ``ev_ready``, so the job ``spad_grant_room``
-lets the room of each port change in any cycle and checks the bound for 60
-cycles from reset. It fails (see the known issues of the README).
+room held high, two cycles more than the grant bound. In the block, room
+falls and rises with the requests in flight, the event queue entries and the
+error manager's ``ev_ready``, so the job ``spad_grant_room`` lets the room of
+each port change in any cycle and checks the same properties for 40 cycles
+from reset. Both jobs also check the wait that the microarchitecture manual
+derives for the harness (three ports that may all merge, so at most 12
+cycles), which a request that starts to wait within the first 28 cycles
+would break at the room job's depth. PDR did not decide the room job within
+ten minutes.
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.

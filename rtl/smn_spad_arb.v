@@ -7,83 +7,60 @@ module smn_spad_arb #(
     input  wire [      NUM_REQ-1:0] req,
     input  wire [NUM_REQ*LANES-1:0] req_lanes,
     input  wire [        LANES-1:0] busy,
-    input  wire [      NUM_REQ-1:0] confirm,
-    output reg  [      NUM_REQ-1:0] grant,
-    output wire [      NUM_REQ-1:0] head
+    output reg  [      NUM_REQ-1:0] grant
 );
 
-  localparam PTR_W = $clog2(NUM_REQ);
-  localparam [PTR_W:0] LAST = NUM_REQ - 1;
-
-  reg     [          PTR_W-1:0] ptr_reg;
-  reg     [          PTR_W-1:0] ptr_next;
-  reg     [NUM_REQ*NUM_REQ-1:0] ahead;
-  reg     [        NUM_REQ-1:0] first;
-  reg     [          PTR_W-1:0] first_index;
-  reg     [            PTR_W:0] distance_ahead;
-  reg     [            PTR_W:0] distance_behind;
+  // older_reg[other*NUM_REQ+requester] is set while other has waited longer
+  reg     [NUM_REQ*NUM_REQ-1:0] older_reg;
+  reg     [NUM_REQ*NUM_REQ-1:0] older_next;
   reg                           blocked;
-  reg                           preceded;
 
-  // every requester reserves its lanes for those behind it in round-robin
-  // order, granted or not, so the first one only waits for a
-  // read-modify-write to release its banks and is never overtaken
+  // every older requester keeps its lanes from those behind it, granted or
+  // not, so the oldest one only waits for a read-modify-write to release
+  // its banks and is never overtaken
   integer                       requester;
   integer                       other;
   always @(*) begin
-    for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
-      for (other = 0; other < NUM_REQ; other = other + 1) begin
-        distance_ahead = (other[PTR_W:0] < {1'b0, ptr_reg}) ?
-            other[PTR_W:0] + NUM_REQ[PTR_W:0] - {1'b0, ptr_reg} : other[PTR_W:0] - {1'b0, ptr_reg};
-        distance_behind = (requester[PTR_W:0] < {1'b0, ptr_reg}) ?
-            requester[PTR_W:0] + NUM_REQ[PTR_W:0] - {1'b0, ptr_reg} :
-            requester[PTR_W:0] - {1'b0, ptr_reg};
-        ahead[other*NUM_REQ+requester] = distance_ahead < distance_behind;
-      end
-    end
-  end
-
-  always @(*) begin
     grant = {NUM_REQ{1'b0}};
-    first = {NUM_REQ{1'b0}};
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
-      blocked  = |(busy & req_lanes[requester*LANES+:LANES]);
-      preceded = 1'b0;
+      blocked = |(busy & req_lanes[requester*LANES+:LANES]);
       for (other = 0; other < NUM_REQ; other = other + 1) begin
-        if (ahead[other*NUM_REQ+requester] && req[other]) begin
-          preceded = 1'b1;
-          if (|(req_lanes[other*LANES+:LANES] & req_lanes[requester*LANES+:LANES])) begin
-            blocked = 1'b1;
-          end
+        if (older_reg[other*NUM_REQ+requester] && req[other] &&
+            (|(req_lanes[other*LANES+:LANES] & req_lanes[requester*LANES+:LANES]))) begin
+          blocked = 1'b1;
         end
       end
       grant[requester] = req[requester] && !blocked;
-      first[requester] = req[requester] && !preceded;
     end
   end
 
-  assign head = first;
-
-  // pointer moves past the first requester once it is served; a grant
-  // that another arbiter did not confirm leaves it first
+  // a requester that is not waiting falls behind every one that is, and
+  // two that start waiting in the same cycle keep the order of their index
   always @(*) begin
-    first_index = {PTR_W{1'b0}};
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
-      if (first[requester]) begin
-        first_index = first_index | requester[PTR_W-1:0];
+      for (other = 0; other < NUM_REQ; other = other + 1) begin
+        if (other == requester) begin
+          older_next[other*NUM_REQ+requester] = 1'b0;
+        end else if (req[other] && req[requester]) begin
+          older_next[other*NUM_REQ+requester] = older_reg[other*NUM_REQ+requester];
+        end else if (req[other] || req[requester]) begin
+          older_next[other*NUM_REQ+requester] = req[other];
+        end else begin
+          older_next[other*NUM_REQ+requester] = other < requester;
+        end
       end
-    end
-    ptr_next = ptr_reg;
-    if (|(first & grant & confirm)) begin
-      ptr_next = ({1'b0, first_index} == LAST) ? {PTR_W{1'b0}} : first_index + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ptr_reg <= {PTR_W{1'b0}};
+      for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
+        for (other = 0; other < NUM_REQ; other = other + 1) begin
+          older_reg[other*NUM_REQ+requester] <= other < requester;
+        end
+      end
     end else begin
-      ptr_reg <= ptr_next;
+      older_reg <= older_next;
     end
   end
 

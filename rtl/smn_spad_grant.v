@@ -29,46 +29,35 @@ module smn_spad_grant #(
   localparam BANKS = GROUPS * LANES;
 
   // reservations made in the previous cycle
-  reg  [       NUM_PORTS-1:0] resv_valid_reg;
-  reg  [       NUM_PORTS-1:0] resv_param_reg;
-  reg  [     NUM_PORTS*3-1:0] resv_group_reg;
-  reg  [ NUM_PORTS*LANES-1:0] resv_lanes_reg;
-  reg  [       NUM_PORTS-1:0] resv_carry_reg;
-  reg  [     NUM_PORTS*3-1:0] resv_start_reg;
-  reg  [     NUM_PORTS*3-1:0] last_start_reg;
-  reg  [     NUM_PORTS*3-1:0] last_group_reg;
-  reg  [       NUM_PORTS-1:0] last_param_reg;
-  reg  [ NUM_PORTS*LANES-1:0] last_lanes_reg;
-  reg  [     NUM_PORTS*3-1:0] before_start_reg;
+  reg  [      NUM_PORTS-1:0] resv_valid_reg;
+  reg  [      NUM_PORTS-1:0] resv_param_reg;
+  reg  [    NUM_PORTS*3-1:0] resv_group_reg;
+  reg  [NUM_PORTS*LANES-1:0] resv_lanes_reg;
+  reg  [      NUM_PORTS-1:0] resv_carry_reg;
+  reg  [    NUM_PORTS*3-1:0] resv_start_reg;
+  reg  [    NUM_PORTS*3-1:0] last_start_reg;
+  reg  [    NUM_PORTS*3-1:0] last_group_reg;
+  reg  [      NUM_PORTS-1:0] last_param_reg;
+  reg  [NUM_PORTS*LANES-1:0] last_lanes_reg;
+  reg  [    NUM_PORTS*3-1:0] before_start_reg;
 
-  wire [       NUM_PORTS-1:0] held;
-  wire [       NUM_PORTS-1:0] follow;
-  wire [ NUM_PORTS*LANES-1:0] follow_lanes;
-  wire [     NUM_PORTS*3-1:0] follow_group;
-  wire [       NUM_PORTS-1:0] follow_param;
-  wire [    GROUPS*LANES-1:0] merge_next;
-  wire [    GROUPS*LANES-1:0] busy_next;
-  wire [ NUM_PORTS*LANES-1:0] carry_lanes;
-  wire [NUM_PORTS*GROUPS-1:0] home_grant;
-  wire [NUM_PORTS*GROUPS-1:0] next_grant;
-  wire [ NUM_PORTS*BANKS-1:0] grant_merge;
-  wire [       NUM_PORTS-1:0] exact_all;
-  wire [       NUM_PORTS-1:0] carry_clear;
-  wire [    GROUPS*LANES-1:0] carry_hold;
-  wire [    GROUPS*LANES-1:0] merge_busy;
-  wire [NUM_PORTS*GROUPS-1:0] head;
-  reg  [       NUM_PORTS-1:0] head_any;
-  reg  [       NUM_PORTS-1:0] carry_first_reg;
-  reg  [     NUM_PORTS*3-1:0] carry_group_reg;
-  reg  [ NUM_PORTS*LANES-1:0] carry_lanes_reg;
-  wire                        param_merge_next;
-  wire                        param_next;
-  wire [NUM_PORTS*GROUPS-1:0] exact_win;
-  wire [NUM_PORTS*GROUPS-1:0] follow_win;
-  wire [       NUM_PORTS-1:0] param_exact_win;
-  wire [       NUM_PORTS-1:0] param_follow_win;
-  wire [       NUM_PORTS-1:0] param_held;
-  reg                         param_busy_reg;
+  wire [      NUM_PORTS-1:0] held;
+  wire [      NUM_PORTS-1:0] follow;
+  wire [NUM_PORTS*LANES-1:0] follow_lanes;
+  wire [    NUM_PORTS*3-1:0] follow_group;
+  wire [      NUM_PORTS-1:0] follow_param;
+  wire [NUM_PORTS*BANKS-1:0] port_banks;
+  wire [NUM_PORTS*BANKS-1:0] follow_banks;
+  wire [NUM_PORTS*BANKS-1:0] resv_merge;
+  wire [   GROUPS*LANES-1:0] merge_busy;
+  wire [      NUM_PORTS-1:0] exact_win;
+  wire [      NUM_PORTS-1:0] follow_win;
+  wire [      NUM_PORTS-1:0] param_exact_win;
+  wire [      NUM_PORTS-1:0] param_follow_win;
+  wire [      NUM_PORTS-1:0] param_held;
+  wire                       param_merge_next;
+  wire                       param_next;
+  reg                        param_busy_reg;
 
   // a request is accepted when it fits the banks reserved for its port, so
   // ready needs only the lane decode of the request and a compare
@@ -78,11 +67,15 @@ module smn_spad_grant #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
       wire [LANES-1:0] lanes;
+      wire [LANES-1:0] carried;
+      wire [LANES-1:0] resv_carried;
       wire             fit;
 
       assign lanes = port_lanes[port*LANES+:LANES];
-      assign carry_lanes[port*LANES+:LANES] = port_carry[port] ?
+      assign carried = port_carry[port] ?
           lanes & ~({LANES{1'b1}} << port_start[port*3+:3]) : {LANES{1'b0}};
+      assign resv_carried = resv_carry_reg[port] ?
+          ~({LANES{1'b1}} << resv_start_reg[port*3+:3]) : {LANES{1'b0}};
 
       // a carried request fits only a reservation made for it, which
       // split its lanes between the two groups at the same start lane
@@ -96,17 +89,27 @@ module smn_spad_grant #(
       assign param_grant[port] = port_grant[port] && port_param[port];
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        assign home_grant[port*GROUPS+group] = port_grant[port] && !port_param[port] &&
-            (port_group[port*3+:3] == group);
-        assign next_grant[port*GROUPS+group] = port_grant[port] && port_carry[port] &&
-            (port_group[port*3+:3] + 3'd1 == group);
-        assign group_grant[port*GROUPS+group] = home_grant[port*GROUPS+group] ||
-            next_grant[port*GROUPS+group];
+        wire home;
+        wire next;
+        wire resv_home;
+        wire resv_next;
 
-        // merged lanes granted in this group, the carried ones in the next
-        assign grant_merge[port*BANKS+group*LANES+:LANES] = port_merge[port*LANES+:LANES] &
-            (({LANES{home_grant[port*GROUPS+group]}} & ~carry_lanes[port*LANES+:LANES]) |
-            ({LANES{next_grant[port*GROUPS+group]}} & carry_lanes[port*LANES+:LANES]));
+        assign home = !port_param[port] && (port_group[port*3+:3] == group);
+        assign next = port_carry[port] && (port_group[port*3+:3] + 3'd1 == group);
+        assign group_grant[port*GROUPS+group] = port_grant[port] && (home || next);
+        assign port_banks[port*BANKS+group*LANES+:LANES] = ({LANES{home}} & lanes & ~carried) |
+            ({LANES{next}} & carried);
+
+        // Merged lanes are placed by the reservation, not by the request,
+        // and counted whenever a reserved port asks. A request granted now
+        // lies inside its reservation, so the fit test stays out of the next
+        // cycle's reservations.
+        assign resv_home = !resv_param_reg[port] && (resv_group_reg[port*3+:3] == group);
+        assign resv_next = resv_carry_reg[port] && (resv_group_reg[port*3+:3] + 3'd1 == group);
+        assign resv_merge[port*BANKS+group*LANES+:LANES] =
+            {LANES{port_valid[port] && resv_valid_reg[port]}} &
+            port_merge[port*LANES+:LANES] & resv_lanes_reg[port*LANES+:LANES] &
+            (({LANES{resv_home}} & ~resv_carried) | ({LANES{resv_next}} & resv_carried));
       end
     end
   endgenerate
@@ -118,23 +121,22 @@ module smn_spad_grant #(
 
   // banks that a read-modify-write granted now keeps busy next cycle
   integer source;
-  reg [GROUPS*LANES-1:0] merge_sum;
+  reg [BANKS-1:0] merge_sum;
   reg param_merge_sum;
   always @(*) begin
-    merge_sum = {GROUPS * LANES{1'b0}};
+    merge_sum = {BANKS{1'b0}};
     param_merge_sum = scrub_grant && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      merge_sum = merge_sum | grant_merge[source*BANKS+:BANKS];
-      if (param_grant[source] && port_merge[source*LANES]) begin
+      merge_sum = merge_sum | resv_merge[source*BANKS+:BANKS];
+      if (port_valid[source] && resv_valid_reg[source] && resv_param_reg[source] &&
+          port_merge[source*LANES]) begin
         param_merge_sum = 1'b1;
       end
     end
   end
 
-  assign merge_next = merge_sum;
+  assign merge_busy = bank_busy_next | merge_sum;
   assign param_merge_next = param_merge_sum;
-  assign merge_busy = bank_busy_next | merge_next;
-  assign busy_next = merge_busy | carry_hold;
   assign param_next = param_busy_next || param_merge_next;
 
   always @(posedge clk) begin
@@ -172,6 +174,12 @@ module smn_spad_grant #(
           (turned << (4'd8 - {1'b0, reference}));
       assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : port_group[port*3+:3];
       assign follow_param[port] = alternate ? last_param_reg[port] : port_param[port];
+
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        assign follow_banks[port*BANKS+group*LANES+:LANES] =
+            {LANES{!follow_param[port] && (follow_group[port*3+:3] == group)}} &
+            follow_lanes[port*LANES+:LANES];
+      end
     end
   endgenerate
 
@@ -180,122 +188,47 @@ module smn_spad_grant #(
   assign follow = port_valid & port_grant & port_room & {NUM_PORTS{open_next}};
   assign param_held = held & port_param;
 
-  // A carried request arbitrates in its own group only. Once it has been
-  // first there for a cycle, its lanes of the next group are kept from
-  // every other reservation, and its own reservation stands when no merge
-  // still holds those lanes. The pointer of its arbiter stays on it until
-  // then, so the requests of both groups wait a few cycles at most.
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_carry_hold
-      reg [LANES-1:0] hold;
+  // waiting requests first, oldest first, on every bank of the request, so
+  // a window that wraps into the next group takes both groups at once
+  smn_spad_arb #(
+      .NUM_REQ(NUM_PORTS),
+      .LANES  (BANKS)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (held & ~port_param),
+      .req_lanes(port_banks),
+      .busy     (merge_busy),
+      .grant    (exact_win)
+  );
 
-      integer holder;
-      always @(*) begin
-        hold = {LANES{1'b0}};
-        for (holder = 0; holder < NUM_PORTS; holder = holder + 1) begin
-          if (carry_first_reg[holder] && (carry_group_reg[holder*3+:3] + 3'd1 == group)) begin
-            hold = hold | carry_lanes_reg[holder*LANES+:LANES];
-          end
+  // then follow-on requests, on banks that stay free next cycle and that
+  // no waiting request and no follow-on request of a lower port wants,
+  // each clash tested on its own so that the grants of this cycle enter
+  // only the last gates
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
+      wire [    BANKS-1:0] wanted;
+      wire [NUM_PORTS-1:0] held_clash;
+      wire [NUM_PORTS-1:0] ahead_clash;
+
+      assign wanted = follow_banks[port*BANKS+:BANKS];
+
+      for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
+        assign held_clash[other] = held[other] && (|(wanted & port_banks[other*BANKS+:BANKS]));
+        if (other < port) begin : g_ahead
+          assign ahead_clash[other] = follow[other] &&
+              (|(wanted & follow_banks[other*BANKS+:BANKS]));
+        end else begin : g_behind
+          assign ahead_clash[other] = 1'b0;
         end
       end
 
-      assign carry_hold[group*LANES+:LANES] = hold;
-    end
-
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_carry_clear
-      wire [      2:0] next_group;
-      wire [LANES-1:0] next_busy;
-      wire [LANES-1:0] lanes;
-
-      assign next_group = port_group[port*3+:3] + 3'd1;
-      assign next_busy = merge_busy[next_group*LANES+:LANES];
-      assign lanes = carry_lanes[port*LANES+:LANES];
-      assign carry_clear[port] = !port_carry[port] || (carry_first_reg[port] &&
-          (carry_group_reg[port*3+:3] == port_group[port*3+:3]) &&
-          ((lanes & ~carry_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}}) &&
-          ((lanes & next_busy) == {LANES{1'b0}}));
-      assign exact_all[port] = (|exact_win[port*GROUPS+:GROUPS]) && carry_clear[port];
+      assign follow_win[port] = follow[port] && !follow_param[port] &&
+          ((wanted & merge_busy) == {BANKS{1'b0}}) &&
+          (held_clash == {NUM_PORTS{1'b0}}) && (ahead_clash == {NUM_PORTS{1'b0}});
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      carry_first_reg <= {NUM_PORTS{1'b0}};
-    end else begin
-      carry_first_reg <= held & port_carry & head_any;
-    end
-  end
-
-  always @(posedge clk) begin
-    carry_group_reg <= port_group;
-    carry_lanes_reg <= carry_lanes;
-  end
-
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_arb
-      wire [NUM_PORTS-1:0] held_here;
-      wire [NUM_PORTS-1:0] follow_here;
-      wire [NUM_PORTS-1:0] exact_grant;
-
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_req
-        assign held_here[port] = held[port] && !port_param[port] &&
-            (port_group[port*3+:3] == group);
-        assign follow_here[port] = follow[port] && !follow_param[port] &&
-            (follow_group[port*3+:3] == group);
-        assign exact_win[port*GROUPS+group] = exact_grant[port];
-      end
-
-      // waiting requests first, in round-robin order
-      smn_spad_arb #(
-          .NUM_REQ(NUM_PORTS),
-          .LANES  (LANES)
-      ) u_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (held_here),
-          .req_lanes(port_lanes),
-          .busy     (busy_next[group*LANES+:LANES]),
-          .confirm  (carry_clear),
-          .grant    (exact_grant),
-          .head     (head[group*NUM_PORTS+:NUM_PORTS])
-      );
-
-      // then follow-on requests, on lanes that stay free next cycle and that
-      // no waiting request and no follow-on request of a lower port wants,
-      // each clash tested on its own so that the grants of this cycle enter
-      // only the last gates
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow_win
-        wire [    LANES-1:0] wanted;
-        wire [NUM_PORTS-1:0] merge_clash;
-        wire [NUM_PORTS-1:0] held_clash;
-        wire [NUM_PORTS-1:0] ahead_clash;
-
-        assign wanted = follow_lanes[port*LANES+:LANES];
-
-        for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_other
-          assign merge_clash[other] = |(wanted & grant_merge[other*BANKS+group*LANES+:LANES]);
-          assign held_clash[other] = held_here[other] && (|(wanted & port_lanes[other*LANES+:LANES]));
-          if (other < port) begin : g_ahead
-            assign ahead_clash[other] = follow_here[other] &&
-                (|(wanted & follow_lanes[other*LANES+:LANES]));
-          end else begin : g_behind
-            assign ahead_clash[other] = 1'b0;
-          end
-        end
-
-        assign follow_win[port*GROUPS+group] = follow_here[port] &&
-            ((wanted & (bank_busy_next[group*LANES+:LANES] | carry_hold[group*LANES+:LANES])) ==
-            {LANES{1'b0}}) &&
-            (merge_clash == {NUM_PORTS{1'b0}}) && (held_clash == {NUM_PORTS{1'b0}}) &&
-            (ahead_clash == {NUM_PORTS{1'b0}});
-      end
-    end
-  endgenerate
-
-  // the parameter store has no next group to hold
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0] param_head;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   smn_spad_arb #(
       .NUM_REQ(NUM_PORTS),
@@ -306,9 +239,7 @@ module smn_spad_grant #(
       .req      (param_held),
       .req_lanes({NUM_PORTS{1'b1}}),
       .busy     (param_next),
-      .confirm  ({NUM_PORTS{1'b1}}),
-      .grant    (param_exact_win),
-      .head     (param_head)
+      .grant    (param_exact_win)
   );
 
   generate
@@ -321,14 +252,6 @@ module smn_spad_grant #(
     end
   endgenerate
 
-  integer head_group;
-  always @(*) begin
-    head_any = {NUM_PORTS{1'b0}};
-    for (head_group = 0; head_group < GROUPS; head_group = head_group + 1) begin
-      head_any = head_any | head[head_group*NUM_PORTS+:NUM_PORTS];
-    end
-  end
-
   // reservation registers
   integer slot;
   always @(posedge clk) begin
@@ -336,8 +259,8 @@ module smn_spad_grant #(
       resv_valid_reg <= {NUM_PORTS{1'b0}};
     end else begin
       for (slot = 0; slot < NUM_PORTS; slot = slot + 1) begin
-        resv_valid_reg[slot] <= exact_all[slot] ||
-            (|follow_win[slot*GROUPS+:GROUPS]) || param_exact_win[slot] || param_follow_win[slot];
+        resv_valid_reg[slot] <= exact_win[slot] || follow_win[slot] || param_exact_win[slot] ||
+            param_follow_win[slot];
       end
     end
   end

@@ -3,15 +3,14 @@ module smn_spad_arb_formal (
     input logic        rst_n,
     input logic [ 3:0] req,
     input logic [15:0] req_lanes,
-    input logic [ 3:0] busy,
-    input logic [ 3:0] confirm
+    input logic [ 3:0] busy
 );
 
   localparam NUM_REQ = 4;
   localparam LANES = 4;
+  localparam WAIT_MAX = 7;
 
   logic [NUM_REQ-1:0] grant;
-  logic [NUM_REQ-1:0] head;
 
   smn_spad_arb #(
       .NUM_REQ(NUM_REQ),
@@ -22,9 +21,7 @@ module smn_spad_arb_formal (
       .req      (req),
       .req_lanes(req_lanes),
       .busy     (busy),
-      .confirm  (confirm),
-      .grant    (grant),
-      .head     (head)
+      .grant    (grant)
   );
 
   // reset first
@@ -32,35 +29,44 @@ module smn_spad_arb_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once its grant is confirmed
-  logic [1:0] pointer_reg;
-  logic [1:0] first;
-  logic       first_found;
+  // age order kept apart from the design, by how long each requester has
+  // waited; two requesters that both waited WAIT_MAX cycles or more are not
+  // compared
+  logic [2:0] waited_reg[NUM_REQ];
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_REQ; index++) begin
+      if (!rst_n || !req[index]) waited_reg[index] <= '0;
+      else if (waited_reg[index] != WAIT_MAX) waited_reg[index] <= waited_reg[index] + 1'b1;
+    end
+  end
+
+  logic [NUM_REQ-1:0] expected;
+  logic [NUM_REQ-1:0] known;
 
   always_comb begin
-    first = '0;
-    first_found = 1'b0;
-    for (int distance = 0; distance < NUM_REQ; distance++) begin
-      if (!first_found && req[2'(pointer_reg+distance)]) begin
-        first = 2'(pointer_reg + distance);
-        first_found = 1'b1;
+    expected = '0;
+    known = '1;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      logic blocked;
+      blocked = (busy & req_lanes[index*LANES+:LANES]) != '0;
+      for (int other = 0; other < NUM_REQ; other++) begin
+        if (other != index && req[other] &&
+            (req_lanes[other*LANES+:LANES] & req_lanes[index*LANES+:LANES]) != '0) begin
+          if (waited_reg[other] == WAIT_MAX && waited_reg[index] == WAIT_MAX) known[index] = 1'b0;
+          if (waited_reg[other] > waited_reg[index] ||
+              (waited_reg[other] == waited_reg[index] && other < index))
+            blocked = 1'b1;
+        end
       end
+      expected[index] = req[index] && !blocked;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pointer_reg <= '0;
-    else if (first_found && grant[first] && confirm[first]) pointer_reg <= first + 1'b1;
-  end
-
-  wire first_free = (req_lanes[first*LANES+:LANES] & busy) == '0;
-
-  always_ff @(posedge clk) begin
     if (!init_reg) begin
-      a_first_served : assert (!(first_found && first_free) || grant[first]);
       a_grant_requested : assert ((grant & ~req) == '0);
-      a_head : assert (head == (first_found ? NUM_REQ'(1) << first : '0));
+      a_oldest_first : assert ((known & (grant ^ expected)) == '0);
     end
   end
 

@@ -21,8 +21,10 @@ module smn_spad_grant_formal #(
   localparam LANES = 8;
   localparam BANKS = GROUPS * LANES;
 
-  // the scratchpad's stated bound
+  // the scratchpad's stated bound, and the wait that the age order gives
+  // three ports that may all merge
   localparam WAIT_BOUND = 32;
+  localparam WAIT_DERIVED = 3 + 4 * (NUM_PORTS - 1) + 1;
 
   logic                        open_reg;
   logic                        open_now;
@@ -183,6 +185,7 @@ module smn_spad_grant_formal #(
       always_ff @(posedge clk) begin
         if (!init_reg) begin
           a_accepted_in_time : assert (wait_reg < WAIT_BOUND);
+          a_accepted_in_derived_time : assert (wait_reg <= WAIT_DERIVED);
         end
       end
     end

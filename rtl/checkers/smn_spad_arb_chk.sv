@@ -7,27 +7,46 @@ module smn_spad_arb_chk #(
     input logic [      NUM_REQ-1:0] req,
     input logic [NUM_REQ*LANES-1:0] req_lanes,
     input logic [        LANES-1:0] busy,
-    input logic [      NUM_REQ-1:0] confirm,
-    input logic [      NUM_REQ-1:0] grant,
-    input logic [      NUM_REQ-1:0] head
+    input logic [      NUM_REQ-1:0] grant
 );
 
-  // round-robin order, kept apart from the design: the pointer moves past
-  // the first requester once its grant is confirmed
-  int               pointer_reg;
-  int               first;
-  logic             first_found;
-  logic [LANES-1:0] owned;
-  logic [LANES-1:0] overlap;
+  // age order kept apart from the design, by the cycle in which each
+  // requester started to wait
+  int                 cycle_reg;
+  int                 since_reg [NUM_REQ];
+  logic               older     [NUM_REQ] [NUM_REQ];
+  logic [NUM_REQ-1:0] expected;
+  logic [NUM_REQ-1:0] behind;
+  logic [  LANES-1:0] owned;
+  logic [  LANES-1:0] overlap;
+
+  always_ff @(posedge clk) begin
+    cycle_reg <= cycle_reg + 1;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      if (!rst_n || !req[index]) since_reg[index] <= cycle_reg + 1;
+    end
+  end
 
   always_comb begin
-    first = 0;
-    first_found = 1'b0;
-    for (int distance = 0; distance < NUM_REQ; distance++) begin
-      if (!first_found && req[(pointer_reg+distance)%NUM_REQ]) begin
-        first = (pointer_reg + distance) % NUM_REQ;
-        first_found = 1'b1;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      for (int other = 0; other < NUM_REQ; other++) begin
+        older[other][index] = since_reg[other] < since_reg[index] ||
+            (since_reg[other] == since_reg[index] && other < index);
       end
+    end
+    expected = '0;
+    behind   = '0;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      logic blocked;
+      blocked = (busy & req_lanes[index*LANES+:LANES]) != '0;
+      for (int other = 0; other < NUM_REQ; other++) begin
+        if (other != index && req[other] && older[other][index] &&
+            (req_lanes[other*LANES+:LANES] & req_lanes[index*LANES+:LANES]) != '0) begin
+          blocked = 1'b1;
+          behind[index] = req[index];
+        end
+      end
+      expected[index] = req[index] && !blocked;
     end
     owned   = '0;
     overlap = '0;
@@ -39,32 +58,19 @@ module smn_spad_arb_chk #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) pointer_reg <= 0;
-    else if (first_found && grant[first] && confirm[first]) pointer_reg <= (first + 1) % NUM_REQ;
-  end
-
   // one owner for each lane, never a busy one
   a_arb_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) overlap == '0 && (owned & busy) == '0);
 
-  a_arb_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
+  // a requester waits only for busy lanes and for older requesters on its lanes
+  a_arb_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) grant == expected);
 
-  // the first requester waits only for its busy lanes
-  a_arb_first_served :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_found && (req_lanes[first*LANES+:LANES] & busy) == '0 |-> grant[first]);
+  c_arb_behind_older :
+  cover property (@(posedge clk) disable iff (!rst_n) (behind & ~grant) != '0);
 
-  a_arb_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head == (first_found ? NUM_REQ'(1) << first : '0));
-
-  c_arb_first_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) first_found && !grant[first]);
-
-  c_arb_unconfirmed :
-  cover property (@(posedge clk) disable iff (!rst_n) first_found && grant[first] && !confirm[first]);
+  c_arb_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) (req & ~behind & ~grant) != '0);
 
 endmodule
 
@@ -77,7 +83,5 @@ bind smn_spad_arb smn_spad_arb_chk #(
     .req      (req),
     .req_lanes(req_lanes),
     .busy     (busy),
-    .confirm  (confirm),
-    .grant    (grant),
-    .head     (head)
+    .grant    (grant)
 );

@@ -102,9 +102,9 @@ part of it. A run limited to two cores was stopped unfinished after 38
 minutes, so no time on two cores has been measured; the CPU time puts it at
 95 minutes or more.
 
-`make formal` proves or checks eight jobs in about five minutes on eight
-cores, most of it in the event-queue proof, with the known failure
-`formal_spad_grant_room`, and `make formal-sim` takes about five seconds.
+`make formal` proves or checks nine jobs in about five minutes on eight
+cores, most of it in the event-queue proof, and `make formal-sim` takes
+about five seconds.
 
 ## Measured results
 
@@ -113,8 +113,8 @@ cores, most of it in the event-queue proof, with the known failure
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,975 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,976 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,610 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
 | array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
@@ -149,14 +149,7 @@ not yet built.
   fault in the first read withdrew the second ungranted, so two of four
   words were logged. A trace of every scratchpad read of that run showed no
   event lost.
-- The scratchpad checker's bound of 32 cycles for a grant is derived for
-  requests within one group. A request whose window wraps into the next
-  group waits to be first in its own group and then keeps the lanes it needs
-  in the next group from the other ports, so requests of that group wait for
-  it too. No bound has been derived that counts such requests. The bound
-  held in every scratchpad test, `spad_carry` included, and in the
-  attention, softmax, GEMM, layer and `top_d256` tests.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,609
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,610
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
   AV before it, since both write columns of the same O rows and the step
@@ -208,19 +201,6 @@ not yet built.
   instead of away from zero passes `ln_random` and `ln_extremes`. The
   rounding of the lanes was compared with the previous lanes outside the
   suite.
-- The scratchpad's grant bound of 32 cycles can be broken when a port's
-  room changes from cycle to cycle, and room does change that way in the
-  block (it follows the requests in flight, the event queue entries and the
-  write acknowledgements). The formal job `formal_spad_grant_room` fails: a
-  port that is first in round-robin order but lacks room in some cycles keeps
-  the arbiter's pointer while a second port keeps its banks busy with
-  read-modify-writes, and a third port with overlapping lanes waits 32
-  cycles or more. A pointer that stepped past a port without room met the
-  bound in the proof but starved ports in `spad_carry`, where wrapped
-  requests must stay first until their next-group lanes are reserved, so it
-  was taken out again. With every port's room held high the grant
-  properties are checked for 34 cycles from reset (`formal_spad_grant`),
-  since k-induction no longer closes with wrapped windows.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
