@@ -101,51 +101,56 @@ with valid check bits, and stays high until the next engine reset.
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
-The scratchpad decides its grants one cycle ahead. In each cycle it reserves
-banks for the next cycle, first for the requests that are waiting, oldest
-first, and then on the remaining banks for the ports it serves in this cycle,
+The scratchpad grants a request that waited in the previous cycle from a
+registered copy of its decode, and reserves banks one cycle ahead only for
+guesses. In each cycle it grants the waiting requests, oldest first, and
+reserves banks for the next cycle for the ports it serves in this cycle,
 guessing that the next request of such a port moves by as many lanes as its
-last one did. ``*_req_ready`` is high when the request fits the banks
-reserved for its port, so it depends only on the port's own request and
-registers. A request that is not reserved for waits one cycle, and a port
-that asks in every cycle with a steady stride in one group is served in
-every cycle. A port without room (see the event queues below) gets no
-reservation.
+last one did. A request that arrives is accepted in the same cycle only when
+it fits the banks reserved for its port, so ``*_req_ready`` of a new request
+depends only on the port's own request and registers. Any other request
+waits at least one cycle, and a port that asks in every cycle with a steady
+stride in one group is served in every cycle. A guess lies in one group, so
+a request whose window wraps into the next group always waits a cycle and
+is then granted on the banks of both groups at once. A port without room
+(see the event queues below) gets no reservation, and its waiting request
+is not granted.
 
-A request joins the age order in the first cycle in which it waits with
-room, behind every request already there. Requests that join in the same
-cycle are ordered by port number. A waiting request is reserved unless a
-read-modify-write holds one of its banks in the next cycle or an older
-waiting request uses one of its banks. A request whose window wraps into the
-next group is one request on the banks of both groups, so it is ordered and
-reserved like any other. A request leaves the order when it is reserved. It
-also leaves when its port loses room, and then joins again at the back. A
-follow-on guess never takes a bank of a waiting request. The banks of a
-read-modify-write granted in this cycle are taken from the reservation of its
-port rather than from the request, so the next cycle's reservations do not
-wait for the fit test. A reserved port that asks with a request that does not
-fit therefore keeps the merged lanes of its reservation busy for one cycle.
+A waiting request joins the age order in the cycle after it arrives, behind
+every request already there. Requests that join in the same cycle are
+ordered by port number. A waiting request is granted unless a
+read-modify-write holds one of its banks, a guess reserved one of them, or
+an older waiting request uses one of them. It leaves the order when it is
+granted. It also leaves when its port loses room, and then joins again at
+the back. A guess keeps off every bank of a waiting request. It also keeps
+off the banks of a request that arrives in this cycle, except those inside
+that port's reservation, since the new request may fit the reservation and
+leave. The banks of a read-modify-write granted on a reservation are taken
+from the reservation rather than from the request, so the next cycle's
+reservations do not wait for the fit test. A reserved port that asks with a
+request that does not fit therefore keeps the merged lanes of its
+reservation busy for one cycle.
 
 A request is eligible while it is valid, its port has room and the ports are
 open. Its bound of 32 cycles follows from the age order:
 
-- Every request that joins after it is younger, and a follow-on guess takes
-  none of its banks, so once it waits only older requests and
-  read-modify-writes granted before it joined can hold its banks.
-- In every cycle the oldest of it and the requests ahead of it is reserved,
+- Every request that joins after it is younger, and from the cycle after its
+  arrival no guess reserves its banks, so only older requests and
+  read-modify-writes granted up to that cycle can hold them.
+- In every cycle the oldest of it and the requests ahead of it is granted,
   unless a read-modify-write holds one of that request's banks.
 - A read-modify-write holds its banks for the three cycles after its grant.
-  Those granted before the request joined hold them for at most its first
-  three cycles.
+  Those granted in the cycle of the arrival or the one after hold them for
+  at most the four cycles after the arrival.
 
 A request with ``n`` requests ahead of it, ``m`` of them read-modify-writes,
-therefore waits at most ``3 + 3m + n + 1`` cycles while eligible and is
-accepted in the cycle after. The parameter store is served by the same rule, with the
+therefore waits at most ``5 + 3m + n`` cycles while eligible and is accepted
+in the cycle after. The parameter store is served by the same rule, with the
 scrubber's corrections counted among the writes granted before, since the
 scrubber takes the store only when no port asks for it. Of the nine ports,
 only ``rqw``, ``smx`` and ``lnm`` issue read-modify-writes, so ``n`` is at
-most 8 and ``m`` at most 3, and a request waits at most 21 cycles. The
-bound of 32 cycles leaves 11 to spare. A request that loses room while it
+most 8 and ``m`` at most 3, and a request waits at most 22 cycles. The
+bound of 32 cycles leaves 10 to spare. A request that loses room while it
 waits starts again at the back, so the count starts again as well.
 
 The scratchpad keeps one event queue of eight entries for each port that

@@ -281,9 +281,9 @@ scratchpad arbiter      a lane is granted to one requester at most and   4 reque
 (``smn_spad_arb``)      never while busy, and a requester is granted     4 lanes
                         exactly when none of its lanes is busy or
                         wanted by a requester that has waited longer
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     bounded, 34 cycles
-(``smn_spad_grant``)    cycles and within the derived wait of 12, a      of 8 banks            with room kept,
-                        bank and the parameter store have one owner in                         40 cycles with room
+scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction with room
+(``smn_spad_grant``)    cycles and within the derived wait of 13, a      of 8 banks            kept, bounded at 40
+                        bank and the parameter store have one owner in                         cycles with room
                         a cycle, and no grant reaches a bank that a                            changing
                         read-modify-write still holds
 scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
@@ -332,16 +332,15 @@ engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
 take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
-The grant properties are checked for 34 cycles from reset with every port's
-room held high, two cycles more than the grant bound. In the block, room
-falls and rises with the requests in flight, the event queue entries and the
-error manager's ``ev_ready``, so the job ``spad_grant_room`` lets the room of
-each port change in any cycle and checks the same properties for 40 cycles
-from reset. Both jobs also check the wait that the microarchitecture manual
-derives for the harness (three ports that may all merge, so at most 12
-cycles), which a request that starts to wait within the first 28 cycles
-would break at the room job's depth. PDR did not decide the room job within
-ten minutes.
+With every port's room held high, the grant properties are proved by
+k-induction at a depth of 16. In the block, room falls and rises with the
+requests in flight, the event queue entries and the error manager's
+``ev_ready``, so the job ``spad_grant_room`` lets the room of each port
+change in any cycle and checks the same properties for 40 cycles from reset.
+There k-induction at a depth of 16 does not close. Both jobs also check the wait that the
+microarchitecture manual derives for the harness (three ports that may all
+merge, so at most 13 cycles), which a request that starts to wait within the
+first 27 cycles would break at the room job's depth.
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.

@@ -24,7 +24,7 @@ module smn_spad_grant_formal #(
   // the scratchpad's stated bound, and the wait that the age order gives
   // three ports that may all merge
   localparam WAIT_BOUND = 32;
-  localparam WAIT_DERIVED = 3 + 4 * (NUM_PORTS - 1) + 1;
+  localparam WAIT_DERIVED = 5 + 4 * (NUM_PORTS - 1);
 
   logic                        open_reg;
   logic                        open_now;
@@ -103,12 +103,14 @@ module smn_spad_grant_formal #(
     end
   end
 
-  // a bank is held by a read-modify-write in its first two stages, as the
-  // bank controller reports it
+  // a read-modify-write holds its bank for the three cycles after its
+  // grant, and the bank controller reports the next two of them
   logic [BANKS-1:0] merge1_reg;
   logic [BANKS-1:0] merge2_reg;
+  logic [BANKS-1:0] merge3_reg;
   logic             param_merge1_reg;
   logic             param_merge2_reg;
+  logic             param_merge3_reg;
   logic [BANKS-1:0] merge_now;
   logic             param_merge_now;
 
@@ -129,13 +131,17 @@ module smn_spad_grant_formal #(
     if (!rst_n) begin
       merge1_reg       <= '0;
       merge2_reg       <= '0;
+      merge3_reg       <= '0;
       param_merge1_reg <= 1'b0;
       param_merge2_reg <= 1'b0;
+      param_merge3_reg <= 1'b0;
     end else begin
       merge1_reg       <= merge_now;
       merge2_reg       <= merge1_reg;
+      merge3_reg       <= merge2_reg;
       param_merge1_reg <= param_merge_now;
       param_merge2_reg <= param_merge1_reg;
+      param_merge3_reg <= param_merge2_reg;
     end
   end
 
@@ -220,10 +226,11 @@ module smn_spad_grant_formal #(
     if (!init_reg) begin
       a_one_owner : assert (overlap == '0);
       a_groups : assert (group_grant == expected_groups);
-      a_not_held : assert ((seen & (merge1_reg | merge2_reg)) == '0);
+      a_not_held : assert ((seen & (merge1_reg | merge2_reg | merge3_reg)) == '0);
       a_param_one_owner : assert ((param_owners & (param_owners - 1'b1)) == '0);
       a_param_not_held :
-      assert (!(|param_grant || scrub_grant) || !(param_merge1_reg || param_merge2_reg));
+      assert (!(|param_grant || scrub_grant) ||
+          !(param_merge1_reg || param_merge2_reg || param_merge3_reg));
     end
   end
 

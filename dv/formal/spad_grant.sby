@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 34
+mode prove
+depth 16
 timeout 600
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang smn_spad_arb.v smn_spad_grant.v smn_spad_grant_formal.sv --top smn_spad_grant_formal

@@ -20,14 +20,16 @@ module smn_spad_grant_chk #(
 
   localparam BANKS = GROUPS * LANES;
 
-  // banks that a read-modify-write granted in the last two cycles still holds
+  // banks that a read-modify-write granted in the last three cycles still holds
   logic [BANKS-1:0] granted;
   logic [BANKS-1:0] merged;
   logic             param_merged;
   logic [BANKS-1:0] merge1_reg;
   logic [BANKS-1:0] merge2_reg;
+  logic [BANKS-1:0] merge3_reg;
   logic             param_merge1_reg;
   logic             param_merge2_reg;
+  logic             param_merge3_reg;
 
   logic [BANKS-1:0] overlap;
 
@@ -58,13 +60,17 @@ module smn_spad_grant_chk #(
     if (!rst_n) begin
       merge1_reg       <= '0;
       merge2_reg       <= '0;
+      merge3_reg       <= '0;
       param_merge1_reg <= 1'b0;
       param_merge2_reg <= 1'b0;
+      param_merge3_reg <= 1'b0;
     end else begin
       merge1_reg       <= merged;
       merge2_reg       <= merge1_reg;
+      merge3_reg       <= merge2_reg;
       param_merge1_reg <= param_merged;
       param_merge2_reg <= param_merge1_reg;
+      param_merge3_reg <= param_merge2_reg;
     end
   end
 
@@ -92,11 +98,11 @@ module smn_spad_grant_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) group_grant == expected_groups);
 
   a_grant_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (granted & (merge1_reg | merge2_reg)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (granted & (merge1_reg | merge2_reg | merge3_reg)) == '0);
 
   a_grant_param_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|param_grant || scrub_grant) |-> !(param_merge1_reg || param_merge2_reg));
+      (|param_grant || scrub_grant) |-> !(param_merge1_reg || param_merge2_reg || param_merge3_reg));
 
   // an eligible request is accepted within the scratchpad's bound
   localparam WAIT_BOUND = 32;

@@ -111,8 +111,8 @@ about five seconds.
 | figure | result | target | measured by |
 |---|---|---|---|
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the same with X, Y and residual in one group | 90.1% (49,152 of 54,574) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,893 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 59,976 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
 | attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,610 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
@@ -128,8 +128,8 @@ about five seconds.
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (29.7, 31.0 and 30.8 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns | +85 ps by the layout estimate, -270 ps with ideal unbuffered nets, all 200 worst endpoints (down to -73 ps) in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 853,154 cells (163,021 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
@@ -169,33 +169,31 @@ not yet built.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
-- Synthesis of the landed default build meets the clock by the layout
-  estimate (+77 ps) but misses by up to 267 ps with ideal unbuffered nets,
-  from the DMA's load buffer through a scratchpad request into the grant's
-  reservation registers, after the wrap of windows into the next group was
-  added to the grant. The run before that change missed by up to 208 ps at
-  913 endpoints, 886 of them in the layer-norm square root, whose stages each
-  hold a 63-bit subtract and a select of about 110 loads. A carry-select
-  split and a deferred update of r*V did not help, since synthesis merged
-  the parts back into one adder. The others are the scratchpad's
-  reservation registers (-77 ps from the error manager, -133 ps from the
-  array tile loader in an earlier run), the DMA's time-out ages (-52 ps),
-  the command processor's range check (-37 ps), the requantizer's middle
-  sum (-24 ps), the accumulator's add stage, the softmax product and the
+- Synthesis of the default build meets the clock by the layout estimate
+  (+85 ps) but misses by up to 270 ps with ideal unbuffered nets. All 200
+  worst endpoints, down to -73 ps, lie in the layer-norm square root, whose
+  stages each hold a 63-bit subtract and a select of about 110 loads. A
+  carry-select split and a deferred update of r*V did not help, since
+  synthesis merged the parts back into one adder. The scratchpad's
+  reservation registers, at -267 ps from the DMA's load buffer before the
+  waiting requests were granted from registered decodes, are not among
+  them. Earlier runs also showed the DMA's time-out ages (-83 ps), the
+  command processor's range check (-37 ps), the requantizer's middle sum
+  (-24 ps), the accumulator's add stage, the softmax product and the
   layer-norm gamma read (-8 ps or less). These figures move by up to about
   150 ps between runs on unchanged RTL. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone misses by
-  up to 394 ps under the 750 ps input budget, from a request address
-  through the grant to a bank arbiter's pointer, and by 340 ps into the
-  reservation of the next cycle's banks (`u_grant.resv_valid_reg`, 591 ps
-  before). About 950 ps of it pass before the grant, in the lane decode and
-  the fit test. The ready outputs miss by at most 87 ps there. The layout
-  estimate meets with 16 ps to spare. A later pair of runs, before and
-  after the pointer rule for ports without room, gave -318 and -430 ps into
-  the reservation, -74 and -267 ps to a pointer, +70 and -70 ps at the ready
-  outputs, and +2 and +18 ps by the layout estimate. These unit figures
-  were taken before the wrap of windows into the next group was added to
-  the grant.
+  up to 427 ps under the 750 ps input budget, from a request address
+  through the lane decode of a new request and the clash test of the
+  follow-on guesses into the reservation registers
+  (`u_grant.resv_valid_reg`), and the ready outputs miss by up to 138 ps.
+  About 1,450 ps of that path after the input delay pass in the unbuffered
+  fan-out of the address bits and in the decode, before the grant logic, so
+  the unit figure did not improve with the registered decodes although the
+  full build did. The
+  same run on the landed grant missed by 377 ps into a bank arbiter's
+  pointer and 369 ps into the reservation registers. The layout estimate
+  meets with 13 ps to spare.
 - The layer-norm tests do not reach a tie of a negative product (a value
   exactly half way after the shift). A lane that rounds such a tie up
   instead of away from zero passes `ln_random` and `ln_extremes`. The
