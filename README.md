@@ -112,19 +112,19 @@ part of it. A run limited to two cores was stopped unfinished after 38
 minutes, so no time on two cores has been measured; the CPU time puts it at
 95 minutes or more.
 
-`make formal` proves or checks eight jobs in about five minutes on eight
-cores, most of it in the event-queue proof, with the known failure
-`formal_spad_grant_room`, and `make formal-sim` takes about five seconds.
+`make formal` proves or checks nine jobs in about five minutes on eight
+cores, most of it in the event-queue proof, and `make formal-sim` takes
+about five seconds.
 
 ## Measured results
 
 | figure | result | target | measured by |
 |---|---|---|---|
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 90.0% (49,152 of 54,588) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,907 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the same with X, Y and residual in one group | 90.1% (49,152 of 54,574) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,893 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 60,040 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,609 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,610 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
 | array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
@@ -163,14 +163,7 @@ not yet built.
   fault in the first read withdrew the second ungranted, so two of four
   words were logged. A trace of every scratchpad read of that run showed no
   event lost.
-- The scratchpad checker's bound of 32 cycles for a grant is derived for
-  requests within one group. A request whose window wraps into the next
-  group waits to be first in its own group and then keeps the lanes it needs
-  in the next group from the other ports, so requests of that group wait for
-  it too. No bound has been derived that counts such requests. The bound
-  held in every scratchpad test, `spad_carry` included, and in the
-  attention, softmax, GEMM, layer and `top_d256` tests.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,609
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,610
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
   AV before it, since both write columns of the same O rows and the step
@@ -206,30 +199,17 @@ not yet built.
   were taken out. These figures move by up to about 150 ps between runs on
   unchanged RTL. Hold is not timed before layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone misses by
-  up to 394 ps under the 750 ps input budget, from a request address
-  through the grant to a bank arbiter's pointer, and by 340 ps into the
-  reservation of the next cycle's banks (`u_grant.resv_valid_reg`, 591 ps
-  before). About 950 ps of it pass before the grant, in the lane decode and
-  the fit test. The ready outputs miss by at most 87 ps there. The layout
-  estimate meets with 16 ps to spare. A later pair of runs, before and
-  after the pointer rule for ports without room, gave -318 and -430 ps into
-  the reservation, -74 and -267 ps to a pointer, +70 and -70 ps at the ready
-  outputs, and +2 and +18 ps by the layout estimate. These unit figures
-  were taken before the wrap of windows into the next group was added to
-  the grant.
-- The scratchpad's grant bound of 32 cycles can be broken when a port's
-  room changes from cycle to cycle, and room does change that way in the
-  block (it follows the requests in flight, the event queue entries and the
-  write acknowledgements). The formal job `formal_spad_grant_room` fails: a
-  port that is first in round-robin order but lacks room in some cycles keeps
-  the arbiter's pointer while a second port keeps its banks busy with
-  read-modify-writes, and a third port with overlapping lanes waits 32
-  cycles or more. A pointer that stepped past a port without room met the
-  bound in the proof but starved ports in `spad_carry`, where wrapped
-  requests must stay first until their next-group lanes are reserved, so it
-  was taken out again. With every port's room held high the grant
-  properties are checked for 34 cycles from reset (`formal_spad_grant`),
-  since k-induction no longer closes with wrapped windows.
+  up to 427 ps under the 750 ps input budget, from a request address
+  through the lane decode of a new request and the clash test of the
+  follow-on guesses into the reservation registers
+  (`u_grant.resv_valid_reg`), and the ready outputs miss by up to 138 ps.
+  About 1,450 ps of that path after the input delay pass in the unbuffered
+  fan-out of the address bits and in the decode, before the grant logic, so
+  the unit figure did not improve with the registered decodes although the
+  full build did. The
+  same run on the landed grant missed by 377 ps into a bank arbiter's
+  pointer and 369 ps into the reservation registers. The layout estimate
+  meets with 13 ps to spare.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
