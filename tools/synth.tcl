@@ -80,7 +80,13 @@ set_design_rules -same_polarity -no_loops
 read_rtl {*}$read_options {*}$sources
 read_sdc [setting SYNTH_SDC]
 
-synthesize
+# the inner stages guide the equivalence check of the layout
+set stages [setting SYNTH_STAGES none]
+if {$stages ne "none"} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # results
 write_netlist $out/$top.v

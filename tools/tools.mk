@@ -68,7 +68,7 @@ synth-unit:
 .PHONY: check-tools
 check-tools:
 	@status=0; \
-	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY); do \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR) $(EQCHECK); do \
 	  if command -v $$tool > /dev/null; then \
 	    echo "found $$tool: $$($$tool --version 2>&1 | head -n 1)"; \
 	  else \
@@ -100,3 +100,4 @@ formal-sim:
 	done; \
 	echo "formal-sim: $$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+include tools/pnr.mk
