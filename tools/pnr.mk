@@ -8,9 +8,13 @@ PNR_CONFIG := syn/layout/config.mk
 PNR_EQ_BUDGET ?= 3600
 EQ_LIBS := $(filter-out $(addprefix %/,$(addsuffix .lib,$(MACROS))),$(SYNTH_LIBS))
 
+# a unit with a file list in the layout folder is laid out at the reduced
+# size that the list sets
+PNR_LIST = $(or $(wildcard $(dir $(PNR_CONFIG))$(UNIT).f),$(UNIT_LIST))
+
 # pnr_synth,unit,folder: synthesis with the stages that guide eqcheck
 pnr_synth = mkdir -p $(2)/synth && \
-	printf '+incdir+rtl\n%s\n-f rtl/smn_ram.f\n' "$(if $(UNIT_LIST),-f $(UNIT_LIST),rtl/$(1).v)" \
+	printf '+incdir+rtl\n%s\n-f rtl/smn_ram.f\n' "$(if $(PNR_LIST),-f $(PNR_LIST),rtl/$(1).v)" \
 	  > $(2)/synth/unit.f && \
 	rm -rf $(2)/synth/stages && export SYNTH_STAGES=$(2)/synth/stages && \
 	$(call synth_run,$(1),$(2)/synth/unit.f,$(2)/synth)
@@ -45,7 +49,7 @@ pnr_summary = summary=$(2)/flow/reports/asap7/$(1)/base/6_summary.txt; \
 pnr_eqcheck = eq=$(2)/eq && rm -rf $$eq && mkdir -p $$eq/in && \
 	$(GATESYN) ref --top $(1) --ignore-assertions \
 	  $(foreach macro,$(MACROS),--blackbox $(macro)) \
-	  --findings $$eq/in/ref.found -o $$eq/in/ref.v -f $(2)/synth/unit.f \
+	  --findings $$eq/in/ref.found -o $$eq/in/ref.v -f $(2)/synth/unit.f $(MODEL_FILES) \
 	  > $$eq/ref.log 2>&1 \
 	|| { tail -n 20 $$eq/ref.log; echo "eqcheck: no reference of $(1)"; exit 1; }; \
 	cp $(2)/flow/results/asap7/$(1)/base/6_final.v $$eq/in/net.v && \
