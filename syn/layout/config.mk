@@ -30,4 +30,5 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.15
 
 # hooks
+export POST_CTS_TCL = $(LAYOUT_DIR)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/summary.tcl
