@@ -2,7 +2,8 @@ LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
 # layout of one unit at a time, smallest first
-PNR_UNITS ?= smn_cmdq smn_scoreboard smn_regs smn_errmgr smn_accum smn_cmdproc
+PNR_UNITS ?= smn_cmdq smn_scoreboard smn_regs smn_errmgr smn_array smn_accum smn_requant \
+	smn_cmdproc
 PNR_CORES ?= 2
 PNR_CONFIG := syn/layout/config.mk
 PNR_EQ_BUDGET ?= 3600
