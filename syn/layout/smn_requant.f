@@ -1,0 +1,2 @@
+-f rtl/smn_requant.f
+-GNUM_PE=8
