@@ -90,6 +90,7 @@ reads what they wrote.
 | `make coverage` | merges the data that `make COVERAGE=1 test` wrote and reports line and branch coverage of the shipped RTL by unit, with the cover points of the [verification plan](doc/verification.rst); it starts no test, so `make COVERAGE=1 lint test elab coverage` runs each test once, and it fails below 90% lines or branches, on a missed cover point or on missing data |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
+| `make pnr` | synthesis, layout at the slow and fast corners and equivalence check of each unit that `syn/README.rst` names, or of one with `UNIT=<module>` (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -130,11 +131,13 @@ cores, most of it in the event-queue proof, with the known failure
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| layout of eight units alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +288 ps (accumulator, WC), worst hold +13.5 ps (accumulator, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
-Layout (`make pnr`) and equivalence checking have not been run
-yet.
+Layout and the equivalence check of the routed netlists run unit by unit
+(`make pnr`). `syn/README.rst` names the units, their sizes and their
+figures, and the tools are named in `tools/`.
 
 ## Known issues
 
@@ -249,5 +252,25 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- Layout, equivalence checking and the gate-level test are not in place
-  yet, so a release is not possible.
+- Layout has been run on eight units, each alone (`make pnr`), two at reduced
+  sizes, and not the block. The scratchpad (166,737 cells at a depth of
+  256), the layer-norm unit (157,468), the DMA (66,770) and the softmax
+  unit (53,405) are past 40,000 cells and have no size parameter that
+  brings them under it, so they need a layout module by module, which is
+  not in place. The array is laid out at 8 PEs of 8 multipliers and the
+  requantizer at 8 lanes, so the wiring of the default build's 32 lanes is
+  not measured.
+- Each unit is laid out with the 750 ps port budgets and a minimum port
+  delay of 0, against a clock tree of about 200 ps. Inputs that reach
+  registers directly therefore take many hold buffers (the accumulator
+  grows from 26,242 cells after synthesis to about 55,000 after layout),
+  which the block, whose unit inputs come from registers on the same tree,
+  would not need. The macro models exist at one corner only and are used
+  at both.
+- The equivalence check of each routed netlist matches registers freely and
+  lets the RTL power up in any state. A check from reset alone fails on
+  `smn_cmdq`, because synthesis ties bits of registers without a reset that
+  are only ever loaded with zero (the low bits of `slot_addr_reg`), while
+  the RTL may hold any value there after reset. `tools/README.rst` gives
+  the details.
+- The gate-level test is not in place yet, so a release is not possible.
