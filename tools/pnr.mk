@@ -1,9 +1,11 @@
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
-# layout of one unit at a time, smallest first
-PNR_UNITS ?= smn_cmdq smn_scoreboard smn_regs smn_errmgr smn_array smn_accum smn_requant \
-	smn_cmdproc
+# layout of one unit at a time, smallest first, with modules of the units
+# that are too large to lay out whole
+PNR_UNITS ?= smn_softmax_max smn_recip smn_cmdq smn_softmax_norm smn_scoreboard \
+	smn_layernorm_stats smn_regs smn_errmgr smn_spad_events smn_spad_grant smn_isqrt \
+	smn_array smn_softmax_exp smn_dma_wr smn_accum smn_requant smn_cmdproc
 PNR_CORES ?= 2
 PNR_CONFIG := syn/layout/config.mk
 PNR_EQ_BUDGET ?= 3600
