@@ -131,7 +131,7 @@ cores, most of it in the event-queue proof, with the known failure
 | layer-norm unit alone at the slow corner, 2.5 ns | +46 ps by the layout estimate, -130 ps with ideal unbuffered nets (square root), lane products +56 ps, 157,468 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns, the landed RTL | +77 ps by the layout estimate, -267 ps with ideal unbuffered nets (from the DMA's load buffer into the scratchpad's reservation registers), then -166 ps and less in the layer-norm square root | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 842,606 cells (162,153 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| layout of eight units alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +288 ps (accumulator, WC), worst hold +13.5 ps (accumulator, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| layout of eight units and nine modules of the larger units, each alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +177 ps (`smn_dma_wr`, WC), worst hold +10.3 ps (`smn_softmax_max`, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 
@@ -252,14 +252,17 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- Layout has been run on eight units, each alone (`make pnr`), two at reduced
-  sizes, and not the block. The scratchpad (166,737 cells at a depth of
-  256), the layer-norm unit (157,468), the DMA (66,770) and the softmax
-  unit (53,405) are past 40,000 cells and have no size parameter that
-  brings them under it, so they need a layout module by module, which is
-  not in place. The array is laid out at 8 PEs of 8 multipliers and the
-  requantizer at 8 lanes, so the wiring of the default build's 32 lanes is
-  not measured.
+- Layout has been run on eight units, each alone (`make pnr`), two at
+  reduced sizes, and not on the block. The scratchpad (157,986 cells, and
+  still 166,737 at a depth of 256), the layer-norm unit (157,468), the DMA
+  (66,770) and the softmax unit (53,405) are past 40,000 cells and have no
+  size parameter that brings them under it. Nine of their modules have been
+  laid out alone, but not the rest of them (`smn_layernorm_norm` with its
+  lanes, `smn_dma_rd`, the scratchpad banks and ports, and each unit's own
+  module), since that needs a layout module by module with the modules
+  below kept as blocks. The array is laid out at 8 PEs of 8 multipliers and
+  the requantizer at 8 lanes, so the wiring of the default build's 32 lanes
+  is not measured.
 - Each unit is laid out with the 750 ps port budgets and a minimum port
   delay of 0, against a clock tree of about 200 ps. Inputs that reach
   registers directly therefore take many hold buffers (the accumulator
