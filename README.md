@@ -266,9 +266,10 @@ not yet built.
 - Each unit is laid out with the 750 ps port budgets and a minimum port
   delay of 0, against a clock tree of about 200 ps. Inputs that reach
   registers directly therefore take many hold buffers (the accumulator
-  grows from 26,242 cells after synthesis to about 55,000 after layout),
-  which the block, whose unit inputs come from registers on the same tree,
-  would not need. The macro models exist at one corner only and are used
+  grows from 26,242 cells after synthesis to about 55,000 after layout).
+  In the block these inputs come from registers on the same tree, where
+  far fewer hold buffers are expected, but no layout of the block has
+  shown it. The macro models exist at one corner only and are used
   at both.
 - The equivalence check of each routed netlist matches registers freely and
   lets the RTL power up in any state. A check from reset alone fails on
