@@ -68,7 +68,7 @@ synth-unit:
 .PHONY: check-tools
 check-tools:
 	@status=0; \
-	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY); do \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR) $(EQCHECK); do \
 	  if command -v $$tool > /dev/null; then \
 	    echo "found $$tool: $$($$tool --version 2>&1 | head -n 1)"; \
 	  else \
@@ -103,3 +103,6 @@ formal-sim:
 
 # gate-level runs
 include tools/gls.mk
+
+# layout and equivalence
+include tools/pnr.mk

@@ -94,6 +94,7 @@ are not left to the end.
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
 | `make gls` | one top-level test (`top_d256_gemm_boundary`) on the synthesized netlist of the smallest build, through the same harness and model, passed by its own PASS line (not in CI) |
 | `make gls-x` | the same netlist started with every register, net and RAM word unknown, reset, and checked for known handshake and interrupt outputs in the first cycle after reset (not in CI) |
+| `make pnr` | synthesis, layout at the slow and fast corners and equivalence check of each unit that `syn/README.rst` names, or of one with `UNIT=<module>` (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -143,11 +144,12 @@ about five seconds.
 | cells and macros of the smallest build (`pe8_m8_d256`), the netlist of the gate-level runs | 549,989 cells (110,300 registers), 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth SYNTH_BUILD=pe8_m8_d256` |
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 100 s to build and run | the test's PASS line | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
+| layout of eight units and nine modules of the larger units, each alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +177 ps (`smn_dma_wr`, WC), worst hold +10.3 ps (`smn_softmax_max`, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
-
-Layout (`make pnr`) and equivalence checking have not been run
-yet. The gate-level test and the start from unknown state run on the
+Layout and the equivalence check of the routed netlists run unit by unit
+(`make pnr`). `syn/README.rst` names the units, their sizes and their
+figures. The gate-level test and the start from unknown state run on the
 netlist of the smallest build only, as `tools/README.rst` describes.
 
 ## Known issues
@@ -257,8 +259,31 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- Layout and equivalence checking are not in place yet, so a release is
-  not possible.
+- Layout has been run on eight units, each alone (`make pnr`), two at
+  reduced sizes, and not on the block. The scratchpad (157,986 cells, and
+  still 166,737 at a depth of 256), the layer-norm unit (157,468), the DMA
+  (66,770) and the softmax unit (53,405) are past 40,000 cells and have no
+  size parameter that brings them under it. Nine of their modules have been
+  laid out alone, but not the rest of them (`smn_layernorm_norm` with its
+  lanes, `smn_dma_rd`, the scratchpad banks and ports, and each unit's own
+  module), since that needs a layout module by module with the modules
+  below kept as blocks. The array is laid out at 8 PEs of 8 multipliers and
+  the requantizer at 8 lanes, so the wiring of the default build's 32 lanes
+  is not measured.
+- Each unit is laid out with the 750 ps port budgets and a minimum port
+  delay of 0, against a clock tree of about 200 ps. Inputs that reach
+  registers directly therefore take many hold buffers (the accumulator
+  grows from 26,242 cells after synthesis to about 55,000 after layout).
+  In the block these inputs come from registers on the same tree, where
+  far fewer hold buffers are expected, but no layout of the block has
+  shown it. The macro models exist at one corner only and are used
+  at both.
+- The equivalence check of each routed netlist matches registers freely and
+  lets the RTL power up in any state. A check from reset alone fails on
+  `smn_cmdq`, because synthesis ties bits of registers without a reset that
+  are only ever loaded with zero (the low bits of `slot_addr_reg`), while
+  the RTL may hold any value there after reset. `tools/README.rst` gives
+  the details.
 - The gate-level runs use the netlist of the smallest build only, with cell
   models that carry no timing, so they check the netlist's logic but not its
   delays or hold. The default build has not been simulated at gate level.
@@ -284,9 +309,4 @@ not yet built.
   reached. Whether it can be reached has not been checked.
 - The bound checkers are not compiled into the gate-level runs, because the
   RTL scopes they bind to are not in the netlist.
-- `top_d256_late_end` and `top_d256_late_boundary` plant their faults
-  through the RAM models, which they find only in the scope dump, and
-  `dv/top/test.mk` gives them no scope list. The project's simulator lists
-  no scopes, so on the netlist both fail at their first check unless
-  `GLS_ARGS` names `dv/top/sram_scopes_d256.txt`, and with it both pass. The
-  same two tests of the RTL on that simulator have not been run.
+- The whole block has not been laid out, so a release is not possible.
