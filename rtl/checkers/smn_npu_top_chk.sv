@@ -79,10 +79,12 @@ module smn_npu_top_chk #(
       assign job_event[s] = ev_valid[s] &&
           (ev_unit[s*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER);
 
+      // the code is sampled from the port slice, not from the local wire,
+      // because Verilator took a stale past value of the wire here
       held_until_taken :
       assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
           ev_valid[s] && !ev_ready[s] |=> ev_valid[s] && $stable(
-          code
+          ev_code[s*CODE_W+:CODE_W]
       ));
 
       known_code :

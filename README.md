@@ -222,30 +222,14 @@ not yet built.
   trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
   between the first and the last of its 768 commands, and it costs about 125
   cycles in the attention of the target layer.
-- `top_queue_full_slverr` fails on Verilator's assertions. A GEMM's
-  stream meets double-bit errors in all four words of the second K chunk of
-  16 rows while 24 one-beat reads of an independent LOAD are held at the
-  memory, and the held reads are answered with `SLVERR` once the first fault
-  is posted. The scratchpad and the DMA then present events in the same
-  cycles, the error manager's queue fills, and in the next cycle the
-  assertion `held_until_taken` of `smn_npu_top_chk` fails for the
-  scratchpad's source. A bound monitor outside the suite printed the event
-  ports at the falling edge of every cycle around the failure, and the
-  scratchpad's `ev_valid` and `ev_code` stayed unchanged from the cycle with
-  `ev_ready` low to the next, so the failure points at how the assertion is
-  evaluated rather than at the port. With assertions switched off, the log,
-  the counters and the outcome met the specification (48 faults logged, the
-  24 words of six requests and the 24 `SLVERR` responses in order,
-  `FAULT_LOST` 32, the job `FAILED` without a retry since the rewrite was
-  incomplete, and the next job bit-exact). The same test passes on the
-  project's simulator (the `SIM` setting of `tools/README.rst`) with the
-  same log and counters.
-- The cover point `c_event_queue_full` is hit by no passing test, so it
-  stands in `dv/known_failures.txt` as `cover_c_event_queue_full`. At the top
-  level only the scratchpad can present events in enough consecutive cycles
-  to fill the queue, so every test that fills it meets the assertion failure
-  above. `make coverage` reports the point and fails on any other missed
-  point.
+- The assertion `held_until_taken` of `smn_npu_top_chk` failed in
+  `top_queue_full_slverr`, the one test that fills the error manager's queue,
+  although the scratchpad's `ev_valid` and `ev_code` were unchanged from the
+  cycle with `ev_ready` low to the next. The same property written on the
+  port slice held in the same run, so Verilator had taken a stale past value
+  of the checker's local wire. The assertion now samples the port slice and
+  the test passes. The other uses of `$past` and `$stable` in the checkers
+  have not been examined for the same effect.
 - `top_psum_drop_phases` reaches a drop only when a drain read of one bank
   and an accumulate read of the other find parity errors in the same cycle,
   since the abort stops the reads within a few cycles of the first fault.
