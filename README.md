@@ -139,10 +139,10 @@ about five seconds.
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +34 ps by the layout estimate, -56 ps with ideal unbuffered nets (from `rst_n`), +7 ps from a register (lane products), square root +68 ps, 169,662 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +51 ps by the layout estimate, -129 ps with ideal unbuffered nets (from the requantizer's address register into the scratchpad's reservation registers) at 11 endpoints, layer-norm square root +41 ps | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 853,598 cells (169,733 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| cells and macros of the smallest build (`pe8_m8_d256`), the netlist of the gate-level runs | 549,989 cells (110,300 registers), 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth SYNTH_BUILD=pe8_m8_d256` |
-| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 100 s to build and run | the test's PASS line | `make gls` |
+| default build at the slow corner, 2.5 ns | +35 ps by the layout estimate, -124 ps with ideal unbuffered nets (from the error manager's rewrite index through a scratchpad request into the grant's reservation registers), -73 ps from `rst_n` into the DMA's store burst registers, -13 ps in the softmax product, layer-norm square root met | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 866,420 cells (170,593 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| cells and macros of the smallest build (`pe8_m8_d256`), the netlist of the gate-level runs | 577,725 cells (118,781 registers), 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth SYNTH_BUILD=pe8_m8_d256` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 98 s to build and 29 s to run | the test's PASS line | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | layout of eight units and nine modules of the larger units, each alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +177 ps (`smn_dma_wr`, WC), worst hold +10.3 ps (`smn_softmax_max`, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
@@ -186,20 +186,23 @@ not yet built.
   alone with the ranges that the decode gives stated as assumptions. The
   decode itself is not part of the proof.
 - Synthesis of the default build meets the clock by the layout estimate
-  (+51 ps) but misses by up to 129 ps with ideal unbuffered nets, at 11
-  endpoints. Seven are the scratchpad's reservation registers, reached
-  through a scratchpad request from the requantizer's address register,
-  the DMA's load buffer, the error manager or the array tile loader, and
-  three are bank arbiter pointers of the grant (-2 ps or less). The last
-  is a layer-norm lane product (-10 ps, +17 ps in another run). The
-  layer-norm square root, whose stages now take two cycles each, has
-  +41 ps. The softmax product, from the exponent bits through the
-  multiplier's recoding, and the command processor's range check met in
-  the last run (+4 and +7 ps) but missed by 133 and 79 ps in an earlier
-  run on the same RTL. A copy of the reciprocal per pair of softmax lanes
-  and an earlier add of the row lines in the range check did not gain and
-  were taken out. These figures move by up to about 150 ps between runs on
-  unchanged RTL. Hold is not timed before layout.
+  (+35 ps) but misses by up to 124 ps with ideal unbuffered nets. The worst
+  endpoints are the scratchpad's reservation registers (-124 ps from the
+  error manager's rewrite index, -28 ps from the DMA's load buffer, -14 ps
+  from the array tile loader), reached through a scratchpad request and the
+  follow-on guess. Two attempts were made on this path: the waiting
+  requests are now granted from registered decodes (-267 ps before), and
+  the reservation was re-pipelined in an earlier change. Next come the DMA's
+  store burst registers and `sat_total_reg` of the registers from `rst_n`
+  (-73 ps and less, a net that layout buffers), the softmax product (-13 ps,
+  from the exponent bits through the multiplier's recoding) and a layer-norm
+  lane (-1 ps). The layer-norm square root, whose stages now take two cycles
+  each, meets. The command processor's range check met in this run (+74 ps)
+  but missed by 79 ps in an earlier run on other RTL. A copy of the
+  reciprocal per pair of softmax lanes and an earlier add of the row lines in
+  the range check did not gain and were taken out. These figures move by up
+  to about 150 ps between runs on unchanged RTL. Hold is not timed before
+  layout.
 - With ideal unbuffered nets, synthesis of the scratchpad alone misses by
   up to 427 ps under the 750 ps input budget, from a request address
   through the lane decode of a new request and the clash test of the
