@@ -153,6 +153,13 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 MODEL_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 
 model_of = $(or $($(1)_MODEL),$(1))
+
+# The sweep builds of the top level run uninstrumented. Their tests reach no
+# line, branch or cover point that the default build and the unit tests
+# leave unhit, so they are spared the cost of the instrumentation.
+UNINSTRUMENTED_MODELS := top_d256 top_pe16_m16_d1024 top_pe8_m32_d512 top_pe32_m8_d2048
+model_coverage = $(if $(filter $(1),$(UNINSTRUMENTED_MODELS)),,$(SIM_COVERAGE))
+COVERED_TESTS = $(foreach test,$(TESTS),$(if $(filter $(call model_of,$(test)),$(UNINSTRUMENTED_MODELS)),,$(test)))
 MODELS := $(sort $(foreach test,$(TESTS),$(call model_of,$(test))))
 
 # A run keeps the digest of the sources with its seed and arguments, so that
@@ -170,7 +177,7 @@ $(TEST_DIR)/model/$(1)/stamp: FORCE
 	@if [ -z "$$($(1)_TOP)" ] || [ -z "$$($(1)_CPP)" ]; then \
 	  echo "build $(1): $(1)_TOP or $(1)_CPP is not set" > $$(@D)/build.log; \
 	  echo failed > $$@; \
-	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(SIM_COVERAGE) $$(WAIVERS) \
+	elif $$(VERILATE) $$(VERILATE_FLAGS) $$(call model_coverage,$(1)) $$(WAIVERS) \
 	    --Mdir $$(@D)/obj --top-module $$($(1)_TOP) -o V$(1) \
 	    $$($(1)_FLAGS) $$($(1)_RTL) $$(foreach file,$$($(1)_CPP),$$(or $$(realpath $$(file)),$$(abspath $$(file)))) \
 	    > $$(@D)/build.log 2>&1 && \

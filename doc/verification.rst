@@ -237,10 +237,15 @@ They are recorded in the same data but are not targets.
 Coverage
 --------
 
-``make COVERAGE=1 test`` builds every test with line and user coverage and
-writes ``coverage.dat`` into each test folder under ``build/verilator-cov/``,
-apart from the plain runs in ``build/verilator/``. ``make coverage`` then
-merges the data of the passing tests into ``build/coverage/merged.dat`` and
+``make COVERAGE=1 test`` builds the unit tests and the default build of the
+top level with line and user coverage and writes ``coverage.dat`` into each
+test folder under ``build/verilator-cov/``, apart from the plain runs in
+``build/verilator/``. The four sweep builds of the top level
+(``UNINSTRUMENTED_MODELS`` in the Makefile) run there uninstrumented. With
+their data merged in, every unit's line and branch figures and the hit cover
+points were the same as without it, so their instrumentation was dropped to
+save compile and run time. ``make coverage`` then
+merges the data of the passing instrumented tests into ``build/coverage/merged.dat`` and
 reports line and branch coverage of the shipped RTL (the sources of
 ``rtl/smn_npu.f``) by unit and in total. It starts no test, so CI runs
 ``make COVERAGE=1 lint test elab coverage`` and every test runs once.

@@ -14,7 +14,7 @@ COVERAGE_MIN := 90
 coverage: $(filter test,$(MAKECMDGOALS))
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/tests.txt
-	@for test in $(TESTS); do echo "$$test"; done > $(COVERAGE_DIR)/tests.txt
+	@for test in $(COVERED_TESTS); do echo "$$test"; done > $(COVERAGE_DIR)/tests.txt
 	@python3 dv/scripts/coverage_report.py \
 	    --runs $(COVERAGE_RUNS) --tests $(COVERAGE_DIR)/tests.txt \
 	    --merge-tool "$(VERILATOR_COVERAGE)" --merged $(COVERAGE_DIR)/merged.dat \
