@@ -76,15 +76,16 @@ The test command, which CI runs through `.ci/run`, is
 make COVERAGE=1 test formal elab lint formal-sim && make COVERAGE=1 coverage && make mutants
 ```
 
-The tests run once, built with line and branch coverage, and `coverage`
-reads what they wrote. The proofs and the synthesis lint share the first
+The tests run once, and `coverage` reads what they wrote. They are built
+with line and branch coverage, apart from the four sweep builds of the top
+level, whose data added nothing to it. The proofs and the synthesis lint share the first
 call with the tests, which start with the longest runs so that their builds
 are not left to the end.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build with the checkers; waivers with reasons are in `rtl/lint/verilator.vlt` |
-| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage |
+| `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage, the sweep builds of the top level excepted |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
 | `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the verification plan under Formal properties; a proof that fails, errors or runs out of time fails the target |
