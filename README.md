@@ -216,6 +216,13 @@ not yet built.
   same run on the landed grant missed by 377 ps into a bank arbiter's
   pointer and 369 ps into the reservation registers. The layout estimate
   meets with 13 ps to spare.
+- The grant bound with the room of every port changing from cycle to cycle
+  is checked for 40 cycles from reset (`formal_spad_grant_room`), not
+  proved, since k-induction at depth 16 did not close on it. With room held
+  high it is proved by k-induction (`formal_spad_grant`). The derived worst
+  wait of 22 cycles assumes that only the requantizer's writes, the softmax
+  unit and the layer-norm unit issue read-modify-writes, and no check holds
+  the design to that. The simulation checker checks 32 cycles.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
