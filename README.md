@@ -107,16 +107,24 @@ folder), and `make mutants` takes the unchanged design's result of a
 mutant's test from the last `make test` or `make COVERAGE=1 test` when they
 match, building and running the test again otherwise. Where ccache is
 installed, the model builds and the mutants share one compiler cache in
-`build/ccache`. `.ci/run` on a clean
-clone passed in 34 minutes 5 seconds on eight cores and used 189 CPU
-minutes, while a synthesis run and `make layer-max` shared the machine for
-part of it. A run limited to two cores was stopped unfinished after 38
-minutes, so no time on two cores has been measured; the CPU time puts it at
-95 minutes or more.
+`build/ccache`.
 
-`make formal` proves or checks nine jobs in about five minutes on eight
-cores, most of it in the event-queue proof, and `make formal-sim` takes
-about five seconds.
+`.ci/run` on a clean clone of the landed tree, package installation
+included, took these times. The two runs shared the machine, each limited
+to its own cores.
+
+| cores | wall time | CPU time |
+|---|---|---|
+| 2 | 48 minutes 2 seconds | 91 minutes |
+| 6 | 18 minutes 59 seconds | 103 minutes |
+
+Before the changes above, a run on eight cores took 34 minutes and 189 CPU
+minutes.
+
+`make formal` proves or checks nine jobs. The event-queue proof takes about
+seven minutes on one core and the grant check under changing room about
+four, the others two minutes or less, and `make formal-sim` takes about
+five seconds.
 
 ## Measured results
 
@@ -135,7 +143,7 @@ about five seconds.
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 133, 11, 6 and 4 cycles to the log entry, port quiet 14, 85, 130 and 47 cycles after it; 64 more double-bit errors logged within 368 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,482 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 877 s of simulation on the shared machine, taken before the square root stages took two cycles | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,491 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 696 s of simulation | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
@@ -146,7 +154,7 @@ about five seconds.
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 98 s to build and 29 s to run | the test's PASS line | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | layout of eight units and nine modules of the larger units, each alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +177 ps (`smn_dma_wr`, WC), worst hold +10.3 ps (`smn_softmax_max`, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (787 of 793) and 99.0% of branch points (1,442 of 1,456), 37 of 39 cover points hit, the other two listed as known misses | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (791 of 797) and 99.1% of branch points (1,427 of 1,440) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
 (`make pnr`). `syn/README.rst` names the units, their sizes and their
@@ -179,9 +187,10 @@ not yet built.
   while its last rows were still on their way to the RAM broke the contract
   that `requant_pe8` and `requant_parity` rely on, and a bypass of the
   requantizer's output added a path from the scratchpad's ready.
-- No run of `.ci/run` limited to two cores has been completed. The run on
-  eight cores took 34 minutes and 189 CPU minutes, above the aim of half an
-  hour, so two cores would need 95 minutes or more.
+- `.ci/run` takes 48 minutes on two cores and 19 on six, above the aim of
+  half an hour on two cores. Most of the CPU time goes to the compiles of the
+  five top-level builds and the longest top-level tests, and the
+  event-queue proof alone takes about seven minutes on one core.
 - One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
   `make formal-m26` proves it equivalent by k-induction, for the scoreboard
   alone with the ranges that the decode gives stated as assumptions. The
