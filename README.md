@@ -222,9 +222,12 @@ not yet built.
   fan-out of the address bits and in the decode, before the grant logic, so
   the unit figure did not improve with the registered decodes although the
   full build did. The
-  same run on the landed grant missed by 377 ps into a bank arbiter's
+  same run on the grant before that change (round-robin in each group)
+  missed by 377 ps into a bank arbiter's
   pointer and 369 ps into the reservation registers. The layout estimate
-  meets with 13 ps to spare.
+  meets with 13 ps to spare. Between registers the unit misses by 95 ps,
+  from a bank's check bits into an event queue entry (`make synth-unit
+  UNIT=smn_spad` on the landed RTL), a path that the full build meets.
 - The grant bound with the room of every port changing from cycle to cycle
   is checked for 40 cycles from reset (`formal_spad_grant_room`), not
   proved, since k-induction at depth 16 did not close on it. With room held
