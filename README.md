@@ -251,8 +251,10 @@ not yet built.
   cycle with `ev_ready` low to the next. The same property written on the
   port slice held in the same run, so Verilator had taken a stale past value
   of the checker's local wire. The assertion now samples the port slice and
-  the test passes. The other uses of `$past` and `$stable` in the checkers
-  have not been examined for the same effect.
+  the test passes. Two other properties of that checker take `$past` of
+  its local wires (`abort_has_cause` and `end_leaves_no_event`) and have
+  not been rewritten. A search of the other checkers found no `$past` or
+  `$stable` of a wire declared in the checker itself.
 - `top_psum_drop_phases` reaches a drop only when a drain read of one bank
   and an accumulate read of the other find parity errors in the same cycle,
   since the abort stops the reads within a few cycles of the first fault.
