@@ -77,18 +77,11 @@ inline std::vector<unsigned> negative_ties(const std::vector<int8_t>& x, const s
                                            const std::vector<int8_t>& beta, unsigned shift) {
   std::vector<unsigned> positions;
   if (shift == 0) return positions;
-  int64_t h = static_cast<int64_t>(x.size());
-  int64_t s1 = 0;
-  int64_t s2 = 0;
-  for (int8_t value : x) {
-    s1 += value;
-    s2 += static_cast<int64_t>(value) * value;
-  }
-  uint64_t r = layernorm_rsqrt(static_cast<uint64_t>(h * s2 - s1 * s1));
+  std::vector<int128> z = layernorm_centred(x);
   int128 half = static_cast<int128>(1) << (shift - 1);
   int128 mask = (static_cast<int128>(1) << shift) - 1;
   for (size_t k = 0; k < x.size(); ++k) {
-    int128 product = static_cast<int128>(h * x[k] - s1) * static_cast<int128>(r) * gamma[k];
+    int128 product = z[k] * gamma[k];
     if (product >= 0 || (product & mask) != half) continue;
     int128 away = -((-product + half) >> shift);
     int128 up = (product + half) >> shift;

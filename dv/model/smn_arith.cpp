@@ -96,8 +96,7 @@ uint64_t layernorm_rsqrt(uint64_t v) {
   return low;
 }
 
-std::vector<int8_t> layernorm_row(const std::vector<int8_t>& x, const std::vector<int8_t>& gamma,
-                                  const std::vector<int8_t>& beta, unsigned shift) {
+std::vector<int128> layernorm_centred(const std::vector<int8_t>& x) {
   int64_t h = static_cast<int64_t>(x.size());
   int64_t s1 = 0;
   int64_t s2 = 0;
@@ -109,10 +108,17 @@ std::vector<int8_t> layernorm_row(const std::vector<int8_t>& x, const std::vecto
   int64_t variance = h * s2 - s1 * s1;
   uint64_t r = layernorm_rsqrt(static_cast<uint64_t>(variance));
 
+  std::vector<int128> z(x.size());
+  for (size_t k = 0; k < x.size(); ++k) z[k] = static_cast<int128>(h * x[k] - s1) * static_cast<int128>(r);
+  return z;
+}
+
+std::vector<int8_t> layernorm_row(const std::vector<int8_t>& x, const std::vector<int8_t>& gamma,
+                                  const std::vector<int8_t>& beta, unsigned shift) {
+  std::vector<int128> z = layernorm_centred(x);
   std::vector<int8_t> y(x.size());
   for (size_t k = 0; k < x.size(); ++k) {
-    int128 z = static_cast<int128>(h * x[k] - s1) * static_cast<int128>(r);
-    int128 scaled = rhaz(z * gamma[k], shift) + beta[k];
+    int128 scaled = rhaz(z[k] * gamma[k], shift) + beta[k];
     y[k] = static_cast<int8_t>(sat8(scaled));
   }
   return y;

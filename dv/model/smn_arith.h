@@ -41,6 +41,9 @@ uint32_t crc32_of(const uint8_t* data, size_t bytes);
 std::vector<uint8_t> softmax_row(const std::vector<int8_t>& scores, const std::vector<bool>& valid,
                                  const uint8_t* exp_table);
 
+// (H x_k - sum x) r of every element of a layer-norm row, before gamma
+std::vector<int128> layernorm_centred(const std::vector<int8_t>& x);
+
 // one layer-norm row
 std::vector<int8_t> layernorm_row(const std::vector<int8_t>& x, const std::vector<int8_t>& gamma,
                                   const std::vector<int8_t>& beta, unsigned shift);
