@@ -3,43 +3,64 @@ Architecture
 
 Simancas-NPU runs one transformer-encoder layer program at a time. A job
 descriptor in a ring in memory names the program, the sequence length, the
-layer sizes and a token mask. The command processor fetches the program,
-checks every instruction and runs its steps on the matrix array, the
-accumulator and requantizer, and the DMA, all of which meet in a 1 MiB
-scratchpad protected by SECDED. Every fault becomes an event that the error
-manager logs, and a job-fatal event aborts the job, drains the engine and
-restarts the job from its last layer boundary.
+layer sizes and a token mask. The command queue fetches the descriptor and
+the mask and starts the job. The command processor fetches the program,
+checks every instruction and starts each step on the unit that runs it.
+GEMM, QK and AV run on the matrix array, whose partial sums the accumulator
+holds until the requantizer turns them into int8 rows. SOFTMAX runs on the
+softmax unit, LAYERNORM on the layer-norm unit, and LOAD, STORE and the
+weight prefetch on the DMA. All of these units meet in a 1 MiB scratchpad
+protected by SECDED.
+
+Every fault becomes an event that the error manager logs, and a job-fatal
+event aborts the job, drains the engine and restarts the job from its last
+layer boundary. The error manager takes events from the command queue, the
+command processor, the DMA, the scratchpad and the accumulator, and drives
+the engine abort. The softmax and layer-norm units have no events of their
+own, because the scratchpad reports the faults found on their reads. The
+diagram leaves out the event and abort connections.
 
 .. code-block:: text
 
-                    s_axil                               m_axi (256 bit)
-                      |                                       |
-              +-------+-------+                       +-------+-------+
-              |   smn_regs    |                       |    smn_dma    |
-              +-------+-------+                       | rd, wr, crc32 |
-                      |                               +---+---+---+---+
-              +-------+-------+     descriptors,          |   |   |
-              |   smn_cmdq    +----- records -------------+   |   |
-              +-------+-------+                               |   |
-                      |            program, load, store,      |   |
-              +-------+-------+    weight prefetch            |   |
-              |  smn_cmdproc  +-------------------------------+   |
-              | tile_seq, sb  |                                   |
-              +---+-------+---+                                   |
-         tiles    |       | contexts                              |
-              +---+----+  +---------------+                       |
-              |smn_array|                 |                       |
-              | pe, tld |  +-----------+  |  +-------------+      |
-              +---+-----+->| smn_accum +--+->| smn_requant |      |
-                  |        +-----------+     +------+------+      |
-                  |                                 |             |
-              +---+---------------------------------+-------------+---+
-              |                      smn_spad                         |
-              |   8 groups x 8 banks, SECDED, parameter store, scrub  |
-              +-------------------------------------------------------+
-
-                   smn_errmgr: events from every unit, abort, drain,
-                   write gate, retry, fault log
+                s_axil                                      m_axi (256 bit)
+                  |                                               |
+          +-------+-------+                               +-------+-------+
+          |   smn_regs    |                               |    smn_dma    |
+          +-------+-------+                               | rd, wr, crc32 |
+                  |                                       +---+---+---+---+
+          +-------+-------+    descriptors, masks,            |   |   |
+          |   smn_cmdq    +---- records ----------------------+   |   |
+          +-------+-------+                                       |   |
+                  | jobs            program, load, store,         |   |
+          +-------+-------+         weight prefetch               |   |
+          |  smn_cmdproc  +---------------------------------------+   |
+          | tile_seq, sb  +-----------------+                         |
+          +--+---------+--+    row steps    |                         |
+             |         |           +--------+---------+               |
+       tiles |         | contexts  |                  |               |
+      +------+--+      |    +------+------+   +-------+-------+       |
+      |smn_array|      |    | smn_softmax |   | smn_layernorm |       |
+      | pe, tld |      |    +------+------+   +-------+-------+       |
+      +--+---+--+      |           |                  |               |
+         |   | rows    |           |                  |               |
+         | +-v-------+ |           |                  |               |
+         | |smn_accum| |           |                  |               |
+         | +----+----+ |           |                  |               |
+         |      | sums |           |                  |               |
+         | +----v------v-+         |                  |               |
+         | | smn_requant |         |                  |               |
+         | +------+------+         |                  |               |
+         |        |                |                  |               |
+      +--+--------+----------------+------------------+---------------+--+
+      |                             smn_spad                             |
+      |       8 groups x 8 banks, SECDED, parameter store, scrub         |
+      +------------------------------------------------------------------+
+                                       | erw
+                    +------------------+------------------+
+                    |             smn_errmgr              |
+                    | events, fault log, write gate,      |
+                    | abort, drain, error rewrite, retry  |
+                    +-------------------------------------+
 
 Dataflow of a GEMM
 ------------------
@@ -75,7 +96,7 @@ query rows. For AV the stationary tile holds ``PE_MULTS/2`` keys of ``NUM_PE``
 value columns and the stream carries the unsigned probability rows. A head is
 a column offset into the Q, K, V and output rows, a multiple of 4 bytes. The
 stream and the tile loader read 32-byte or 64-byte windows from the 8-byte
-boundary below it and shift by 4 bytes where needed, and an output slice
+boundary below the head and shift by 4 bytes where needed, and an output slice
 narrower than a word is written by the scratchpad's read-modify-write. Keys at
 or past the sequence length and lanes past the head size are zero in both
 operands.
@@ -96,20 +117,6 @@ gamma, the rounding shift and beta in 32 lanes. Its scratchpad port moves
 64 bytes a cycle, so a row of 256 or more elements keeps 32 elements a
 cycle.
 
-Errors and recovery
--------------------
-
-Every unit holds a fault as an event until the error manager takes it. The
-manager logs one fault a cycle, closes the write gate of a faulted attempt,
-aborts the engine and waits until every unit is idle, no AXI transaction is
-outstanding and no unit holds an event. It then rewrites every word whose
-double-bit error the attempt reported, so a word that the layer reaches only
-by sub-word writes cannot fault again, and restarts the job from its last
-BOUNDARY or retires it. A step completes only after the scratchpad has
-acknowledged its last write, so a fault found by a read-modify-write is an
-event of that step and never passes BOUNDARY or END. A read error on a
-descriptor is retried by fetching the same ring slot again.
-
 Budget of the target layer
 --------------------------
 
@@ -127,5 +134,20 @@ There is one clock at 400 MHz (2.5 ns). At the slow corner a 32-bit add
 takes about 1.1 ns, so the adder trees, the requantizer's 32 x 32 multiply and
 the scratchpad crossbar are pipelined with registers around every RAM macro.
 The scratchpad uses 130 ``fakeram7_2048x39`` macros. The partial-sum banks
-use 34 ``fakeregfile_64x64`` macros, and the command processor's program buffer
-and the DMA's write buffer 4 each. All are reached through the RAM wrappers.
+use 34 ``fakeregfile_64x64`` macros, the layer-norm row buffer with gamma and
+beta 16, the softmax rings 8, and the command processor's program buffer and
+the DMA's write buffer 4 each. All are reached through the RAM wrappers.
+
+Errors and recovery
+-------------------
+
+A unit that reports a fault holds it as an event until the error manager
+takes it. The manager logs one fault a cycle, closes the write gate of a faulted attempt,
+aborts the engine and waits until every unit is idle, no AXI transaction is
+outstanding and no unit holds an event. It then rewrites every word whose
+double-bit error the attempt reported, so a word that the layer reaches only
+by sub-word writes cannot fault again, and restarts the job from its last
+BOUNDARY or retires it. A step completes only after the scratchpad has
+acknowledged its last write, so a fault found by a read-modify-write is an
+event of that step and never passes BOUNDARY or END. A read error on a
+descriptor is retried by fetching the same ring slot again.
