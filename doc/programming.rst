@@ -2,9 +2,9 @@ Programming model
 =================
 
 Software drives Simancas-NPU through its registers and a ring of job
-descriptors in memory. The register offsets, fields and codes are in
-``include/smn_regs.h``, and their meaning is given in the interface
-specification.
+descriptors in memory. The register offsets, fields and codes are defined
+in the software header ``include/smn_regs.h``, and their meaning is given in
+the interface specification (Registers, Job ring).
 
 Bring-up
 --------
@@ -33,9 +33,9 @@ Writing a layer program
 -----------------------
 
 A program loads what the layer needs, computes, stores the result and ends.
-It is split by BOUNDARY instructions into layers that can be rerun: each part
-after a boundary loads its own inputs from memory and never overwrites memory
-it reads. A retry after a fault restarts at the last boundary.
+BOUNDARY instructions split it into layers that can be rerun. Each part after
+a boundary loads its own inputs from memory and never overwrites memory it
+reads, because a retry after a fault restarts at the last boundary.
 
 A projection followed by a feed-forward pair looks like this::
 
@@ -57,7 +57,7 @@ Attention
 ---------
 
 Q, K and V come from three projections into tensors of ``L`` rows of ``H``
-bytes, and a head is a column offset into them: head ``h`` of Q starts at
+bytes, and a head is a column offset into them. Head ``h`` of Q starts at
 ``Q + h * dh`` with the row pitch of the whole tensor. QK takes Q and K with
 one pitch, and AV takes V and O with one pitch, so Q and K are laid out
 alike, and so are V and the attention output O. Each head needs its own
@@ -102,7 +102,7 @@ Splitting a layer into chunks of rows
 -------------------------------------
 
 GEMM, QK, AV, SOFTMAX and LAYERNORM compute ``R`` rows, given in the rows
-field (word 11, 0 meaning ``L``). When the tensors of all ``L`` tokens do
+field (word 11, where 0 selects ``L``). When the tensors of all ``L`` tokens do
 not fit the activation region, the program runs the layer in chunks of
 ``R`` rows. Each step of a chunk is given the address of the chunk's first
 row, that is the tensor's address plus the first row times the pitch, and
@@ -114,8 +114,8 @@ computes K and V first, chunk by chunk into full tensors, and then takes
 each chunk of queries through attention, the output projection and the
 layer norms.
 
-Tensors that are needed later but whose space is needed now are spilled:
-a STORE writes them to memory and a LOAD brings them back. A common split
+Tensors that are needed later but whose space is needed now are spilled. A
+STORE writes them to memory and a LOAD brings them back. A common split
 keeps K and V while the attention half of every chunk runs, stores each
 chunk's first layer-norm output, and then runs the feed-forward half of
 every chunk in the space that K and V held::
@@ -210,13 +210,14 @@ Preparing weights
 -----------------
 
 Each GEMM's weight matrix ``W`` (``K x N``, int4) is packed into ``N / NUM_PE``
-blocks in the order the array reads them, as given under Weight block in the
-interface specification, with the column biases after the tiles. The packing
+blocks in the order the array reads them, with the column biases after the
+tiles, as given in the interface specification (Weight block). The packing
 depends on ``NUM_PE`` and ``PE_MULTS`` (register ``BUILD``). The weight tag in
 the GEMM instruction and the block index form each block's tag, so a block
 fetched from a wrong address is caught even when its CRC is valid.
-``blocks per sub-stage`` trades prefetch depth against the wait for the first
-block: one or two blocks per sub-stage is enough for ``L`` of 16 and more.
+The number of blocks per sub-stage trades prefetch depth against the wait for
+the first block. One or two blocks per sub-stage are enough for ``L`` of 16
+and more.
 
 Handling faults
 ---------------
