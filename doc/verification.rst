@@ -4,13 +4,12 @@ Verification plan
 Simancas-NPU is verified by self-checking simulations on Verilator with
 assertions enabled and a random initial state. Each unit has its own
 testbench, and the whole block runs under a C++ harness that plays the host
-and the memory. Expected values come from the C++
-reference model or from an implementation of the specification written
-independently of the RTL. A test passes only when its binary exits 0 with
-``PASS <test>`` as its last line. Handshakes, FIFOs and invariants are held by
-concurrent assertions in SystemVerilog checkers bound to the units
-(``rtl/checkers/``), and every checker is active in every test that contains
-its unit.
+and the memory. Expected values come from the C++ reference model or from an
+implementation of the specification written independently of the RTL. A test
+passes only when its binary exits 0 with ``PASS <test>`` as its last line.
+Handshakes, FIFOs and invariants are held by concurrent assertions in
+SystemVerilog checkers bound to the units (``rtl/checkers/``), and every
+checker is active in every test that contains its unit.
 
 Tests are registered in ``dv/<unit>/test.mk`` and run by ``make test``. A
 test that fails on the design as it stands is listed in
@@ -158,10 +157,10 @@ accounting) are held as follows.
 =====================================  ==============================  ===========================
 invariant                              checker assertions              tests
 =====================================  ==============================  ===========================
-every accepted job retires exactly     ``smn_npu_top_chk``:            every ``top_*`` test, and
-once with a status                     ``accept_after_retire``,        the harness counts every
-                                       ``retire_once``,                completion record;
-                                       ``done_once``,                  ``top_abort``,
+every accepted job retires exactly     ``smn_npu_top_chk``:            every ``top_*`` test, whose
+once with a status                     ``accept_after_retire``,        harness counts every
+                                       ``retire_once``,                completion record, among
+                                       ``done_once``,                  them ``top_abort``,
                                        ``done_has_status``,            ``top_engine_reset_midjob``,
                                        ``active_until_done``,          ``top_retry_exhaust``,
                                        ``record_when_asked``           ``top_fetch_fail``
@@ -244,23 +243,25 @@ test folder under ``build/verilator-cov/``, apart from the plain runs in
 (``UNINSTRUMENTED_MODELS`` in the Makefile) run there uninstrumented. With
 their data merged in, every unit's line and branch figures and the hit cover
 points were the same as without it, so their instrumentation was dropped to
-save compile and run time. ``make coverage`` then
-merges the data of the passing instrumented tests into ``build/coverage/merged.dat`` and
-reports line and branch coverage of the shipped RTL (the sources of
+save compile and run time. ``make coverage`` then merges the data of the
+passing instrumented tests into ``build/coverage/merged.dat`` and reports
+line and branch coverage of the shipped RTL (the sources of
 ``rtl/smn_npu.f``) by unit and in total. It starts no test, so CI runs
 ``make COVERAGE=1 lint test elab coverage`` and every test runs once.
 
 A line point is a block or a case item of the RTL, and a branch point is
 one arm of an ``if`` or a ``?:``. A continuous assignment has no line point,
 so a module built only of assignments and instances (``smn_npu_top``) has
-none, although a ``?:`` in an assignment has its two branch points. A place in
-the source is covered when any build or instance executes it. The target is met when the totals of line and
-branch points each reach 90% and every cover point above is hit, except a
-point that no test reaches yet, which stands in ``dv/known_failures.txt`` as
-``cover_<label>`` and is reported. The target
-fails if a test has not run, a passing test wrote no data, a data file cannot
-be read, or an exclusion matches no point. Every point left uncovered is
-listed with its source line in ``build/coverage/uncovered.txt``.
+none, although a ``?:`` in an assignment has its two branch points. A place
+in the source is covered when any build or instance executes it.
+
+The target is met when the totals of line and branch points each reach 90%
+and every cover point above is hit. A point that no test reaches yet is
+excepted when it is listed in ``dv/known_failures.txt`` as
+``cover_<label>``, and it is reported. The target fails if a test has not
+run, a passing test wrote no data, a data file cannot be read, or an
+exclusion matches no point. Every point left uncovered is listed with its
+source line in ``build/coverage/uncovered.txt``.
 
 Points are excluded in ``dv/coverage/exclusions.txt``, one range of lines a
 line (``rtl/<file>.v:<first>-<last>``) followed by the reason. An exclusion
@@ -271,14 +272,14 @@ Formal properties
 -----------------
 
 The unit contracts of the microarchitecture manual that simulation checks
-least well are proved on small instances of the units that keep them. Each proof runs on a harness in
-``dv/formal/`` that instantiates the unit at the size given below, states the
-unit's input contract as assumptions and the property as assertions, and
-starts from reset. A proof is unbounded, by property-directed reachability
-(PDR) or by k-induction, unless the table says otherwise. Each property is
-also a concurrent assertion in the unit's bound checker, which runs in every
-simulation that contains the unit and in the random testbench of each harness
-(``make formal-sim``).
+least well are proved on small instances of the units that keep them. Each
+proof runs on a harness in ``dv/formal/`` that instantiates the unit at the
+size given below, states the unit's input contract as assumptions and the
+property as assertions, and starts from reset. A proof is unbounded, by
+property-directed reachability (PDR) or by k-induction, unless the table says
+otherwise. Each property is also a concurrent assertion in the unit's bound
+checker, which runs in every simulation that contains the unit and in the
+random testbench of each harness (``make formal-sim``).
 
 ======================  ===============================================  ====================  =====================
 unit                    property                                         size                  proof
@@ -345,10 +346,10 @@ k-induction at a depth of 16. In the block, room falls and rises with the
 requests in flight, the event queue entries and the error manager's
 ``ev_ready``, so the job ``spad_grant_room`` lets the room of each port
 change in any cycle and checks the same properties for 40 cycles from reset.
-There k-induction at a depth of 16 does not close. Both jobs also check the wait that the
-microarchitecture manual derives for the harness (three ports that may all
-merge, so at most 13 cycles), which a request that starts to wait within the
-first 27 cycles would break at the room job's depth.
+There k-induction at a depth of 16 does not close. Both jobs also check the
+wait that the microarchitecture manual derives for the harness (three ports
+that may all merge, so at most 13 cycles), which a request that starts to
+wait within the first 27 cycles would break at the room job's depth.
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.
