@@ -1,13 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had no part in it and
-worked from the requirements and the plan alone. They worked concrete cases
-through the plan and recomputed its budgets, and each finding below is one
-case that failed on the plan as written. A second review of the plan added
-the cases R-01 to R-06, and a review of the overlapped step start, the weight
-prefetch ahead of dispatch and spills added DR-15 to DR-19. Every finding was fixed in the plan before the RTL
-was written, or in the specification where the plan left the behaviour open.
+The design was reviewed before the RTL was written, by reviewers who had no
+part in it and who worked from the requirements and the design description
+alone. They worked concrete cases through the design and recomputed its
+budgets. Each finding below is one case that failed on the design as written.
+A second review added the cases R-01 to R-06, and a review of the overlapped
+step start, the weight prefetch ahead of dispatch and spills added DR-15 to
+DR-19. Every finding was fixed in the design description before the RTL was
+written, or in the specification where the description left the behaviour
+open.
 
 The last column names the test or run that covers the fix. The tests are
 registered under ``make test``.
@@ -33,9 +35,9 @@ Findings
      - Masked keys and keys past the sequence length are forced to the
        minimum score before the maximum, and their probability is zero. The
        largest live key always adds the table's top entry.
-     - ``model_selftest`` checks the rule in the reference model, and
-       ``softmax_keys`` and ``softmax_equal`` check it in the softmax unit,
-       and ``top_softmax_edges`` and ``top_softmax_accuracy`` at the top level.
+     - ``model_selftest`` checks the rule in the reference model,
+       ``softmax_keys`` and ``softmax_equal`` in the softmax unit, and
+       ``top_softmax_edges`` and ``top_softmax_accuracy`` at the top level.
    * - DR-02
      - A STORE to memory and a later LOAD of the same memory have disjoint
        scratchpad ranges, so the LOAD reads stale memory. The next job, or
