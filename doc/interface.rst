@@ -6,8 +6,7 @@ Simancas-NPU runs transformer-encoder layer programs on 8-bit activations and
 doorbell. The block fetches each job's descriptor, token mask and layer
 program over its AXI4 memory port, computes in its 1 MiB scratchpad, writes
 results back to memory and reports each job with a completion record. This
-document specifies everything visible at the block's ports: the signals, the
-registers, the memory formats, the arithmetic, the errors and the resets. The
+document specifies the block as it is seen at its ports. The
 arithmetic follows "Hardware Acceleration of Fully Quantized BERT for
 Efficient Natural Language Processing", sections II and III, and is fixed here
 bit for bit.
@@ -108,53 +107,53 @@ All registers are reset by ``rst_n`` only. Access types are RO (read only),
 RW (read and write), W1C (write one to clear) and W1P (write one to start, reads
 zero).
 
-========== ================ ====== ============ ===============================================
-offset     name             access reset        fields
-========== ================ ====== ============ ===============================================
-``0x000``  ``ID``           RO     0x534D4E01   block identifier
-``0x004``  ``BUILD``        RO     build        [7:0] ``NUM_PE``, [15:8] ``PE_MULTS``,
-                                                [31:16] ``SPAD_DEPTH``
-``0x008``  ``CTRL``         RW     0            [0] ``ENABLE`` (RW), [1] ``ENGINE_RESET``
-                                                (W1P), [2] ``ABORT`` (W1P)
-``0x00C``  ``STATUS``       RO     0            [0] ``SWEEP_DONE``, [1] ``BUSY``,
-                                                [2] ``HALTED``, [3] ``RESETTING``
-``0x010``  ``RING_BASE_LO`` RW     0            [31:6] ring base address bits [31:6]
-``0x014``  ``RING_BASE_HI`` RW     0            [7:0] ring base address bits [39:32]
-``0x018``  ``RING_SIZE``    RW     0            [15:0] slots in the ring
-``0x01C``  ``RING_HEAD``    RO     0            [15:0] next slot the block will fetch
-``0x020``  ``RING_TAIL``    RW     0            [15:0] slot after the last submitted job
-                                                (the doorbell)
-``0x024``  ``RETRY_LIMIT``  RW     2            [7:0] retries allowed after a
-                                                retryable fault
-``0x028``  ``WATCHDOG``     RW     0            cycles an attempt may take, 0 disables
-``0x02C``  ``AXI_TIMEOUT``  RW     4096         response time-out in cycles, 0 disables
-``0x030``  ``IRQ_STATUS``   W1C    0            [0] ``DONE``, [1] ``FAULT``
-``0x034``  ``IRQ_ENABLE``   RW     0            [0] ``DONE``, [1] ``FAULT``
-``0x038``  ``COAL_COUNT``   RW     1            [15:0] completions per ``DONE``, 0 acts as 1
-``0x03C``  ``COAL_TIMEOUT`` RW     0            cycles a counted completion may wait,
-                                                0 disables
-``0x040``  ``LAST_STATUS``  RO     0            [7:0] status, [15:8] retries, [23:16] first
-                                                fault code, [27:24] first fault unit
-``0x044``  ``LAST_TAG``     RO     0            tag of the last retired job
-``0x048``  ``JOBS_DONE``    RO     0            jobs retired
-``0x04C``  ``SAT_TOTAL``    RO     0            saturated elements, all jobs
-``0x050``  ``ECC_CORR``     RO     0            single-bit errors corrected
-``0x054``  ``ECC_ADDR``     RO     0            [20:0] scratchpad address of the last one
-``0x058``  ``ARRAY_BUSY``   RO     0            cycles in which a real row entered the array
-``0x05C``  ``GEMM_CYCLES``  RO     0            cycles in which a GEMM step was in progress
-``0x060``  ``JOB_CYCLES``   RO     0            cycles in which a job was active
-``0x080``  ``FAULT_COUNT``  RO     0            faults logged
-``0x084``  ``FAULT_SEL``    RW     0            [3:0] fault log entry shown below
-``0x088``  ``FAULT_INFO``   RO     0            [3:0] unit, [6:4] class, [7] secondary,
-                                                [15:8] code, [23:16] attempt, [31] valid
-``0x08C``  ``FAULT_ADDR_LO`` RO    0            fault address [31:0]
-``0x090``  ``FAULT_ADDR_HI`` RO    0            [7:0] fault address [39:32]
-``0x094``  ``FAULT_JOB``    RO     0            tag of the job that was running
-``0x098``  ``FAULT_ACK``    RW     0            ``FAULT_COUNT`` value up to which software
-                                                has read the log
-``0x09C``  ``FAULT_LOST``   RO     0            faults logged while the log was full
-``0x0A0``  ``FAULT_DROPPED`` RO    0            faults counted instead of reported
-========== ================ ====== ============ ===============================================
+========== ================= ====== ============ ===============================================
+offset     name              access reset        fields
+========== ================= ====== ============ ===============================================
+``0x000``  ``ID``            RO     0x534D4E01   block identifier
+``0x004``  ``BUILD``         RO     build        [7:0] ``NUM_PE``, [15:8] ``PE_MULTS``,
+                                                 [31:16] ``SPAD_DEPTH``
+``0x008``  ``CTRL``          RW     0            [0] ``ENABLE`` (RW), [1] ``ENGINE_RESET``
+                                                 (W1P), [2] ``ABORT`` (W1P)
+``0x00C``  ``STATUS``        RO     0            [0] ``SWEEP_DONE``, [1] ``BUSY``,
+                                                 [2] ``HALTED``, [3] ``RESETTING``
+``0x010``  ``RING_BASE_LO``  RW     0            [31:6] ring base address bits [31:6]
+``0x014``  ``RING_BASE_HI``  RW     0            [7:0] ring base address bits [39:32]
+``0x018``  ``RING_SIZE``     RW     0            [15:0] slots in the ring
+``0x01C``  ``RING_HEAD``     RO     0            [15:0] next slot the block will fetch
+``0x020``  ``RING_TAIL``     RW     0            [15:0] slot after the last submitted job
+                                                 (the doorbell)
+``0x024``  ``RETRY_LIMIT``   RW     2            [7:0] retries allowed after a
+                                                 retryable fault
+``0x028``  ``WATCHDOG``      RW     0            cycles an attempt may take, 0 disables
+``0x02C``  ``AXI_TIMEOUT``   RW     4096         response time-out in cycles, 0 disables
+``0x030``  ``IRQ_STATUS``    W1C    0            [0] ``DONE``, [1] ``FAULT``
+``0x034``  ``IRQ_ENABLE``    RW     0            [0] ``DONE``, [1] ``FAULT``
+``0x038``  ``COAL_COUNT``    RW     1            [15:0] completions per ``DONE``, 0 acts as 1
+``0x03C``  ``COAL_TIMEOUT``  RW     0            cycles a counted completion may wait,
+                                                 0 disables
+``0x040``  ``LAST_STATUS``   RO     0            [7:0] status, [15:8] retries, [23:16] first
+                                                 fault code, [27:24] first fault unit
+``0x044``  ``LAST_TAG``      RO     0            tag of the last retired job
+``0x048``  ``JOBS_DONE``     RO     0            jobs retired
+``0x04C``  ``SAT_TOTAL``     RO     0            saturated elements, all jobs
+``0x050``  ``ECC_CORR``      RO     0            single-bit errors corrected
+``0x054``  ``ECC_ADDR``      RO     0            [20:0] scratchpad address of the last one
+``0x058``  ``ARRAY_BUSY``    RO     0            cycles in which a real row entered the array
+``0x05C``  ``GEMM_CYCLES``   RO     0            cycles in which a GEMM step was in progress
+``0x060``  ``JOB_CYCLES``    RO     0            cycles in which a job was active
+``0x080``  ``FAULT_COUNT``   RO     0            faults logged
+``0x084``  ``FAULT_SEL``     RW     0            [3:0] fault log entry shown below
+``0x088``  ``FAULT_INFO``    RO     0            [3:0] unit, [6:4] class, [7] secondary,
+                                                 [15:8] code, [23:16] attempt, [31] valid
+``0x08C``  ``FAULT_ADDR_LO`` RO     0            fault address [31:0]
+``0x090``  ``FAULT_ADDR_HI`` RO     0            [7:0] fault address [39:32]
+``0x094``  ``FAULT_JOB``     RO     0            tag of the job that was running
+``0x098``  ``FAULT_ACK``     RW     0            ``FAULT_COUNT`` value up to which software
+                                                 has read the log
+``0x09C``  ``FAULT_LOST``    RO     0            faults logged while the log was full
+``0x0A0``  ``FAULT_DROPPED`` RO     0            faults counted instead of reported
+========== ================= ====== ============ ===============================================
 
 Counters are 32 bits and wrap. Reserved bits read zero.
 
@@ -230,13 +229,13 @@ Meeting requests on the ring
 ================================================ ==============================================
 case                                             outcome
 ================================================ ==============================================
-doorbell write while a descriptor fetch is       the fetched job runs; the new tail is used for
-in flight                                        the next decision
+doorbell write while a descriptor fetch is       the fetched job runs, and the new tail is used
+in flight                                        for the next decision
 tail moved back to the head while the head       the job already being fetched runs and retires
 slot is being fetched
-register write while a job runs                  takes effect in the next cycle;
-                                                 ``RETRY_LIMIT`` is read at each retry
-                                                 decision, ``WATCHDOG`` and ``AXI_TIMEOUT`` are
+register write while a job runs                  takes effect in the next cycle, with
+                                                 ``RETRY_LIMIT`` read at each retry
+                                                 decision and ``WATCHDOG`` and ``AXI_TIMEOUT``
                                                  compared every cycle
 ``ABORT`` with no job active                     ignored
 ``ABORT`` during the descriptor or mask fetch    the beats in flight are received, the job does
@@ -303,10 +302,10 @@ status name              meaning
 0x01   ``OK``            END reached and every write of the job has landed
 0x02   ``FAILED``        a retryable fault recurred past ``RETRY_LIMIT``
 0x03   ``REJECTED``      malformed descriptor or program, a step that does not fit
-                         the build or a mask with no valid token; no retry
+                         the build or a mask with no valid token, not retried
 0x04   ``ABORTED``       software abort
-0x05   ``ENGINE_FAULT``  an engine-fatal fault; no record is written
-0x06   ``ENGINE_RESET``  an engine reset retired the job; no record is written
+0x05   ``ENGINE_FAULT``  an engine-fatal fault, no record written
+0x06   ``ENGINE_RESET``  an engine reset retired the job, no record written
 ====== ================= ==========================================================
 
 For ``ENGINE_FAULT`` and ``ENGINE_RESET`` the status appears only in
@@ -437,7 +436,8 @@ word fields
 11   [9:0] rows ``R``
 ==== ==============================================================
 
-``X`` is ``R x K`` int8 and ``Y`` is ``R x N`` int8, and so is the residual. ``K`` and ``N`` are 32 to 4,096 in steps of 32 and
+``X`` is ``R x K`` int8 and ``Y`` is ``R x N`` int8, and so is the residual.
+``K`` and ``N`` are 32 to 4,096 in steps of 32 and
 multiples of ``NUM_PE``. ``K`` is a multiple of ``PE_MULTS``. Addresses and
 pitches are multiples of 32, the ``X`` pitch is at least ``K`` and the ``Y``
 pitch at least ``N``. All three tensors lie in the activation region, and
@@ -448,7 +448,8 @@ The weights are ``N / NUM_PE`` blocks back to back in memory from the weight
 address, one per group of ``NUM_PE`` output columns (an N-tile). Blocks are
 loaded in sub-stages of ``blocks per sub-stage`` blocks into one 128 KiB weight
 half (``64 * SPAD_DEPTH`` bytes in a smaller build), alternating halves, while
-the array computes from the other half. A sub-stage must fit in one half. The last sub-stage of a GEMM may hold fewer
+the array computes from the other half. A sub-stage must fit in one half.
+The last sub-stage of a GEMM may hold fewer
 blocks, and the fit check uses the size of the largest sub-stage the GEMM
 actually has.
 
@@ -586,7 +587,7 @@ Program semantics
 ~~~~~~~~~~~~~~~~~
 
 Every instruction behaves as if the program ran in order, one instruction at
-a time. The block overlaps steps only where this cannot be seen: a step waits
+a time. The block overlaps steps only where this cannot be seen. A step waits
 while a scratchpad range it reads or writes overlaps a range written by an
 older unfinished step, or a range it writes overlaps one read by an older
 unfinished step. LOAD and STORE also hold their memory ranges in the same
@@ -602,7 +603,7 @@ Arithmetic
 
 All values are two's complement unless called unsigned.
 
-``rhaz(v, s)`` rounds half away from zero: it is ``v`` when ``s`` is 0,
+``rhaz(v, s)`` rounds half away from zero. It is ``v`` when ``s`` is 0,
 ``(v + 2^(s-1)) >> s`` when ``v`` is not negative, and
 ``-((-v + 2^(s-1)) >> s)`` when ``v`` is negative, computed without overflow.
 ``sat32`` and ``sat8`` clip to the signed 32-bit and 8-bit ranges.
@@ -769,7 +770,7 @@ earlier fault is waiting to be logged, and otherwise in the cycle after the
 last of those.
 
 For class 2 and higher the write gate closes in the cycle after the fault
-reaches the error manager: no write address of the faulted attempt is issued
+reaches the error manager. No write address of the faulted attempt is issued
 from then on, while write bursts whose address was already issued complete
 with their data. On ``m_axi_aw`` the last such address is presented at the
 latest in the cycle in which the gate closes, and an address already
