@@ -1,12 +1,12 @@
 Microarchitecture
 =================
 
-Simancas-NPU is built from ten units that meet at the ports of ``smn_npu_top``.
-This manual gives the contract at each internal boundary: what a signal means,
-when it may change and which side owns the state behind it. The block's own
-ports, registers and memory formats are specified in the interface
-specification (``interface.rst``), and the arithmetic there is the one every
-unit follows.
+Simancas-NPU is built from ten units that meet at the ports of
+``smn_npu_top``. Each internal boundary has a contract that states what a
+signal means, when it may change and which side owns the state behind it.
+The block's own ports, registers and memory formats are specified in the
+Simancas-NPU interface specification, and every unit follows the arithmetic
+given there.
 
 Every unit runs on ``clk``. The register file, the descriptor ring head and
 tail, the fault log and the part of the DMA that tracks outstanding AXI
@@ -253,8 +253,9 @@ ninth distinct address, or a nonzero ``ev_dropped``, marks the list
 incomplete. The list is cleared when the drain ends and when an attempt
 starts.
 
-The rewrite starts once the drain is quiet: the abort has been high for two
-cycles, every unit is idle, no source holds an event and the queue is empty.
+The rewrite starts once the drain is quiet, that is when the abort has been
+high for two cycles, every unit is idle, no source holds an event and the
+queue is empty.
 The manager then requests every listed word in order, and the drain ends in
 the first cycle in which the last request has been accepted and the units,
 the scratchpad included, are idle again. With an empty list the drain ends
@@ -285,7 +286,7 @@ attempt's number, because the watchdog fires only while an attempt runs and
 the drain cannot end before the entry is logged.
 
 Events carry no attempt number. The idle rule is enough to keep the
-attempts apart: a unit keeps ``idle`` low while an event is in its pipeline
+attempts apart. A unit keeps ``idle`` low while an event is in its pipeline
 or held, so every event of the drained attempt is taken and logged before
 the drain ends, as secondary and with the drained attempt's number. Every
 event taken after ``job_restart`` belongs to the new attempt.
@@ -424,11 +425,11 @@ field              meaning
 =================  ============================================================
 ``tc_mode``        ``SMN_MODE_8X4``, ``SMN_MODE_QK`` or ``SMN_MODE_AV``
 ``tc_bank``        partial-sum bank of the pass
-``tc_first``       first K chunk of the pass: the rows are written, not added
-``tc_last``        last K chunk of the pass: the bank is full after it
-``tc_w_addr``      8x4: address of the packed tile. QK: key row 0 of the group at
-                   the chunk's first dimension. AV: key row 0 of the chunk at the
-                   tile's first output dimension
+``tc_first``       first K chunk of the pass, whose rows are written, not added
+``tc_last``        last K chunk of the pass, after which the bank is full
+``tc_w_addr``      address of the packed tile (8x4), of key row 0 of the group at
+                   the chunk's first dimension (QK), or of key row 0 of the chunk
+                   at the tile's first output dimension (AV)
 ``tc_w_pitch``     row pitch of K or V in bytes (QK and AV)
 ``tc_bias_en``     biases are read with this command (``tc_first`` of a GEMM)
 ``tc_bias_addr``   address of the block's ``NUM_PE`` 32-bit biases
