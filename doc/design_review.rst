@@ -7,9 +7,9 @@ alone. They worked concrete cases through the design and recomputed its
 budgets. Each finding below is one case that failed on the design as written.
 A second review added the cases R-01 to R-06, and a review of the overlapped
 step start, the weight prefetch ahead of dispatch and spills added DR-15 to
-DR-19. Every finding was fixed in the design description before the RTL was
-written, or in the specification where the description left the behaviour
-open.
+DR-19. Every finding was fixed in the design description before the RTL of
+the design, or of the change it was found in, was written, or in the
+specification where the description left the behaviour open.
 
 The last column names the test or run that covers the fix. The tests are
 registered under ``make test``.

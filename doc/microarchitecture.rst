@@ -173,7 +173,7 @@ A unit reports a fault with ``ev_valid`` together with ``ev_code``
 (``SMN_EV_*``), ``ev_unit`` (``SMN_UNIT_*``) and ``ev_addr``, and holds all four
 unchanged until the cycle in which ``ev_ready`` is high. A unit that finds
 more faults than it can hold queues them or stalls the work that finds them,
-and never drops one, the scratchpad's count below excepted. Its ``idle``
+and never drops one, the accumulator's count below excepted. Its ``idle``
 output stays low while it holds an event or has one in its pipeline, so a
 drain cannot end ahead of an event of the attempt it drains. The class of an
 event is bits [6:4] of its code.
