@@ -63,9 +63,35 @@ module smn_npu_top_chk #(
   wire                  aw_data;
   wire                  record_aw;
   reg     [COUNT_W-1:0] loggable_now;
-  wire    [ NUM_EV-1:0] job_event;
-  wire                  units_quiet;
   integer               i;
+
+  // The past values below are taken of expressions on the ports, never of
+  // local wires, because Verilator took a stale past value of a local wire.
+  function automatic job_fatal_taken(input [NUM_EV-1:0] valid, input [NUM_EV-1:0] ready,
+                                     input [NUM_EV*CODE_W-1:0] codes);
+    integer k;
+    begin
+      job_fatal_taken = 1'b0;
+      for (k = 0; k < NUM_EV; k = k + 1) begin
+        if (valid[k] && ready[k] && codes[k*CODE_W+4+:`SMN_CLASS_W] >= `SMN_CLASS_JOB) begin
+          job_fatal_taken = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic job_event_held(input [NUM_EV-1:0] valid,
+                                    input [NUM_EV*`SMN_UNIT_W-1:0] unit_codes);
+    integer k;
+    begin
+      job_event_held = 1'b0;
+      for (k = 0; k < NUM_EV; k = k + 1) begin
+        if (valid[k] && unit_codes[k*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER) begin
+          job_event_held = 1'b1;
+        end
+      end
+    end
+  endfunction
 
   // events as the error manager takes them
   genvar s;
@@ -76,8 +102,6 @@ module smn_npu_top_chk #(
       assign taken[s] = ev_valid[s] && ev_ready[s];
       assign taken_job_fatal[s] = taken[s] && (event_class >= `SMN_CLASS_JOB);
       assign taken_loggable[s] = taken[s] && (event_class != `SMN_CLASS_CORRECTED);
-      assign job_event[s] = ev_valid[s] &&
-          (ev_unit[s*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER);
 
       // the code is sampled from the port slice, not from the local wire,
       // because Verilator took a stale past value of the wire here
@@ -197,7 +221,9 @@ module smn_npu_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       engine_abort
   ) |-> $past(
-      fault_taken || sw_abort || sw_engine_reset || engine_resetting
+      job_fatal_taken(
+          ev_valid, ev_ready, ev_code
+      ) || watchdog_taken || ev_dropped != '0 || sw_abort || sw_engine_reset || engine_resetting
   ));
   rewrite_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) erw_req_valid |-> engine_abort);
@@ -208,13 +234,12 @@ module smn_npu_top_chk #(
   // A job that retires OK on END must leave no event in any unit, because
   // the event would be taken during the next job. The scrubber's events
   // belong to no job.
-  assign units_quiet = (job_event == {NUM_EV{1'b0}}) && accum_idle && !dma_event_hold &&
-      (spad_evq_count == 28'd0) && (spad_inflight == 14'd0);
-
   end_leaves_no_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
-      units_quiet
+      !job_event_held(
+          ev_valid, ev_unit
+      ) && accum_idle && !dma_event_hold && spad_evq_count == 28'd0 && spad_inflight == 14'd0
   ));
 
   // coverage
