@@ -128,6 +128,7 @@ events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
                                           ``ctrl_random_events``, ``ctrl_errors``,
                                           ``dma_events_*``, ``top_drain_events``,
                                           ``top_fault_accounting``,
+                                          ``top_fault_accounting_withdrawn``,
                                           ``top_psum_drop_phases``,
                                           ``top_queue_full_slverr``, ``cmdproc_faults``,
                                           ``cmdproc_small_faults``, ``requant_parity``,

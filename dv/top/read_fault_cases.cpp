@@ -6,6 +6,7 @@
 
 #include "smn_cases.h"
 #include "smn_fault_env.h"
+#include "smn_trace.h"
 
 namespace smn {
 namespace {
@@ -280,13 +281,48 @@ void test_ecc_attention_reads(Env& env) {
 
 // several bad words in one request
 
+// The scratchpad reads of one port granted from mark up to the first abort,
+// in grant order.
+std::vector<TraceRecord> reads_before_abort(Env& env, size_t mark, unsigned kind) {
+  const std::vector<TraceRecord>& records = top_trace().records;
+  std::vector<TraceRecord> reads;
+  bool aborted = false;
+  for (size_t i = mark; i < records.size() && !aborted; ++i) {
+    if (records[i].kind == kTraceAbort) aborted = true;
+    if (records[i].kind == kind) reads.push_back(records[i]);
+  }
+  env.report().check(!reads.empty(), "no scratchpad read in the trace of the checker");
+  env.report().check(aborted, "no abort in the trace of the checker");
+  return reads;
+}
+
+uint64_t abort_cycle(size_t mark) {
+  const std::vector<TraceRecord>& records = top_trace().records;
+  for (size_t i = mark; i < records.size(); ++i) {
+    if (records[i].kind == kTraceAbort) return records[i].cycle;
+  }
+  return 0;
+}
+
+// planted words inside the granted reads, once for each read
+std::vector<uint32_t> words_read(const std::vector<TraceRecord>& reads, unsigned read_bytes, const std::set<uint32_t>& words) {
+  std::vector<uint32_t> found;
+  for (const TraceRecord& read : reads) {
+    for (uint32_t word : words) {
+      if (word >= read.address && word < read.address + read_bytes) found.push_back(word);
+    }
+  }
+  return found;
+}
+
 // Two, four and eight double-bit errors in one 64-byte block of a row that
 // SOFTMAX or LAYERNORM reads, and twelve in two blocks of one row. Each word
-// is one ECC_DOUBLE fault, in address order, the first one primary. Up to
-// eight words are rewritten and the job is retried. With more than eight the
-// rewrite is incomplete and the job retires FAILED although RETRY_LIMIT
-// allows a retry. The twelve sit at the start of a long row, whose reads are
-// issued before the first fault can stop the unit.
+// of a read granted before the abort is one ECC_DOUBLE fault, in grant and
+// address order, the first one primary. The reads granted are taken from the
+// checker's trace, because SOFTMAX reads a block as two 32-byte requests and
+// the abort may withdraw the second before its grant. Up to eight words are
+// rewritten and the job is retried. With more than eight the rewrite is
+// incomplete and the job retires FAILED although RETRY_LIMIT allows a retry.
 void test_fault_accounting_rows(Env& env) {
   bring_up(env);
   Layout layout;
@@ -342,6 +378,7 @@ void test_fault_accounting_rows(Env& env) {
       uint64_t held_low = instr_memory(load_dst);
       env.mem.hold_rules.push_back({false, held_low, held_low + instr_rows_bytes(load_dst), 1, -1});
       uint32_t faults = env.read(kRegFaultCount);
+      size_t mark = top_trace().records.size();
       env.ring_doorbell();
       run_until(env, [&] { return loaded(env, load_src); }, 400000, "source rows loaded");
       env.idle(100);
@@ -352,20 +389,32 @@ void test_fault_accounting_rows(Env& env) {
 
       const char* reader = softmax ? "SOFTMAX" : "LAYERNORM";
       uint8_t unit = softmax ? kUnitSoftmax : kUnitLayernorm;
-      std::printf("round %u: %u double-bit errors from 0x%05x in a row read by %s\n", round, count, *words.begin(), reader);
+      unsigned read_bytes = softmax ? 32 : 64;
+      std::vector<TraceRecord> reads = reads_before_abort(env, mark, softmax ? kTraceSmxRead : kTraceLnmRead);
+      std::vector<uint32_t> reported = words_read(reads, read_bytes, words);
+      std::set<uint32_t> distinct(reported.begin(), reported.end());
+      std::printf("round %u: %u double-bit errors from 0x%05x in a row read by %s, %zu of them in reads granted before the "
+                  "abort at cycle %" PRIu64 "\n",
+                  round, count, *words.begin(), reader, distinct.size(), abort_cycle(mark));
+      for (const TraceRecord& read : reads) {
+        if (read.address + read_bytes > *words.begin() && read.address <= *words.rbegin()) {
+          std::printf("  read of 0x%05x granted at cycle %" PRIu64 "\n", read.address, read.cycle);
+        }
+      }
+      if (!env.report().check(!reported.empty(), "round %u: no read of a planted word granted before the abort", round)) return;
       std::vector<Expected> wanted;
-      for (uint32_t word : words) wanted.push_back({kEvEccDouble, unit, word, !wanted.empty(), 1, job.tag});
+      for (uint32_t word : reported) wanted.push_back({kEvEccDouble, unit, word, !wanted.empty(), 1, job.tag});
       std::string what = std::to_string(count) + " bad words read by " + reader;
       expect_entries(env, faults, wanted, what.c_str());
       env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
 
-      bool complete = words.size() <= 8;
+      bool complete = distinct.size() <= 8;
       if (!complete) env.model.set_retry_limit(0);
       size_t first = env.results.size();
       env.run_model([&](unsigned slot) {
         JobScript script;
         if (slot == job.slot) {
-          script.injections.push_back({0, index_of(job, softmax ? kOpSoftmax : kOpLayernorm), kEvEccDouble, unit, *words.begin()});
+          script.injections.push_back({0, index_of(job, softmax ? kOpSoftmax : kOpLayernorm), kEvEccDouble, unit, reported.front()});
         }
         return script;
       });
@@ -378,6 +427,140 @@ void test_fault_accounting_rows(Env& env) {
     }
   }
   finish_checks(env);
+}
+
+// A SOFTMAX reads a 64-byte block as two 32-byte requests. An AV runs beside
+// it and writes its head of 36 bytes at a 4-byte offset into the group of the
+// scores, so that its output rows, merged by read-modify-write in lane 4,
+// compete with the second read of each block. Double-bit errors are planted
+// in both halves of a block a few rows ahead of the reads, so the first half
+// raises the abort. Each job moves the block by one row until the trace shows
+// the second read withdrawn, and every job must log exactly the planted words
+// of the reads granted before the abort.
+void test_fault_accounting_withdrawn(Env& env) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.model.build_all_steps();
+  env.mem.log_beats(true);
+  env.write(kRegAxiTimeout, 50000);
+  MemSettings& settings = env.mem.settings;
+  settings = MemSettings();
+  settings.read_latency_min = settings.read_latency_max = 24;
+  settings.write_latency_min = settings.write_latency_max = 24;
+  settings.ar_stall = settings.aw_stall = settings.w_stall = 0;
+  settings.r_gap = settings.b_gap = 0;
+  settings.interleave = 0;
+  env.lite_gap = 0;
+  std::vector<uint8_t> table = exp_table();
+  uint64_t exp_mem = layout.inputs.take(table.size());
+  env.poke(exp_mem, table.data(), table.size());
+
+  const unsigned seq = 128, hidden = 576, heads = 16, dh = hidden / heads, head = 1;
+  const uint32_t p_in = 0x40000, v = 0x60000, s = 0x80000, o = 0x84000, p_out = 0xc0000;
+  uint32_t dropped = env.read(kRegFaultDropped);
+  bool reached = false;
+  unsigned jobs = 0;
+
+  for (unsigned shift = 0; shift < 8 && !reached && env.running(); ++shift) {
+    Instr load_p = load_random(env, layout, p_in, seq, seq, seq);
+    Instr load_v = load_random(env, layout, v, seq, hidden, hidden);
+    Instr load_s = load_random(env, layout, s, seq, seq, seq);
+    int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
+    std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), load_p, load_v, load_s};
+    program.push_back(instr_av(AvFields{p_in, o + dh * head, v + dh * head, dh, seq, hidden, factor, 22, 0}));
+    program.push_back(instr_softmax(s, p_out, seq, seq));
+    uint64_t o_mem = layout.outputs.take(static_cast<uint64_t>(seq) * hidden);
+    uint64_t p_mem = layout.outputs.take(static_cast<uint64_t>(seq) * seq);
+    program.push_back(instr_store(o_mem, o, hidden, seq, hidden, hidden));
+    program.push_back(instr_store(p_mem, p_out, seq, seq, seq, seq));
+    program.push_back(instr_end());
+    Job job = queue_sized(env, layout, 0x36100 + shift, seq, hidden, heads, program);
+    ++jobs;
+
+    // the scores arrive once the AV writes its rows
+    uint64_t s_mem = instr_memory(load_s);
+    env.mem.hold_rules.push_back({false, s_mem, s_mem + instr_rows_bytes(load_s), 1, -1});
+    const std::vector<TraceRecord>& records = top_trace().records;
+    size_t mark = records.size();
+    auto last_of = [&](unsigned kind, uint32_t low, uint32_t high) -> const TraceRecord* {
+      for (size_t i = records.size(); i-- > mark;) {
+        if (records[i].kind == kind && records[i].address >= low && records[i].address < high) return &records[i];
+      }
+      return nullptr;
+    };
+    auto count_of = [&](unsigned kind, uint32_t low, uint32_t high) {
+      size_t count = 0;
+      for (size_t i = mark; i < records.size(); ++i) {
+        count += records[i].kind == kind && records[i].address >= low && records[i].address < high;
+      }
+      return count;
+    };
+    uint32_t o_end = o + seq * hidden;
+    uint32_t s_end = s + seq * seq;
+    uint32_t faults = env.read(kRegFaultCount);
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return count_of(kTraceRqwWrite, o, o_end) >= 4; }, 400000, "AV rows written")) return;
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+    if (!run_until(env, [&] { return count_of(kTraceSmxRead, s, s_end) >= 8 + 4 * shift; }, 20000, "scores read")) return;
+
+    const TraceRecord* last_read = last_of(kTraceSmxRead, s, s_end);
+    const TraceRecord* last_write = last_of(kTraceRqwWrite, o, o_end);
+    unsigned row = (last_read->address - s) / seq + 3;
+    env.report().check(last_write && env.now() - last_write->cycle < 16, "the AV rows were no longer written at cycle %" PRIu64,
+                       env.now());
+    if (!env.report().check(row < seq, "the scores were read too far to plant a row ahead")) return;
+    uint32_t block = s + row * seq;
+    std::set<uint32_t> words = {block + 8 * env.random().below(4), block + 32 + 8 * env.random().below(4)};
+    for (uint32_t word : words) rams.flip_double(word);
+    env.wait_idle(400000);
+
+    std::vector<TraceRecord> reads = reads_before_abort(env, mark, kTraceSmxRead);
+    std::vector<uint32_t> reported = words_read(reads, 32, words);
+    bool first_read = false;
+    bool second_read = false;
+    for (const TraceRecord& read : reads) {
+      first_read = first_read || read.address == block;
+      second_read = second_read || read.address == block + 32;
+    }
+    uint64_t aborted = abort_cycle(mark);
+    std::printf("job 0x%x: words 0x%05x and 0x%05x of row %u planted at cycle %" PRIu64 ", abort at cycle %" PRIu64
+                ", %zu of them in reads granted before it\n",
+                job.tag, *words.begin(), *words.rbegin(), row, env.now(), aborted, reported.size());
+    for (size_t i = mark; i < records.size() && records[i].cycle <= aborted; ++i) {
+      const TraceRecord& record = records[i];
+      bool near = record.address >= block && record.address < block + 64;
+      bool output = record.kind == kTraceRqwWrite && record.cycle + 12 >= aborted;
+      if ((record.kind == kTraceSmxRead && near) || output) {
+        std::printf("  %s 0x%05x granted at cycle %" PRIu64 "\n", record.kind == kTraceSmxRead ? "score read" : "output row",
+                    record.address, record.cycle);
+      }
+    }
+    env.report().check(first_read, "job 0x%x: the first read of the planted block was not granted before the abort", job.tag);
+    if (first_read && !second_read) {
+      reached = true;
+      std::printf("  the second read of the block was withdrawn by the abort\n");
+    }
+    if (!env.report().check(!reported.empty(), "job 0x%x: no planted word in a read granted before the abort", job.tag)) return;
+
+    std::vector<Expected> wanted;
+    for (uint32_t word : reported) wanted.push_back({kEvEccDouble, kUnitSoftmax, word, !wanted.empty(), 1, job.tag});
+    expect_entries(env, faults, wanted, "planted words of the reads granted before the abort");
+    env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
+
+    size_t first = env.results.size();
+    run_model_with(env, job.slot, {0, index_of(job, kOpSoftmax), kEvEccDouble, kUnitSoftmax, reported.front()});
+    if (env.report().check(env.results.size() == first + 1, "one job retired by the model")) {
+      env.report().check_eq(env.results[first].status, kStatusOk, "job status");
+      env.report().check_eq(env.results[first].retries, 1, "job retries");
+    }
+  }
+  std::printf("%u jobs\n", jobs);
+  env.report().check(reached, "no job had the second read of the planted block withdrawn by the abort");
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
 }
 
 // words outside the operands
@@ -467,6 +650,7 @@ const CaseEntry kSpillWriteError("spill_write_error", test_spill_write_error);
 const CaseEntry kSpillReadError("spill_read_error", test_spill_read_error);
 const CaseEntry kEccAttentionReads("ecc_attention_reads", test_ecc_attention_reads);
 const CaseEntry kFaultAccountingRows("fault_accounting_rows", test_fault_accounting_rows);
+const CaseEntry kFaultAccountingWithdrawn("fault_accounting_withdrawn", test_fault_accounting_withdrawn);
 const CaseEntry kUnusedWords("unused_words", test_unused_words);
 
 }  // namespace smn

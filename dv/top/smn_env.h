@@ -13,6 +13,7 @@
 #include "smn_model.h"
 #include "smn_sram.h"
 #include "smn_tb.h"
+#include "smn_trace.h"
 
 #ifndef SMN_NUM_PE
 #define SMN_NUM_PE 32
@@ -187,6 +188,7 @@ class Env {
     bool record_response = pins.bvalid && pins.bready && pins.bid == 4;
     bool in_reset = !dut_->rst_n;
 
+    top_trace().cycle = now();
     bench_.tick();
     mem.edge(pins, now());
     if (!in_reset) edge_lite(lite_aw, lite_w, lite_b, lite_ar, lite_r, rdata, rresp, bresp, lite_bvalid, lite_rvalid);

@@ -20,7 +20,7 @@ model_selftest_shell_FLAGS := $(DV_CFLAGS)
 
 # top level, default build
 TOP_CPP := dv/top/smn_top_tb.cpp dv/top/attn_cases.cpp dv/top/layer_cases.cpp $(MODEL_CPP)
-TOP_CPP += dv/top/fault_cases.cpp dv/top/read_fault_cases.cpp
+TOP_CPP += dv/top/fault_cases.cpp dv/top/read_fault_cases.cpp dv/top/smn_trace.cpp
 TOP_CASES := gemm_random gemm_boundary store_load late_slverr reset_random reset_traffic ecc_double \
 	ecc_single crc_mismatch slverr_read nofit malformed engine_reset axi_timeout end_decerr bias_latch \
 	perf_layer perf_layer_shared ring_control abort watchdog coalescing record_err retry_exhaust \
@@ -29,7 +29,8 @@ FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recove
 	fetch_abort fetch_watchdog drain_events fetch_retry fetch_fail ecc_single_random load_overlap \
 	fault_accounting error_rewrite late_qk_end late_qk_boundary subword_rewrite subword_heads \
 	late_softmax_end late_softmax_boundary drain_events_ecc
-FAULT_CASES += spill_write_error spill_read_error ecc_attention_reads fault_accounting_rows unused_words ecc_words
+FAULT_CASES += spill_write_error spill_read_error ecc_attention_reads fault_accounting_rows fault_accounting_withdrawn \
+	unused_words ecc_words
 TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 

@@ -38,12 +38,29 @@ module smn_npu_top_chk #(
     input wire                     accum_idle,
     input wire                     dma_event_hold,
     input wire [             27:0] spad_evq_count,
-    input wire [             13:0] spad_inflight
+    input wire [             13:0] spad_inflight,
+
+    input wire                    smx_req_valid,
+    input wire                    smx_req_ready,
+    input wire                    smx_req_write,
+    input wire [`SMN_SPAD_AW-1:0] smx_req_addr,
+    input wire                    lnm_req_valid,
+    input wire                    lnm_req_ready,
+    input wire                    lnm_req_write,
+    input wire [`SMN_SPAD_AW-1:0] lnm_req_addr,
+    input wire                    rqw_req_valid,
+    input wire                    rqw_req_ready,
+    input wire [`SMN_SPAD_AW-1:0] rqw_req_addr
 );
 
   localparam CODE_W = `SMN_CODE_W;
   localparam COUNT_W = 8;
   localparam [`SMN_SPAD_AW-1:0] PARAM_END = 21'h104000;
+  localparam TRACE_ABORT = 0;
+  localparam TRACE_SMX_READ = 1;
+  localparam TRACE_LNM_READ = 2;
+  localparam TRACE_EVENT_WAITS = 3;
+  localparam TRACE_RQW_WRITE = 4;
 
   reg                   job_open_reg;
   reg                   retire_seen_reg;
@@ -52,6 +69,7 @@ module smn_npu_top_chk #(
   reg                   gated_reg;
   reg                   aw_waiting_reg;
   reg     [COUNT_W-1:0] unlogged_reg;
+  reg                   abort_reg;
 
   wire    [ NUM_EV-1:0] taken;
   wire    [ NUM_EV-1:0] taken_job_fatal;
@@ -242,6 +260,35 @@ module smn_npu_top_chk #(
       ) && accum_idle && !dma_event_hold && spad_evq_count == 28'd0 && spad_inflight == 14'd0
   ));
 
+  // trace for the testbench
+  import "DPI-C" function void smn_top_trace(
+    input int kind,
+    input int address
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_reg <= 1'b0;
+    end else begin
+      abort_reg <= engine_abort;
+      if (engine_abort && !abort_reg) begin
+        smn_top_trace(TRACE_ABORT, 0);
+      end
+      if (smx_req_valid && smx_req_ready && !smx_req_write) begin
+        smn_top_trace(TRACE_SMX_READ, int'(smx_req_addr));
+      end
+      if (lnm_req_valid && lnm_req_ready && !lnm_req_write) begin
+        smn_top_trace(TRACE_LNM_READ, int'(lnm_req_addr));
+      end
+      if (rqw_req_valid && rqw_req_ready) begin
+        smn_top_trace(TRACE_RQW_WRITE, int'(rqw_req_addr));
+      end
+      if ((ev_valid & ~ev_ready) != {NUM_EV{1'b0}}) begin
+        smn_top_trace(TRACE_EVENT_WAITS, 0);
+      end
+    end
+  end
+
   // coverage
   fault_in_attempt :
   cover property (@(posedge clk) disable iff (!rst_n) fault_taken && attempt_live);
@@ -285,5 +332,16 @@ bind smn_npu_top smn_npu_top_chk #(
     .dma_event_hold    (u_dma.event_hold),
     // the read ports' queues and pipelines, without the scrubber's queue
     .spad_evq_count    (u_spad.evq_count[27:0]),
-    .spad_inflight     (u_spad.port_inflight[13:0])
+    .spad_inflight     (u_spad.port_inflight[13:0]),
+    .smx_req_valid     (u_spad.smx_req_valid),
+    .smx_req_ready     (u_spad.smx_req_ready),
+    .smx_req_write     (u_spad.smx_req_write),
+    .smx_req_addr      (u_spad.smx_req_addr),
+    .lnm_req_valid     (u_spad.lnm_req_valid),
+    .lnm_req_ready     (u_spad.lnm_req_ready),
+    .lnm_req_write     (u_spad.lnm_req_write),
+    .lnm_req_addr      (u_spad.lnm_req_addr),
+    .rqw_req_valid     (u_spad.rqw_req_valid),
+    .rqw_req_ready     (u_spad.rqw_req_ready),
+    .rqw_req_addr      (u_spad.rqw_req_addr)
 );
