@@ -727,6 +727,11 @@ unit    name
 11      scrubber
 ======= ===========
 
+A partial-sum read covers one row of one bank, whether the accumulate step
+or the drain issues it. A read that finds parity mismatches in one or more
+columns is one ``PSUM_PARITY`` fault, and its address gives the bank, the row
+and the lowest mismatching column.
+
 Read errors on a descriptor, mask or program fetch are class 2 like any other
 read error, and the retry fetches again. A read error on the descriptor or the
 mask is a fault of the job in the slot being fetched. Its retry fetches the

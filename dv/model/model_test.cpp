@@ -72,6 +72,12 @@ void check_arith(Report& report) {
   for (unsigned k = 0; k < 64; ++k) beta[k] = static_cast<int8_t>(k * 3 - 90);
   std::vector<int8_t> y = layernorm_row(flat, gamma, beta, 34);
   report.check(y == beta, "zero-variance row gives beta");
+
+  Fault fault;
+  bool found = psum_read_fault(1, 37, {29, 3, 17}, fault);
+  report.check(found && fault.code == kEvPsumParity && fault.unit == kUnitAccum && fault.address == ((1u << 14) | (37u << 8) | 3u),
+               "a partial-sum read with three bad columns is one fault at the lowest");
+  report.check(!psum_read_fault(0, 5, {}, fault), "a clean partial-sum read is no fault");
   report.check(layernorm_rsqrt(1) == (1ull << 31) && layernorm_rsqrt(4) == (1ull << 30), "rsqrt exact powers");
   uint64_t r3 = layernorm_rsqrt(3);
   report.check(static_cast<int128>(r3) * r3 * 3 <= (static_cast<int128>(1) << 62) &&

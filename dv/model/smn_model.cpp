@@ -65,6 +65,16 @@ SpadRange spad_range(uint32_t address, unsigned rows, unsigned row_bytes, uint32
   return range;
 }
 
+bool psum_read_fault(unsigned bank, unsigned row, const std::vector<unsigned>& columns, Fault& fault) {
+  if (columns.empty()) return false;
+  unsigned lowest = *std::min_element(columns.begin(), columns.end());
+  fault = Fault();
+  fault.code = kEvPsumParity;
+  fault.unit = kUnitAccum;
+  fault.address = (static_cast<uint64_t>(bank & 1) << 14) | ((row & 0x3f) << 8) | (lowest & 0xff);
+  return true;
+}
+
 int Model::region_code(const SpadRange& range) const {
   const uint64_t group_bytes = 1ull << 17;
   const uint64_t built_bytes = 64ull * build_.spad_depth;

@@ -60,6 +60,10 @@ struct SpadRange {
 };
 
 SpadRange spad_range(uint32_t address, unsigned rows, unsigned row_bytes, uint32_t pitch);
+
+// A partial-sum read of one bank row with parity mismatches in the given
+// columns is one PSUM_PARITY fault at the lowest of them. No column, no fault.
+bool psum_read_fault(unsigned bank, unsigned row, const std::vector<unsigned>& columns, Fault& fault);
 inline bool overlap(const SpadRange& a, const SpadRange& b) { return a.start < b.end && b.start < a.end; }
 
 struct GemmTrace {

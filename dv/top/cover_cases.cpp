@@ -44,17 +44,22 @@ void psum_row(Env& env, unsigned count, uint32_t tag) {
   if (!env.report().check(planted.psum.size() == count, "%u elements of row %u planted", count, row)) return;
   std::printf("parity errors in %u elements of row %u of a GEMM of %u rows\n", count, row, seq);
 
-  // Which column a read reports when several mismatch is not specified, nor
-  // whether each bad element is a fault of its own. One fault of the read,
-  // or one fault per element with all but two of them dropped, is allowed.
+  // every planted element lies in one read of one bank row
   Outcome out = account(env, job, planted, faults, dropped, lost);
-  uint32_t held = std::min(count, 2u);
-  bool per_read = out.logged == 1 && out.dropped == 0;
-  bool per_element = out.logged == held && out.dropped == count - held;
-  env.report().check(per_read || per_element,
-                     "%u bad elements in one read: %u logged and %u dropped, expected 1 and 0, or %u and %u", count,
-                     out.logged, out.dropped, held, count - held);
-  std::printf("the read was reported as %s\n", per_element && !per_read ? "one fault per element" : "one fault");
+  uint64_t planted_first = *planted.psum.begin();
+  unsigned bank = static_cast<unsigned>(planted_first >> 14) & 1;
+  unsigned row_read = static_cast<unsigned>(planted_first >> 8) & 0x3f;
+  Fault want;
+  psum_read_fault(bank, row_read, elements, want);
+  env.report().check_eq(out.logged, 1, "faults logged for one partial-sum read");
+  env.report().check_eq(out.dropped, 0, "faults dropped for one partial-sum read");
+  if (!out.log.empty()) {
+    const FaultEntry& entry = out.log.front();
+    env.report().check(entry.code == want.code && entry.unit == want.unit && entry.address == want.address,
+                       "%u bad elements in row %u of bank %u: logged code 0x%02x unit %u address 0x%" PRIx64
+                       ", expected code 0x%02x unit %u address 0x%" PRIx64,
+                       count, row_read, bank, entry.code, entry.unit, entry.address, want.code, want.unit, want.address);
+  }
   expect_result(env, job, out, "job after one row read");
 }
 
