@@ -6,6 +6,7 @@
 #include "smn_cases.h"
 #include "smn_fault_env.h"
 #include "smn_psum.h"
+#include "smn_trace.h"
 
 namespace smn {
 namespace {
@@ -118,6 +119,7 @@ void queue_full(Env& env, unsigned held_rows, unsigned planted_rows) {
   env.write(kRegFaultAck, faults);
   uint32_t lost = env.read(kRegFaultLost);
   uint32_t dropped = env.read(kRegFaultDropped);
+  uint64_t waits = top_trace().event_waits;
   env.ring_doorbell();
 
   if (!run_until(env, [&] { return env.mem.last_beat_cycle(x_end - kBeatBytes, x_end) != 0; }, 100000, "X loaded")) {
@@ -143,6 +145,9 @@ void queue_full(Env& env, unsigned held_rows, unsigned planted_rows) {
   uint64_t spread = answered ? env.mem.errors.back().cycle - env.mem.errors[errors].cycle : 0;
   std::printf("first fault posted at cycle %" PRIu64 ", %zu SLVERR responses over %" PRIu64 " cycles\n", posted,
               answered, spread);
+  uint64_t full = top_trace().event_waits - waits;
+  std::printf("an event waited at a full error-manager queue in %" PRIu64 " cycles\n", full);
+  env.report().check(full > 0, "the error manager's queue was never full");
 
   // The words of the requests granted before the abort are logged in
   // stream order and the SLVERR responses in the order they came, the two

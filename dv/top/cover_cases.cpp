@@ -10,6 +10,7 @@
 #include "smn_cases.h"
 #include "smn_fault_env.h"
 #include "smn_psum.h"
+#include "smn_trace.h"
 
 namespace smn {
 namespace {
@@ -100,6 +101,7 @@ void burst(Env& env, unsigned elements_per_row, unsigned ecc_first, unsigned ecc
   env.write(kRegFaultAck, faults);
   uint32_t lost = env.read(kRegFaultLost);
   uint32_t dropped = env.read(kRegFaultDropped);
+  uint64_t waits = top_trace().event_waits;
   env.ring_doorbell();
 
   // activation words are flipped once the LOAD has written them
@@ -122,6 +124,7 @@ void burst(Env& env, unsigned elements_per_row, unsigned ecc_first, unsigned ecc
   plant_psum(env, bench.rams, gemm, rows, pick_elements(env, elements_per_row), planted, plant_words);
   env.report().check(flipped, "activation words flipped before the watch of the banks ended");
   env.wait_idle(400000);
+  std::printf("an event waited at a full error-manager queue in %" PRIu64 " cycles\n", top_trace().event_waits - waits);
 
   Outcome out = account(env, job, planted, faults, dropped, lost);
   expect_result(env, job, out, "job after the burst");
@@ -142,17 +145,17 @@ void test_psum_overlap(Env& env) { overlap(env, 0, 8, 0, 0); }
 
 void test_psum_three_sources(Env& env) { overlap(env, 16, 16, 24, 8); }
 
-void test_event_queue_full(Env& env) { burst(env, 4, 8, 8, 1); }
+void test_event_burst(Env& env) { burst(env, 4, 8, 8, 1); }
 
 // all four words of the chunk in each row
-void test_event_queue_full_words(Env& env) { burst(env, 1, 4, 16, 4); }
+void test_event_burst_words(Env& env) { burst(env, 1, 4, 16, 4); }
 
 const CaseEntry kPsumParity("psum_parity", test_psum_parity);
 const CaseEntry kPsumDropped("psum_dropped", test_psum_dropped);
 const CaseEntry kPsumOverlap("psum_overlap", test_psum_overlap);
 const CaseEntry kPsumThreeSources("psum_three_sources", test_psum_three_sources);
-const CaseEntry kEventQueueFull("event_queue_full", test_event_queue_full);
-const CaseEntry kEventQueueFullWords("event_queue_full_words", test_event_queue_full_words);
+const CaseEntry kEventBurst("event_burst", test_event_burst);
+const CaseEntry kEventBurstWords("event_burst_words", test_event_burst_words);
 
 }  // namespace
 }  // namespace smn

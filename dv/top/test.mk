@@ -162,8 +162,8 @@ top_event_reads_ARGS := +case=event_reads $(SRAM_SCOPES)
 top_d256_event_reads_MODEL := top_d256
 top_d256_event_reads_ARGS := +case=event_reads +sram_scopes=$(CURDIR)/dv/top/sram_scopes_d256.txt
 
-# partial-sum parity faults, drops and a full event queue
-COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_queue_full event_queue_full_words
+# partial-sum parity faults, drops and bursts of events from two sources
+COVER_CASES := psum_parity psum_dropped psum_overlap psum_three_sources event_burst event_burst_words
 top_default_CPP += dv/top/cover_cases.cpp
 TESTS += $(addprefix top_,$(COVER_CASES))
 $(foreach case,$(COVER_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) $(SRAM_SCOPES)))
