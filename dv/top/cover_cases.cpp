@@ -10,6 +10,7 @@
 #include "smn_cases.h"
 #include "smn_fault_env.h"
 #include "smn_psum.h"
+#include "smn_trace.h"
 
 namespace smn {
 namespace {
@@ -44,17 +45,22 @@ void psum_row(Env& env, unsigned count, uint32_t tag) {
   if (!env.report().check(planted.psum.size() == count, "%u elements of row %u planted", count, row)) return;
   std::printf("parity errors in %u elements of row %u of a GEMM of %u rows\n", count, row, seq);
 
-  // Which column a read reports when several mismatch is not specified, nor
-  // whether each bad element is a fault of its own. One fault of the read,
-  // or one fault per element with all but two of them dropped, is allowed.
+  // every planted element lies in one read of one bank row
   Outcome out = account(env, job, planted, faults, dropped, lost);
-  uint32_t held = std::min(count, 2u);
-  bool per_read = out.logged == 1 && out.dropped == 0;
-  bool per_element = out.logged == held && out.dropped == count - held;
-  env.report().check(per_read || per_element,
-                     "%u bad elements in one read: %u logged and %u dropped, expected 1 and 0, or %u and %u", count,
-                     out.logged, out.dropped, held, count - held);
-  std::printf("the read was reported as %s\n", per_element && !per_read ? "one fault per element" : "one fault");
+  uint64_t planted_first = *planted.psum.begin();
+  unsigned bank = static_cast<unsigned>(planted_first >> 14) & 1;
+  unsigned row_read = static_cast<unsigned>(planted_first >> 8) & 0x3f;
+  Fault want;
+  psum_read_fault(bank, row_read, elements, want);
+  env.report().check_eq(out.logged, 1, "faults logged for one partial-sum read");
+  env.report().check_eq(out.dropped, 0, "faults dropped for one partial-sum read");
+  if (!out.log.empty()) {
+    const FaultEntry& entry = out.log.front();
+    env.report().check(entry.code == want.code && entry.unit == want.unit && entry.address == want.address,
+                       "%u bad elements in row %u of bank %u: logged code 0x%02x unit %u address 0x%" PRIx64
+                       ", expected code 0x%02x unit %u address 0x%" PRIx64,
+                       count, row_read, bank, entry.code, entry.unit, entry.address, want.code, want.unit, want.address);
+  }
   expect_result(env, job, out, "job after one row read");
 }
 
@@ -95,6 +101,7 @@ void burst(Env& env, unsigned elements_per_row, unsigned ecc_first, unsigned ecc
   env.write(kRegFaultAck, faults);
   uint32_t lost = env.read(kRegFaultLost);
   uint32_t dropped = env.read(kRegFaultDropped);
+  uint64_t waits = top_trace().event_waits;
   env.ring_doorbell();
 
   // activation words are flipped once the LOAD has written them
@@ -117,6 +124,7 @@ void burst(Env& env, unsigned elements_per_row, unsigned ecc_first, unsigned ecc
   plant_psum(env, bench.rams, gemm, rows, pick_elements(env, elements_per_row), planted, plant_words);
   env.report().check(flipped, "activation words flipped before the watch of the banks ended");
   env.wait_idle(400000);
+  std::printf("an event waited at a full error-manager queue in %" PRIu64 " cycles\n", top_trace().event_waits - waits);
 
   Outcome out = account(env, job, planted, faults, dropped, lost);
   expect_result(env, job, out, "job after the burst");
@@ -137,17 +145,17 @@ void test_psum_overlap(Env& env) { overlap(env, 0, 8, 0, 0); }
 
 void test_psum_three_sources(Env& env) { overlap(env, 16, 16, 24, 8); }
 
-void test_event_queue_full(Env& env) { burst(env, 4, 8, 8, 1); }
+void test_event_burst(Env& env) { burst(env, 4, 8, 8, 1); }
 
 // all four words of the chunk in each row
-void test_event_queue_full_words(Env& env) { burst(env, 1, 4, 16, 4); }
+void test_event_burst_words(Env& env) { burst(env, 1, 4, 16, 4); }
 
 const CaseEntry kPsumParity("psum_parity", test_psum_parity);
 const CaseEntry kPsumDropped("psum_dropped", test_psum_dropped);
 const CaseEntry kPsumOverlap("psum_overlap", test_psum_overlap);
 const CaseEntry kPsumThreeSources("psum_three_sources", test_psum_three_sources);
-const CaseEntry kEventQueueFull("event_queue_full", test_event_queue_full);
-const CaseEntry kEventQueueFullWords("event_queue_full_words", test_event_queue_full_words);
+const CaseEntry kEventBurst("event_burst", test_event_burst);
+const CaseEntry kEventBurstWords("event_burst_words", test_event_burst_words);
 
 }  // namespace
 }  // namespace smn

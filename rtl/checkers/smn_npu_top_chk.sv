@@ -38,12 +38,29 @@ module smn_npu_top_chk #(
     input wire                     accum_idle,
     input wire                     dma_event_hold,
     input wire [             27:0] spad_evq_count,
-    input wire [             13:0] spad_inflight
+    input wire [             13:0] spad_inflight,
+
+    input wire                    smx_req_valid,
+    input wire                    smx_req_ready,
+    input wire                    smx_req_write,
+    input wire [`SMN_SPAD_AW-1:0] smx_req_addr,
+    input wire                    lnm_req_valid,
+    input wire                    lnm_req_ready,
+    input wire                    lnm_req_write,
+    input wire [`SMN_SPAD_AW-1:0] lnm_req_addr,
+    input wire                    rqw_req_valid,
+    input wire                    rqw_req_ready,
+    input wire [`SMN_SPAD_AW-1:0] rqw_req_addr
 );
 
   localparam CODE_W = `SMN_CODE_W;
   localparam COUNT_W = 8;
   localparam [`SMN_SPAD_AW-1:0] PARAM_END = 21'h104000;
+  localparam TRACE_ABORT = 0;
+  localparam TRACE_SMX_READ = 1;
+  localparam TRACE_LNM_READ = 2;
+  localparam TRACE_EVENT_WAITS = 3;
+  localparam TRACE_RQW_WRITE = 4;
 
   reg                   job_open_reg;
   reg                   retire_seen_reg;
@@ -52,6 +69,7 @@ module smn_npu_top_chk #(
   reg                   gated_reg;
   reg                   aw_waiting_reg;
   reg     [COUNT_W-1:0] unlogged_reg;
+  reg                   abort_reg;
 
   wire    [ NUM_EV-1:0] taken;
   wire    [ NUM_EV-1:0] taken_job_fatal;
@@ -63,9 +81,35 @@ module smn_npu_top_chk #(
   wire                  aw_data;
   wire                  record_aw;
   reg     [COUNT_W-1:0] loggable_now;
-  wire    [ NUM_EV-1:0] job_event;
-  wire                  units_quiet;
   integer               i;
+
+  // The past values below are taken of expressions on the ports, never of
+  // local wires, because Verilator took a stale past value of a local wire.
+  function automatic job_fatal_taken(input [NUM_EV-1:0] valid, input [NUM_EV-1:0] ready,
+                                     input [NUM_EV*CODE_W-1:0] codes);
+    integer k;
+    begin
+      job_fatal_taken = 1'b0;
+      for (k = 0; k < NUM_EV; k = k + 1) begin
+        if (valid[k] && ready[k] && codes[k*CODE_W+4+:`SMN_CLASS_W] >= `SMN_CLASS_JOB) begin
+          job_fatal_taken = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic job_event_held(input [NUM_EV-1:0] valid,
+                                    input [NUM_EV*`SMN_UNIT_W-1:0] unit_codes);
+    integer k;
+    begin
+      job_event_held = 1'b0;
+      for (k = 0; k < NUM_EV; k = k + 1) begin
+        if (valid[k] && unit_codes[k*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER) begin
+          job_event_held = 1'b1;
+        end
+      end
+    end
+  endfunction
 
   // events as the error manager takes them
   genvar s;
@@ -76,8 +120,6 @@ module smn_npu_top_chk #(
       assign taken[s] = ev_valid[s] && ev_ready[s];
       assign taken_job_fatal[s] = taken[s] && (event_class >= `SMN_CLASS_JOB);
       assign taken_loggable[s] = taken[s] && (event_class != `SMN_CLASS_CORRECTED);
-      assign job_event[s] = ev_valid[s] &&
-          (ev_unit[s*`SMN_UNIT_W+:`SMN_UNIT_W] != `SMN_UNIT_SCRUBBER);
 
       // the code is sampled from the port slice, not from the local wire,
       // because Verilator took a stale past value of the wire here
@@ -197,7 +239,9 @@ module smn_npu_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       engine_abort
   ) |-> $past(
-      fault_taken || sw_abort || sw_engine_reset || engine_resetting
+      job_fatal_taken(
+          ev_valid, ev_ready, ev_code
+      ) || watchdog_taken || ev_dropped != '0 || sw_abort || sw_engine_reset || engine_resetting
   ));
   rewrite_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) erw_req_valid |-> engine_abort);
@@ -208,14 +252,42 @@ module smn_npu_top_chk #(
   // A job that retires OK on END must leave no event in any unit, because
   // the event would be taken during the next job. The scrubber's events
   // belong to no job.
-  assign units_quiet = (job_event == {NUM_EV{1'b0}}) && accum_idle && !dma_event_hold &&
-      (spad_evq_count == 28'd0) && (spad_inflight == 14'd0);
-
   end_leaves_no_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
-      units_quiet
+      !job_event_held(
+          ev_valid, ev_unit
+      ) && accum_idle && !dma_event_hold && spad_evq_count == 28'd0 && spad_inflight == 14'd0
   ));
+
+  // trace for the testbench
+  import "DPI-C" function void smn_top_trace(
+    input int kind,
+    input int address
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_reg <= 1'b0;
+    end else begin
+      abort_reg <= engine_abort;
+      if (engine_abort && !abort_reg) begin
+        smn_top_trace(TRACE_ABORT, 0);
+      end
+      if (smx_req_valid && smx_req_ready && !smx_req_write) begin
+        smn_top_trace(TRACE_SMX_READ, int'(smx_req_addr));
+      end
+      if (lnm_req_valid && lnm_req_ready && !lnm_req_write) begin
+        smn_top_trace(TRACE_LNM_READ, int'(lnm_req_addr));
+      end
+      if (rqw_req_valid && rqw_req_ready) begin
+        smn_top_trace(TRACE_RQW_WRITE, int'(rqw_req_addr));
+      end
+      if ((ev_valid & ~ev_ready) != {NUM_EV{1'b0}}) begin
+        smn_top_trace(TRACE_EVENT_WAITS, 0);
+      end
+    end
+  end
 
   // coverage
   fault_in_attempt :
@@ -260,5 +332,16 @@ bind smn_npu_top smn_npu_top_chk #(
     .dma_event_hold    (u_dma.event_hold),
     // the read ports' queues and pipelines, without the scrubber's queue
     .spad_evq_count    (u_spad.evq_count[27:0]),
-    .spad_inflight     (u_spad.port_inflight[13:0])
+    .spad_inflight     (u_spad.port_inflight[13:0]),
+    .smx_req_valid     (u_spad.smx_req_valid),
+    .smx_req_ready     (u_spad.smx_req_ready),
+    .smx_req_write     (u_spad.smx_req_write),
+    .smx_req_addr      (u_spad.smx_req_addr),
+    .lnm_req_valid     (u_spad.lnm_req_valid),
+    .lnm_req_ready     (u_spad.lnm_req_ready),
+    .lnm_req_write     (u_spad.lnm_req_write),
+    .lnm_req_addr      (u_spad.lnm_req_addr),
+    .rqw_req_valid     (u_spad.rqw_req_valid),
+    .rqw_req_ready     (u_spad.rqw_req_ready),
+    .rqw_req_addr      (u_spad.rqw_req_addr)
 );
