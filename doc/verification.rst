@@ -283,8 +283,8 @@ simulation that contains the unit and in the random testbench of each harness
 ======================  ===============================================  ====================  =====================
 unit                    property                                         size                  proof
 ======================  ===============================================  ====================  =====================
-DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
-(``smn_dma_fifo``)      count is the number held
+FIFO                    every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
+(``smn_fifo``)          count is the number held
 scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
 (``smn_spad_arb``)      never while busy, and a requester is granted     4 lanes
                         exactly when none of its lanes is busy or

@@ -11,7 +11,7 @@ rtl/checkers/smn_spad_bank_chk.sv
 rtl/checkers/smn_spad_chk.sv
 rtl/checkers/smn_layernorm_chk.sv
 rtl/checkers/smn_npu_top_chk.sv
-rtl/checkers/smn_dma_fifo_chk.sv
+rtl/checkers/smn_fifo_chk.sv
 rtl/checkers/smn_spad_events_chk.sv
 rtl/checkers/smn_spad_arb_chk.sv
 rtl/checkers/smn_spad_grant_chk.sv

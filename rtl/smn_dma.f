@@ -2,7 +2,6 @@
 rtl/smn_crc32.v
 rtl/smn_dma.v
 rtl/smn_dma_burst.v
-rtl/smn_dma_fifo.v
 rtl/smn_dma_rd.v
 rtl/smn_dma_track.v
 rtl/smn_dma_weight.v

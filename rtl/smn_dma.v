@@ -325,7 +325,7 @@ module smn_dma (
     end
   end
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(EV_W),
       .DEPTH(EV_DEPTH)
   ) u_ev_queue (

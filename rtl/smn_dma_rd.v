@@ -272,7 +272,7 @@ module smn_dma_rd (
   assign eng_rst_n = rst_n && engine_rst_n;
 
   // load command queue
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(LD_CMD_W),
       .DEPTH(LD_CMD_DEPTH)
   ) u_ld_cmdq (
@@ -556,7 +556,7 @@ module smn_dma_rd (
   assign orphan_ids = q_orphans;
 
   // a two-entry queue keeps rready a register output
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(IDW + DW + 2),
       .DEPTH(2)
   ) u_r_fifo (
@@ -738,7 +738,7 @@ module smn_dma_rd (
   // activation load beats
   assign ld_buf_in_valid = r_pop && r_known && (r_queue == Q_LOAD[1:0]) && !r_head_drop;
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(LD_BUF_W),
       .DEPTH(4)
   ) u_ld_buffer (

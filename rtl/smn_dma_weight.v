@@ -136,7 +136,7 @@ module smn_dma_weight (
   assign cmdq_in_valid = cmd_valid && gen_cmd_ready && !abort;
   assign block_bytes = {1'b0, cmd_payload_bytes} + 22'd32;
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(CMD_W),
       .DEPTH(2)
   ) u_cmdq (
@@ -268,7 +268,7 @@ module smn_dma_weight (
     pend_addr_reg
   };
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(VERDICT_W),
       .DEPTH(8)
   ) u_verdict (
@@ -327,7 +327,7 @@ module smn_dma_weight (
   assign buf_in_valid = take_beat && !is_header;
   assign buf_in_data = {!beat_bad, is_last, beat_spad, beat_data};
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(BUF_W),
       .DEPTH(4)
   ) u_buffer (

@@ -230,7 +230,7 @@ module smn_dma_wr (
   assign eng_rst_n = rst_n && engine_rst_n;
 
   // store command queue
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(ST_CMD_W),
       .DEPTH(ST_CMD_DEPTH)
   ) u_st_cmdq (
@@ -320,7 +320,7 @@ module smn_dma_wr (
   // the last beat of a store is out of the scratchpad
   assign st_read_done = beat_returns && command_end_reg[LAT-1] && !abort;
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(PEND_W),
       .DEPTH(16)
   ) u_pending (
@@ -466,7 +466,7 @@ module smn_dma_wr (
   end
 
   // write data follows the address handshakes in order
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(WQ_W),
       .DEPTH(32)
   ) u_wq (

@@ -413,39 +413,33 @@ module smn_layernorm (
   );
 
   // row queue, one entry per row whose r is known
-  reg [ROW_ENTRY_W-1:0] row_mem_reg    [0:ROWS_MAX-1];
-  reg [  ROW_PTR_W-1:0] row_wr_ptr_reg;
-  reg [  ROW_PTR_W-1:0] row_rd_ptr_reg;
-  reg [    ROW_PTR_W:0] row_fill_reg;
+  wire                   row_valid;
+  wire [ROW_ENTRY_W-1:0] row_head;
+  wire [    ROW_PTR_W:0] row_fill;
+  // the rows in flight are bounded by the queue depth, so it never fills
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   row_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (root_valid) begin
-      row_mem_reg[row_wr_ptr_reg] <= {root_value, root_sum};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      row_wr_ptr_reg <= {ROW_PTR_W{1'b0}};
-      row_rd_ptr_reg <= {ROW_PTR_W{1'b0}};
-      row_fill_reg   <= {(ROW_PTR_W + 1) {1'b0}};
-    end else begin
-      if (root_valid) begin
-        row_wr_ptr_reg <= row_wr_ptr_reg + 1'b1;
-      end
-      if (row_take) begin
-        row_rd_ptr_reg <= row_rd_ptr_reg + 1'b1;
-      end
-      row_fill_reg <= row_fill_reg + {{ROW_PTR_W{1'b0}}, root_valid} -
-                      {{ROW_PTR_W{1'b0}}, row_take};
-    end
-  end
-
-  wire [ROW_ENTRY_W-1:0] row_head = row_mem_reg[row_rd_ptr_reg];
+  smn_fifo #(
+      .WIDTH(ROW_ENTRY_W),
+      .DEPTH(ROWS_MAX)
+  ) u_row_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (root_valid),
+      .in_ready (row_room),
+      .in_data  ({root_value, root_sum}),
+      .out_valid(row_valid),
+      .out_ready(row_take),
+      .out_data (row_head),
+      .count    (row_fill)
+  );
 
   // normalization lanes and output buffer
-  wire                   norm_busy;
-  wire [ CHUNK_BITS-1:0] out_data;
+  wire                  norm_busy;
+  wire [CHUNK_BITS-1:0] out_data;
 
   smn_layernorm_norm u_norm (
       .clk          (clk),
@@ -454,7 +448,7 @@ module smn_layernorm (
       .enable       (step_active_reg && params_ready),
       .row_chunks   (chunks_reg),
       .shift        (shift_reg),
-      .row_valid    (row_fill_reg != {(ROW_PTR_W + 1) {1'b0}}),
+      .row_valid    (row_valid),
       .row_sum      (row_head[SUM_W-1:0]),
       .row_root     (row_head[ROW_ENTRY_W-1:SUM_W]),
       .row_take     (row_take),

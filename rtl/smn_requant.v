@@ -72,7 +72,6 @@ module smn_requant #(
 
   // residual buffer, four rows cover the read latency at one row per two cycles
   localparam RES_DEPTH = 4;
-  localparam RES_PTR_W = 2;
 
   // output buffer, deeper than the rows in flight between issue and write
   localparam OUT_DEPTH = 8;
@@ -352,35 +351,31 @@ module smn_requant #(
     end
   end
 
-  // residual buffer
-  reg  [ROW_BYTES_W-1:0] res_mem_reg    [0:RES_DEPTH-1];
-  reg  [  RES_PTR_W-1:0] res_wr_ptr_reg;
-  reg  [  RES_PTR_W-1:0] res_rd_ptr_reg;
-  reg  [            2:0] res_fill_reg;
+  // residual buffer, filled only as far as the reads that res_want allows
+  wire [ROW_BYTES_W-1:0] res_row;
+  wire [            2:0] res_fill_reg;
   reg  [            2:0] fetch_pipe_reg;
   wire                   res_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   res_room;
+  wire                   res_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      res_wr_ptr_reg <= {RES_PTR_W{1'b0}};
-      res_rd_ptr_reg <= {RES_PTR_W{1'b0}};
-      res_fill_reg   <= 3'd0;
-    end else begin
-      if (res_push) begin
-        res_wr_ptr_reg <= res_wr_ptr_reg + 1'b1;
-      end
-      if (res_pop) begin
-        res_rd_ptr_reg <= res_rd_ptr_reg + 1'b1;
-      end
-      res_fill_reg <= res_fill_reg + {2'b00, res_push} - {2'b00, res_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (res_push) begin
-      res_mem_reg[res_wr_ptr_reg] <= rqr_rsp_data[ROW_BYTES_W-1:0];
-    end
-  end
+  smn_fifo #(
+      .WIDTH(ROW_BYTES_W),
+      .DEPTH(RES_DEPTH)
+  ) u_res_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (res_push),
+      .in_ready (res_room),
+      .in_data  (rqr_rsp_data[ROW_BYTES_W-1:0]),
+      .out_valid(res_valid),
+      .out_ready(res_pop),
+      .out_data (res_row),
+      .count    (res_fill_reg)
+  );
 
   // a row is issued only once its residual row is here and not yet claimed
   wire [2:0] rows_fetching = {2'b00, fetch_pipe_reg[0]} + fetch_pipe_reg[1] + fetch_pipe_reg[2];
@@ -444,30 +439,28 @@ module smn_requant #(
   assign ps_release_bank = release_bank_reg;
 
   // row split into two halves for the lanes
-  wire [ ROW_BYTES_W-1:0] res_row = res_mem_reg[res_rd_ptr_reg];
+  reg                    upper_valid_reg;
+  reg [      HALF_W-1:0] upper_acc_reg;
+  reg [      HALF_W-1:0] upper_bias_reg;
+  reg [HALF_BYTES_W-1:0] upper_res_reg;
+  reg                    upper_bank_reg;
+  reg                    upper_last_reg;
+  reg [         SAW-1:0] upper_addr_reg;
 
-  reg                     upper_valid_reg;
-  reg  [      HALF_W-1:0] upper_acc_reg;
-  reg  [      HALF_W-1:0] upper_bias_reg;
-  reg  [HALF_BYTES_W-1:0] upper_res_reg;
-  reg                     upper_bank_reg;
-  reg                     upper_last_reg;
-  reg  [         SAW-1:0] upper_addr_reg;
-
-  reg  [      HALF_W-1:0] lane_acc_reg;
-  reg  [      HALF_W-1:0] lane_bias_reg;
-  reg  [HALF_BYTES_W-1:0] lane_res_reg;
+  reg [      HALF_W-1:0] lane_acc_reg;
+  reg [      HALF_W-1:0] lane_bias_reg;
+  reg [HALF_BYTES_W-1:0] lane_res_reg;
 
   // every lane selects its context fields with a bank copy of its own,
   // which synthesis must keep apart, to keep the select's loads low
   (* keep *)
-  reg  [       LANES-1:0] lane_bank_reg;
+  reg [       LANES-1:0] lane_bank_reg;
 
-  reg  [   LANE_STAGES:0] stage_valid_reg;
-  reg  [   LANE_STAGES:0] stage_bank_reg;
-  reg  [   LANE_STAGES:0] stage_upper_reg;
-  reg  [   LANE_STAGES:0] stage_last_reg;
-  reg  [         SAW-1:0] stage_addr_reg                        [0:LANE_STAGES];
+  reg [   LANE_STAGES:0] stage_valid_reg;
+  reg [   LANE_STAGES:0] stage_bank_reg;
+  reg [   LANE_STAGES:0] stage_upper_reg;
+  reg [   LANE_STAGES:0] stage_last_reg;
+  reg [         SAW-1:0] stage_addr_reg  [0:LANE_STAGES];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -568,13 +561,16 @@ module smn_requant #(
 
   // row assembly and output buffer
   reg  [HALF_BYTES_W-1:0] lower_result_reg;
-  reg  [ OUT_ENTRY_W-1:0] out_mem_reg      [0:OUT_DEPTH-1];
-  reg  [   OUT_PTR_W-1:0] out_wr_ptr_reg;
-  reg  [   OUT_PTR_W-1:0] out_rd_ptr_reg;
-  reg  [     OUT_PTR_W:0] out_fill_reg;
+  wire [ OUT_ENTRY_W-1:0] out_head;
+  wire [     OUT_PTR_W:0] out_fill;
   reg  [     OUT_PTR_W:0] rows_flight_reg;
   wire                    out_push;
   wire                    out_pop;
+  wire                    out_valid;
+  // out_room keeps a slot for every row in flight
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    out_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (stage_valid_reg[LANE_STAGES] && !stage_upper_reg[LANE_STAGES]) begin
@@ -593,37 +589,36 @@ module smn_requant #(
     lower_result_reg
   };
 
-  always @(posedge clk) begin
-    if (out_push) begin
-      out_mem_reg[out_wr_ptr_reg] <= out_entry;
-    end
-  end
+  smn_fifo #(
+      .WIDTH(OUT_ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (out_push),
+      .in_ready (out_free),
+      .in_data  (out_entry),
+      .out_valid(out_valid),
+      .out_ready(out_pop),
+      .out_data (out_head),
+      .count    (out_fill)
+  );
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      out_wr_ptr_reg  <= {OUT_PTR_W{1'b0}};
-      out_rd_ptr_reg  <= {OUT_PTR_W{1'b0}};
-      out_fill_reg    <= {(OUT_PTR_W + 1) {1'b0}};
       rows_flight_reg <= {(OUT_PTR_W + 1) {1'b0}};
     end else begin
-      if (out_push) begin
-        out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
-      end
-      if (out_pop) begin
-        out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
-      end
-      out_fill_reg <= out_fill_reg + {{OUT_PTR_W{1'b0}}, out_push} - {{OUT_PTR_W{1'b0}}, out_pop};
       rows_flight_reg <= rows_flight_reg + {{OUT_PTR_W{1'b0}}, issue_row} -
                          {{OUT_PTR_W{1'b0}}, out_push};
     end
   end
 
-  assign out_room = (rows_flight_reg + out_fill_reg) < OUT_DEPTH[OUT_PTR_W:0];
+  assign out_room = (rows_flight_reg + out_fill) < OUT_DEPTH[OUT_PTR_W:0];
 
   // scratchpad write, a 64-byte window at the 8-byte boundary below the row
   // requests are withdrawn while abort is high, so an aborted pass writes
   // nothing from the first cycle of the abort on
-  wire [OUT_ENTRY_W-1:0] out_head = out_mem_reg[out_rd_ptr_reg];
   wire [ROW_BYTES_W-1:0] head_bytes = out_head[ROW_BYTES_W-1:0];
   wire [        SAW-1:2] head_addr = out_head[ROW_BYTES_W+2+:SAW-2];
   wire [            5:0] head_cols = out_head[ROW_BYTES_W+SAW+:6];
@@ -642,7 +637,7 @@ module smn_requant #(
   wire                   rqw_fire = rqw_req_valid && rqw_req_ready;
   wire                   rqw_free = !rqw_valid_reg || rqw_req_ready;
   wire                   wack_room;
-  assign out_pop = rqw_free && wack_room && (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
+  assign out_pop = rqw_free && wack_room && out_valid;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -669,47 +664,49 @@ module smn_requant #(
   assign rqw_req_wdata = rqw_data_reg;
   assign rqw_req_wstrb = rqw_strb_reg;
 
-  // writes waiting for their acknowledgement; an abort keeps the count,
-  // because the scratchpad still acknowledges what it accepted, and drops
-  // the pass ends
-  reg  [WACK_DEPTH-1:0] wack_last_reg;
-  reg  [WACK_DEPTH-1:0] wack_bank_reg;
-  reg  [WACK_PTR_W-1:0] wack_wr_ptr_reg;
-  reg  [WACK_PTR_W-1:0] wack_rd_ptr_reg;
-  reg  [  WACK_PTR_W:0] wack_wait_reg;
-  wire                  wack_take = rqw_wack && (wack_wait_reg != {(WACK_PTR_W + 1) {1'b0}});
-  wire                  wack_end = wack_take && wack_last_reg[wack_rd_ptr_reg];
-  wire                  wack_end_bank = wack_bank_reg[wack_rd_ptr_reg];
+  // writes waiting for their acknowledgement, with the bank and pass end of
+  // each; an abort keeps the queue, because the scratchpad still
+  // acknowledges what it accepted
+  wire wack_owed;
+  wire wack_take = rqw_wack && wack_owed;
+  wire [1:0] wack_head;
+  wire [WACK_PTR_W:0] wack_wait;
+  reg [WACK_PTR_W:0] wack_stale_reg;
+  wire wack_end = wack_take && wack_head[0] && (wack_stale_reg == {(WACK_PTR_W + 1) {1'b0}});
+  wire wack_end_bank = wack_head[1];
+  // wack_room keeps the queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wack_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wack_room = ({1'b0, wack_wait_reg} + {{(WACK_PTR_W + 1) {1'b0}}, rqw_valid_reg}) <
+  assign wack_room = ({1'b0, wack_wait} + {{(WACK_PTR_W + 1) {1'b0}}, rqw_valid_reg}) <
       WACK_DEPTH[WACK_PTR_W+1:0];
 
+  smn_fifo #(
+      .WIDTH(2),
+      .DEPTH(WACK_DEPTH)
+  ) u_wack_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rqw_fire),
+      .in_ready (wack_free),
+      .in_data  ({rqw_bank_reg, rqw_last_reg}),
+      .out_valid(wack_owed),
+      .out_ready(rqw_wack),
+      .out_data (wack_head),
+      .count    (wack_wait)
+  );
+
+  // The writes queued at an abort belong to the aborted pass, so their pass
+  // ends are dropped by counting them out instead of clearing their flags.
   always @(posedge clk) begin
     if (!rst_n) begin
-      wack_last_reg   <= {WACK_DEPTH{1'b0}};
-      wack_wr_ptr_reg <= {WACK_PTR_W{1'b0}};
-      wack_rd_ptr_reg <= {WACK_PTR_W{1'b0}};
-      wack_wait_reg   <= {(WACK_PTR_W + 1) {1'b0}};
-    end else begin
-      if (rqw_fire) begin
-        wack_wr_ptr_reg <= wack_wr_ptr_reg + 1'b1;
-      end
-      if (wack_take) begin
-        wack_rd_ptr_reg <= wack_rd_ptr_reg + 1'b1;
-      end
-      wack_wait_reg <= wack_wait_reg + {{WACK_PTR_W{1'b0}}, rqw_fire} -
-                       {{WACK_PTR_W{1'b0}}, wack_take};
-      if (abort) begin
-        wack_last_reg <= {WACK_DEPTH{1'b0}};
-      end else if (rqw_fire) begin
-        wack_last_reg[wack_wr_ptr_reg] <= rqw_last_reg;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rqw_fire) begin
-      wack_bank_reg[wack_wr_ptr_reg] <= rqw_bank_reg;
+      wack_stale_reg <= {(WACK_PTR_W + 1) {1'b0}};
+    end else if (abort) begin
+      wack_stale_reg <= wack_wait - {{WACK_PTR_W{1'b0}}, wack_take};
+    end else if (wack_take && (wack_stale_reg != {(WACK_PTR_W + 1) {1'b0}})) begin
+      wack_stale_reg <= wack_stale_reg - 1'b1;
     end
   end
 
@@ -736,7 +733,7 @@ module smn_requant #(
 
   assign idle = (slot_busy_reg == 2'b00) && (order_count_reg == 2'd0) &&
                 (issue_state_reg == IS_IDLE) && !rqr_valid_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
-                !lanes_busy && !stage_valid_reg[LANE_STAGES] && (out_fill_reg == {(OUT_PTR_W + 1) {1'b0}}) &&
-                !rqw_valid_reg && !pass_done_reg && (wack_wait_reg == {(WACK_PTR_W + 1) {1'b0}});
+                !lanes_busy && !stage_valid_reg[LANE_STAGES] && !out_valid &&
+                !rqw_valid_reg && !pass_done_reg && !wack_owed;
 
 endmodule

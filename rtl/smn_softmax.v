@@ -90,6 +90,13 @@ module smn_softmax (
   wire exp_busy;
   wire norm_busy;
 
+  // the row and beat credits keep every queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire max_room;
+  wire recip_room;
+  wire out_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // the step is held until its done pulse, so the next one is taken after it
   assign idle = (state_reg == ST_IDLE) && !done_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
                 (wack_count_reg == {WACK_W{1'b0}}) && !req_valid_reg && !max_busy && !exp_busy &&
@@ -177,7 +184,7 @@ module smn_softmax (
   reg [SAW-1:0] rd_addr_reg;
   reg [RING_CNT_W-1:0] score_count_reg;
   reg [MAX_PTR_W:0] max_rows_reg;
-  reg [OUT_PTR_W:0] out_fill_reg;
+  wire [OUT_PTR_W:0] out_fill;
 
   wire port_free = !req_valid_reg || smx_req_ready;
   wire pick_enable = port_free && !abort;
@@ -189,7 +196,7 @@ module smn_softmax (
                                      (score_count_reg != RING_DEPTH[RING_CNT_W-1:0]) &&
                                      ((rd_beat_reg != {BEAT_W{1'b0}}) ||
                                       (max_rows_reg != MAX_DEPTH[MAX_PTR_W:0]));
-  wire write_want = (out_fill_reg != {(OUT_PTR_W + 1) {1'b0}});
+  wire write_want;
   assign table_last = (table_sent_reg == TABLE_WORDS[TABLE_CNT_W-1:0] - 1'b1);
 
   always @(posedge clk) begin
@@ -260,7 +267,7 @@ module smn_softmax (
   // The scratchpad reserves a port's next banks by the lane stride of its
   // last requests, and reads and writes mixed beat by beat break that
   // stride at a cost of about two cycles a row.
-  wire write_pair = (out_fill_reg > {{OUT_PTR_W{1'b0}}, 1'b1}) || (write_want && wr_row_end);
+  wire write_pair = (out_fill > {{OUT_PTR_W{1'b0}}, 1'b1}) || (write_want && wr_row_end);
   wire write_second = wr_beat_reg[0] && write_want;
   wire read_second = rd_beat_reg[0] && read_want;
   wire write_first = !wr_beat_reg[0] && write_pair;
@@ -426,33 +433,32 @@ module smn_softmax (
       .busy     (max_busy)
   );
 
-  // row maxima
-  reg  [          7:0] max_mem_reg    [0:MAX_DEPTH-1];
-  reg  [MAX_PTR_W-1:0] max_wr_ptr_reg;
-  reg  [MAX_PTR_W-1:0] max_rd_ptr_reg;
-  reg  [  MAX_PTR_W:0] max_fill_reg;
-  wire                 max_pop;
+  // row maxima, one per row credit taken at its first read
+  wire               max_avail;
+  wire [        7:0] max_head;
+  wire [MAX_PTR_W:0] max_fill;
+  wire               max_pop;
 
-  always @(posedge clk) begin
-    if (max_valid) begin
-      max_mem_reg[max_wr_ptr_reg] <= max_value;
-    end
-  end
+  smn_fifo #(
+      .WIDTH(8),
+      .DEPTH(MAX_DEPTH)
+  ) u_max_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (max_valid),
+      .in_ready (max_room),
+      .in_data  (max_value),
+      .out_valid(max_avail),
+      .out_ready(max_pop),
+      .out_data (max_head),
+      .count    (max_fill)
+  );
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      max_wr_ptr_reg <= {MAX_PTR_W{1'b0}};
-      max_rd_ptr_reg <= {MAX_PTR_W{1'b0}};
-      max_fill_reg   <= {(MAX_PTR_W + 1) {1'b0}};
-      max_rows_reg   <= {(MAX_PTR_W + 1) {1'b0}};
+      max_rows_reg <= {(MAX_PTR_W + 1) {1'b0}};
     end else begin
-      if (max_valid) begin
-        max_wr_ptr_reg <= max_wr_ptr_reg + 1'b1;
-      end
-      if (max_pop) begin
-        max_rd_ptr_reg <= max_rd_ptr_reg + 1'b1;
-      end
-      max_fill_reg <= max_fill_reg + {{MAX_PTR_W{1'b0}}, max_valid} - {{MAX_PTR_W{1'b0}}, max_pop};
       max_rows_reg <= max_rows_reg + {{MAX_PTR_W{1'b0}}, read_pick && (rd_beat_reg == {BEAT_W{1'b0}})} -
                       {{MAX_PTR_W{1'b0}}, max_pop};
     end
@@ -477,8 +483,8 @@ module smn_softmax (
       .exp_table    (table_reg),
       .valid_keys   (valid_keys_reg),
       .last_beat    (last_beat_reg),
-      .max_avail    (max_fill_reg != {(MAX_PTR_W + 1) {1'b0}}),
-      .max_value    (max_mem_reg[max_rd_ptr_reg]),
+      .max_avail    (max_avail),
+      .max_value    (max_head),
       .max_pop      (max_pop),
       .row_room     (recip_rows_reg != RECIP_DEPTH[RECIP_PTR_W:0]),
       .beat_room    (exp_count_reg != RING_DEPTH[RING_CNT_W-1:0]),
@@ -533,32 +539,30 @@ module smn_softmax (
       .out_recip(recip_value)
   );
 
-  reg [    RECIP_W-1:0] recip_mem_reg    [0:RECIP_DEPTH-1];
-  reg [RECIP_PTR_W-1:0] recip_wr_ptr_reg;
-  reg [RECIP_PTR_W-1:0] recip_rd_ptr_reg;
-  reg [  RECIP_PTR_W:0] recip_fill_reg;
+  wire                 recip_avail;
+  wire [  RECIP_W-1:0] recip_head;
+  wire [RECIP_PTR_W:0] recip_fill;
 
-  always @(posedge clk) begin
-    if (recip_valid) begin
-      recip_mem_reg[recip_wr_ptr_reg] <= recip_value;
-    end
-  end
+  smn_fifo #(
+      .WIDTH(RECIP_W),
+      .DEPTH(RECIP_DEPTH)
+  ) u_recip_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (recip_valid),
+      .in_ready (recip_room),
+      .in_data  (recip_value),
+      .out_valid(recip_avail),
+      .out_ready(recip_pop),
+      .out_data (recip_head),
+      .count    (recip_fill)
+  );
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      recip_wr_ptr_reg <= {RECIP_PTR_W{1'b0}};
-      recip_rd_ptr_reg <= {RECIP_PTR_W{1'b0}};
-      recip_fill_reg   <= {(RECIP_PTR_W + 1) {1'b0}};
-      recip_rows_reg   <= {(RECIP_PTR_W + 1) {1'b0}};
+      recip_rows_reg <= {(RECIP_PTR_W + 1) {1'b0}};
     end else begin
-      if (recip_valid) begin
-        recip_wr_ptr_reg <= recip_wr_ptr_reg + 1'b1;
-      end
-      if (recip_pop) begin
-        recip_rd_ptr_reg <= recip_rd_ptr_reg + 1'b1;
-      end
-      recip_fill_reg <= recip_fill_reg + {{RECIP_PTR_W{1'b0}}, recip_valid} -
-                        {{RECIP_PTR_W{1'b0}}, recip_pop};
       recip_rows_reg <= recip_rows_reg + {{RECIP_PTR_W{1'b0}}, max_pop} -
                         {{RECIP_PTR_W{1'b0}}, recip_pop};
     end
@@ -574,8 +578,8 @@ module smn_softmax (
       .rst_n      (rst_n),
       .abort      (abort),
       .last_beat  (last_beat_reg),
-      .recip_avail(recip_fill_reg != {(RECIP_PTR_W + 1) {1'b0}}),
-      .recip_value(recip_mem_reg[recip_rd_ptr_reg]),
+      .recip_avail(recip_avail),
+      .recip_value(recip_head),
       .recip_pop  (recip_pop),
       .beat_room  (out_credit_reg != OUT_DEPTH[OUT_PTR_W:0]),
       .exp_rd_en  (exp_rd_en),
@@ -587,36 +591,29 @@ module smn_softmax (
   );
 
   // output beats, a credit is taken when the beat is read from the buffer
-  reg [       DW-1:0] out_mem_reg    [0:OUT_DEPTH-1];
-  reg [OUT_PTR_W-1:0] out_wr_ptr_reg;
-  reg [OUT_PTR_W-1:0] out_rd_ptr_reg;
-
-  always @(posedge clk) begin
-    if (norm_valid) begin
-      out_mem_reg[out_wr_ptr_reg] <= norm_data;
-    end
-  end
+  smn_fifo #(
+      .WIDTH(DW),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (norm_valid),
+      .in_ready (out_room),
+      .in_data  (norm_data),
+      .out_valid(write_want),
+      .out_ready(write_pick),
+      .out_data (out_head),
+      .count    (out_fill)
+  );
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      out_wr_ptr_reg <= {OUT_PTR_W{1'b0}};
-      out_rd_ptr_reg <= {OUT_PTR_W{1'b0}};
-      out_fill_reg   <= {(OUT_PTR_W + 1) {1'b0}};
       out_credit_reg <= {(OUT_PTR_W + 1) {1'b0}};
     end else begin
-      if (norm_valid) begin
-        out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
-      end
-      if (write_pick) begin
-        out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
-      end
-      out_fill_reg <= out_fill_reg + {{OUT_PTR_W{1'b0}}, norm_valid} -
-                      {{OUT_PTR_W{1'b0}}, write_pick};
       out_credit_reg <= out_credit_reg + {{OUT_PTR_W{1'b0}}, exp_rd_en} -
                         {{OUT_PTR_W{1'b0}}, write_pick};
     end
   end
-
-  assign out_head = out_mem_reg[out_rd_ptr_reg];
 
 endmodule

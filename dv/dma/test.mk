@@ -5,7 +5,8 @@ DMA_SCENARIOS := load store weight outstanding errors timeout poison reset \
 DMA_SEEDS := 1 2 3
 
 dma_TOP := smn_dma
-dma_RTL := -f rtl/smn_dma.f -f rtl/smn_ram.f -f rtl/smn_models.f rtl/checkers/smn_dma_chk.sv
+dma_RTL := -f rtl/smn_dma.f -f rtl/smn_ram.f -f rtl/smn_models.f rtl/checkers/smn_dma_chk.sv \
+	rtl/checkers/smn_fifo_chk.sv
 dma_CPP := dv/dma/tb_dma.cpp
 dma_FLAGS := -LDFLAGS -lz
 

@@ -178,7 +178,7 @@ bind smn_layernorm smn_layernorm_chk u_layernorm_chk (
     .params_ready   (params_ready),
     .buf_free_reg   (buf_free_reg),
     .rows_flight_reg(rows_flight_reg),
-    .row_fill_reg   (row_fill_reg),
+    .row_fill_reg   (row_fill),
     .root_valid     (root_valid),
     .row_take       (row_take),
     .ack_count_reg  (ack_count_reg),

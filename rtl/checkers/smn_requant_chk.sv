@@ -172,11 +172,11 @@ bind smn_requant smn_requant_chk #(
     .res_fill_reg    (res_fill_reg),
     .res_push        (res_push),
     .res_pop         (res_pop),
-    .out_fill_reg    (out_fill_reg),
+    .out_fill_reg    (out_fill),
     .rows_flight_reg (rows_flight_reg),
     .out_push        (out_push),
     .read_sent_reg   (read_sent_reg),
     .rqw_wack        (rqw_wack),
     .pass_done       (pass_done),
-    .wack_wait_reg   (wack_wait_reg)
+    .wack_wait_reg   (wack_wait)
 );

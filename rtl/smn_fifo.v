@@ -1,4 +1,4 @@
-module smn_dma_fifo #(
+module smn_fifo #(
     parameter WIDTH = 32,
     parameter DEPTH = 4
 ) (

@@ -1,4 +1,4 @@
-module tb_dma_fifo;
+module tb_fifo;
 
   logic       clk = 1'b0;
   logic       rst_n = 1'b0;
@@ -9,7 +9,7 @@ module tb_dma_fifo;
   logic       watch = 1'b0;
   int         pops = 0;
 
-  smn_dma_fifo_formal u_formal (.*);
+  smn_fifo_formal u_formal (.*);
 
   always #5 clk = !clk;
 
@@ -26,7 +26,7 @@ module tb_dma_fifo;
       if (u_formal.out_valid && out_ready) pops++;
     end
     if (pops < 1000) $error("only %0d entries left the queue", pops);
-    $display("PASS tb_dma_fifo");
+    $display("PASS tb_fifo");
     $finish;
   end
 

@@ -1,4 +1,4 @@
-module smn_dma_fifo_formal (
+module smn_fifo_formal (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
@@ -17,7 +17,7 @@ module smn_dma_fifo_formal (
   logic [WIDTH-1:0] out_data;
   logic [CNT_W-1:0] count;
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) dut (

@@ -1,4 +1,4 @@
-module smn_dma_fifo_chk #(
+module smn_fifo_chk #(
     parameter WIDTH = 32,
     parameter DEPTH = 4
 ) (
@@ -47,7 +47,7 @@ module smn_dma_fifo_chk #(
 
 endmodule
 
-bind smn_dma_fifo smn_dma_fifo_chk #(
+bind smn_fifo smn_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (
