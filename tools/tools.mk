@@ -79,7 +79,7 @@ check-tools:
 
 # formal properties in the simulator: every formal wrapper under random
 # stimulus in four states, with the bound checkers of its unit
-FORMAL_SIM_JOBS ?= dma_fifo spad_arb spad_events spad_grant errmgr scoreboard
+FORMAL_SIM_JOBS ?= fifo spad_arb spad_events spad_grant errmgr scoreboard
 FORMAL_SIM_SEEDS ?= 1 2 3
 
 .PHONY: formal-sim
