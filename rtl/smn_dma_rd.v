@@ -85,6 +85,7 @@ module smn_dma_rd (
   localparam CW = `SMN_CODE_W;
   localparam [5:0] MAX_OUT = `SMN_MAX_OUTSTANDING;
 
+
   // read queues: fetch, activation load, weight
   localparam Q_FETCH = 0;
   localparam Q_LOAD = 1;
@@ -92,18 +93,14 @@ module smn_dma_rd (
   localparam FETCH_DEPTH = 8;
   localparam LOAD_DEPTH = 32;
   localparam WEIGHT_DEPTH = 32;
-  localparam FETCH_INFO_W = 5;
-  localparam LOAD_INFO_W = 4 + SAW + 1;
-  localparam WEIGHT_INFO_W = 4;
   localparam AR_INFO_W = 1 + 1 + SAW + 4;
   localparam LD_CMD_W = AW + SAW + 16 + 16 + 32 + SAW;
   localparam LD_CMD_DEPTH = 4;
   localparam LD_BUF_W = 2 + SAW + DW;
 
   // event slots
-  localparam EV_ERR = 0;
-  localparam EV_TMO = 1;
   localparam EV_CRC = 2;
+
 
   // sources
   localparam SRC_DQ = 0;
@@ -111,163 +108,109 @@ module smn_dma_rd (
   localparam SRC_LD = 2;
   localparam SRC_WT = 3;
 
-  wire                     eng_rst_n;
+  wire                 eng_rst_n;
 
   // load commands
-  wire                     ld_cmdq_ready;
-  wire                     ld_cmd_valid;
-  wire                     ld_cmd_take;
-  wire [     LD_CMD_W-1:0] ld_cmd_data;
-  wire [           AW-1:0] ld_cmd_mem_addr;
-  wire [          SAW-1:0] ld_cmd_spad_addr;
-  wire [             15:0] ld_cmd_row_bytes;
-  wire [             15:0] ld_cmd_rows;
-  wire [             31:0] ld_cmd_mem_stride;
-  wire [          SAW-1:0] ld_cmd_spad_stride;
+  wire                 ld_cmdq_ready;
+  wire                 ld_cmd_valid;
+  wire                 ld_cmd_take;
+  wire [ LD_CMD_W-1:0] ld_cmd_data;
+  wire [       AW-1:0] ld_cmd_mem_addr;
+  wire [      SAW-1:0] ld_cmd_spad_addr;
+  wire [         15:0] ld_cmd_row_bytes;
+  wire [         15:0] ld_cmd_rows;
+  wire [         31:0] ld_cmd_mem_stride;
+  wire [      SAW-1:0] ld_cmd_spad_stride;
 
   // burst sources
-  wire                     ld_burst_valid;
-  wire                     ld_burst_ready;
-  wire [           AW-1:0] ld_burst_addr;
-  wire [          SAW-1:0] ld_burst_spad;
-  wire [              3:0] ld_burst_beats;
-  wire                     ld_burst_last;
-  wire                     ld_busy;
-  wire                     wt_burst_valid;
-  wire                     wt_burst_ready;
-  wire [           AW-1:0] wt_burst_addr;
-  wire [              3:0] wt_burst_beats;
-  wire                     wt_busy;
+  wire                 ld_burst_valid;
+  wire                 ld_burst_ready;
+  wire [       AW-1:0] ld_burst_addr;
+  wire [      SAW-1:0] ld_burst_spad;
+  wire [          3:0] ld_burst_beats;
+  wire                 ld_burst_last;
+  wire                 ld_busy;
+  wire                 wt_burst_valid;
+  wire                 wt_burst_ready;
+  wire [       AW-1:0] wt_burst_addr;
+  wire [          3:0] wt_burst_beats;
+  wire                 wt_busy;
 
   // address channel
-  reg                      ar_valid_reg;
-  reg  [          IDW-1:0] ar_id_reg;
-  reg  [           AW-1:0] ar_addr_reg;
-  reg  [    AR_INFO_W-1:0] ar_info_reg;
-  reg                      ar_cancel_reg;
-  reg  [              1:0] ar_last_grant_reg;
-  reg  [              5:0] total_reg;
+  reg                  ar_valid_reg;
+  reg  [      IDW-1:0] ar_id_reg;
+  reg  [       AW-1:0] ar_addr_reg;
+  reg  [AR_INFO_W-1:0] ar_info_reg;
+  reg                  ar_cancel_reg;
+  reg  [          1:0] ar_last_grant_reg;
+  reg  [          5:0] total_reg;
 
-  wire                     ar_handshake;
-  wire                     ar_load;
-  wire                     ar_room;
-  wire [              3:0] request;
-  wire [              3:0] grant;
-  reg  [              1:0] shared_pick;
-  wire [              1:0] pick;
-  reg  [          IDW-1:0] pick_id;
-  reg  [           AW-1:0] pick_addr;
-  reg  [    AR_INFO_W-1:0] pick_info;
-  wire [              2:0] queue_room;
+  wire                 ar_handshake;
+  wire                 ar_load;
+  wire                 ar_room;
+  wire [          3:0] request;
+  wire [          3:0] grant;
+  reg  [          1:0] shared_pick;
+  wire [          1:0] pick;
+  reg  [      IDW-1:0] pick_id;
+  reg  [       AW-1:0] pick_addr;
+  reg  [AR_INFO_W-1:0] pick_info;
+  wire [          2:0] queue_room;
 
-  // queues
-  wire [              2:0] q_push;
-  wire [              2:0] q_live;
-  wire [              2:0] q_orphans;
-  wire [              2:0] q_head_valid;
-  wire [              2:0] q_head_drop;
-  wire [              2:0] q_head_orphan;
-  wire [              2:0] q_pop;
-  wire [              2:0] q_tmo_valid;
-  wire [              2:0] q_tmo_take;
-  wire [              2:0] q_tmo_head;
-  wire [         3*AW-1:0] q_head_addr;
-  wire [         3*AW-1:0] q_tmo_addr;
-  wire [              3:0] fetch_count;
-  wire [              5:0] load_count;
-  wire [              5:0] weight_count;
-  wire                     ld_gen_ready;
-  wire                     r_fifo_ready;
+
+  // read responses
+  wire [          3:0] fetch_count;
+  wire [          5:0] load_count;
+  wire [          5:0] weight_count;
+  wire [          2:0] q_orphans;
+  wire                 ld_gen_ready;
+  wire                 burst_end;
+  wire [       DW-1:0] rsp_beat;
+  wire                 rsp_bad;
+  wire                 rsp_busy;
+  wire [          1:0] rsp_ev_pending;
+  wire [     2*CW-1:0] rsp_ev_codes;
+  wire [     2*AW-1:0] rsp_ev_addrs;
 
   // outputs kept for other users of the shared blocks
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  LOAD_INFO_W-1:0] unused_load_tmo_info;
-  wire [WEIGHT_INFO_W-1:0] unused_weight_tmo_info;
-  wire [              1:0] unused_r_count;
-  wire [              2:0] unused_ld_buf_count;
-  wire [              2:0] unused_ld_cmd_count;
+  wire [          2:0] unused_ld_buf_count;
+  wire [          2:0] unused_ld_cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ FETCH_INFO_W-1:0] fetch_head_info;
-  wire [ FETCH_INFO_W-1:0] fetch_tmo_info;
-  wire [  LOAD_INFO_W-1:0] load_head_info;
-  wire [WEIGHT_INFO_W-1:0] weight_head_info;
-
-  // read data
-  wire                     r_valid;
-  wire                     r_pop;
-  wire [     IDW+DW+2-1:0] r_data;
-  wire [          IDW-1:0] r_id;
-  wire [           DW-1:0] r_beat;
-  wire [              1:0] r_resp;
-  wire                     r_known;
-  wire [              1:0] r_queue;
-  reg  [              3:0] r_beats;
-  reg                      r_head_drop;
-  reg                      r_head_orphan;
-  reg  [           AW-1:0] r_head_addr;
-  reg  [              3:0] rx_count_reg           [0:2];
-  reg  [              2:0] rx_error_reg;
-  reg  [              3:0] r_rx;
-  reg                      r_seen;
-  wire                     r_last_beat;
-  wire                     r_error;
-  wire                     r_bad;
-  wire                     r_event;
-  wire                     r_stall;
-
-  // fetch responses
-  reg                      dq_valid_reg;
-  reg                      pf_valid_reg;
-  reg  [           DW-1:0] fetch_data_reg;
-  reg                      fetch_last_reg;
-  reg                      fetch_err_reg;
-  reg                      fill_active_reg;
-  reg                      fill_port_reg;
-  reg  [              3:0] fill_left_reg;
-  wire                     fetch_beat;
-  wire                     fetch_port;
-  wire [              3:0] fill_beats;
 
   // activation load buffer
-  wire                     ld_buf_in_valid;
-  wire                     ld_buf_in_ready;
-  wire                     ld_buf_valid;
-  wire                     ld_buf_pop;
-  wire [     LD_BUF_W-1:0] ld_buf_data;
-  wire                     ld_buf_we;
-  wire                     ld_buf_last;
-  wire [          SAW-1:0] ld_buf_addr;
-  wire                     ld_buf_param;
-  reg  [              1:0] param_word_reg;
+  wire                 ld_buf_in_valid;
+  wire                 ld_buf_in_ready;
+  wire                 ld_buf_in_last;
+  wire [      SAW-1:0] ld_buf_in_addr;
+  wire                 ld_buf_valid;
+  wire                 ld_buf_pop;
+  wire [ LD_BUF_W-1:0] ld_buf_data;
+  wire                 ld_buf_we;
+  wire                 ld_buf_last;
+  wire [      SAW-1:0] ld_buf_addr;
+  wire                 ld_buf_param;
+  reg  [          1:0] param_word_reg;
 
   // weight path
-  wire                     wt_beat_valid;
-  wire                     wt_beat_ready;
-  wire                     wt_wr_valid;
-  wire                     wt_wr_ready;
-  wire [          SAW-1:0] wt_wr_addr;
-  wire [           DW-1:0] wt_wr_data;
-  wire                     wt_ev_valid;
-  wire [           CW-1:0] wt_ev_code;
-  wire [           AW-1:0] wt_ev_addr;
-  wire                     wt_path_busy;
+  wire                 wt_beat_valid;
+  wire                 wt_beat_ready;
+  wire                 wt_wr_valid;
+  wire                 wt_wr_ready;
+  wire [      SAW-1:0] wt_wr_addr;
+  wire [       DW-1:0] wt_wr_data;
+  wire                 wt_ev_valid;
+  wire [       CW-1:0] wt_ev_code;
+  wire [       AW-1:0] wt_ev_addr;
+  wire                 wt_path_busy;
 
   // scratchpad write arbitration
-  reg                      spw_lock_reg;
-  reg                      spw_owner_reg;
-  reg                      spw_last_reg;
-  wire                     ld_wants;
-  wire                     spw_owner;
-  wire                     spw_handshake;
-
-  // events
-  reg                      err_valid_reg;
-  reg  [           CW-1:0] err_code_reg;
-  reg  [           AW-1:0] err_addr_reg;
-  reg                      tmo_valid_reg;
-  reg  [           AW-1:0] tmo_addr_reg;
-  wire                     tmo_free;
-  wire [              2:0] tmo_allow;
+  reg                  spw_lock_reg;
+  reg                  spw_owner_reg;
+  reg                  spw_last_reg;
+  wire                 ld_wants;
+  wire                 spw_owner;
+  wire                 spw_handshake;
 
   assign eng_rst_n = rst_n && engine_rst_n;
 
@@ -336,8 +279,8 @@ module smn_dma_rd (
       .burst_beats      (wt_burst_beats),
       .beat_valid       (wt_beat_valid),
       .beat_ready       (wt_beat_ready),
-      .beat_data        (r_beat),
-      .beat_bad         (r_bad),
+      .beat_data        (rsp_beat),
+      .beat_bad         (rsp_bad),
       .wr_valid         (wt_wr_valid),
       .wr_ready         (wt_wr_ready),
       .wr_addr          (wt_wr_addr),
@@ -452,320 +395,85 @@ module smn_dma_rd (
     if (!rst_n) begin
       total_reg <= 6'd0;
     end else begin
-      total_reg <= total_reg + {5'd0, ar_load} - {5'd0, r_pop && r_known && r_last_beat};
+      total_reg <= total_reg + {5'd0, ar_load} - {5'd0, burst_end};
     end
   end
 
   assign outstanding = total_reg;
 
-  // outstanding transactions per identifier
-  assign q_push[Q_FETCH] = ar_handshake && (ar_id_reg == `SMN_ID_FETCH);
-  assign q_push[Q_LOAD] = ar_handshake && (ar_id_reg == `SMN_ID_ACT_LOAD);
-  assign q_push[Q_WEIGHT] = ar_handshake && (ar_id_reg == `SMN_ID_WEIGHT);
 
-  smn_dma_track #(
-      .DEPTH (FETCH_DEPTH),
-      .INFO_W(FETCH_INFO_W)
-  ) u_fetch_track (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .engine_rst_n(engine_rst_n),
-      .abort_mark  (1'b0),
-      .now         (now),
-      .cfg_timeout (cfg_axi_timeout),
-      .push        (q_push[Q_FETCH]),
-      .push_addr   (ar_addr_reg),
-      .push_info   ({ar_info_reg[AR_INFO_W-1], ar_info_reg[3:0]}),
-      .push_orphan (ar_cancel_reg),
-      .count       (fetch_count),
-      .live        (q_live[Q_FETCH]),
-      .orphans     (q_orphans[Q_FETCH]),
-      .head_valid  (q_head_valid[Q_FETCH]),
-      .head_addr   (q_head_addr[Q_FETCH*AW+:AW]),
-      .head_info   (fetch_head_info),
-      .head_drop   (q_head_drop[Q_FETCH]),
-      .head_orphan (q_head_orphan[Q_FETCH]),
-      .pop         (q_pop[Q_FETCH]),
-      .tmo_valid   (q_tmo_valid[Q_FETCH]),
-      .tmo_addr    (q_tmo_addr[Q_FETCH*AW+:AW]),
-      .tmo_info    (fetch_tmo_info),
-      .tmo_head    (q_tmo_head[Q_FETCH]),
-      .tmo_take    (q_tmo_take[Q_FETCH])
-  );
-
-  smn_dma_track #(
-      .DEPTH (LOAD_DEPTH),
-      .INFO_W(LOAD_INFO_W)
-  ) u_load_track (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .engine_rst_n(engine_rst_n),
-      .abort_mark  (abort),
-      .now         (now),
-      .cfg_timeout (cfg_axi_timeout),
-      .push        (q_push[Q_LOAD]),
-      .push_addr   (ar_addr_reg),
-      .push_info   (ar_info_reg[LOAD_INFO_W-1:0]),
-      .push_orphan (ar_cancel_reg),
-      .count       (load_count),
-      .live        (q_live[Q_LOAD]),
-      .orphans     (q_orphans[Q_LOAD]),
-      .head_valid  (q_head_valid[Q_LOAD]),
-      .head_addr   (q_head_addr[Q_LOAD*AW+:AW]),
-      .head_info   (load_head_info),
-      .head_drop   (q_head_drop[Q_LOAD]),
-      .head_orphan (q_head_orphan[Q_LOAD]),
-      .pop         (q_pop[Q_LOAD]),
-      .tmo_valid   (q_tmo_valid[Q_LOAD]),
-      .tmo_addr    (q_tmo_addr[Q_LOAD*AW+:AW]),
-      .tmo_info    (unused_load_tmo_info),
-      .tmo_head    (q_tmo_head[Q_LOAD]),
-      .tmo_take    (q_tmo_take[Q_LOAD])
-  );
-
-  smn_dma_track #(
-      .DEPTH (WEIGHT_DEPTH),
-      .INFO_W(WEIGHT_INFO_W)
-  ) u_weight_track (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .engine_rst_n(engine_rst_n),
-      .abort_mark  (abort),
-      .now         (now),
-      .cfg_timeout (cfg_axi_timeout),
-      .push        (q_push[Q_WEIGHT]),
-      .push_addr   (ar_addr_reg),
-      .push_info   (ar_info_reg[3:0]),
-      .push_orphan (ar_cancel_reg),
-      .count       (weight_count),
-      .live        (q_live[Q_WEIGHT]),
-      .orphans     (q_orphans[Q_WEIGHT]),
-      .head_valid  (q_head_valid[Q_WEIGHT]),
-      .head_addr   (q_head_addr[Q_WEIGHT*AW+:AW]),
-      .head_info   (weight_head_info),
-      .head_drop   (q_head_drop[Q_WEIGHT]),
-      .head_orphan (q_head_orphan[Q_WEIGHT]),
-      .pop         (q_pop[Q_WEIGHT]),
-      .tmo_valid   (q_tmo_valid[Q_WEIGHT]),
-      .tmo_addr    (q_tmo_addr[Q_WEIGHT*AW+:AW]),
-      .tmo_info    (unused_weight_tmo_info),
-      .tmo_head    (q_tmo_head[Q_WEIGHT]),
-      .tmo_take    (q_tmo_take[Q_WEIGHT])
+  smn_dma_rd_rsp u_rsp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_rst_n   (engine_rst_n),
+      .now            (now),
+      .cfg_axi_timeout(cfg_axi_timeout),
+      .abort          (abort),
+      .issue          (ar_handshake),
+      .issue_id       (ar_id_reg),
+      .issue_addr     (ar_addr_reg),
+      .issue_info     (ar_info_reg),
+      .issue_cancel   (ar_cancel_reg),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .dq_rsp_valid   (dq_rsp_valid),
+      .dq_rsp_data    (dq_rsp_data),
+      .dq_rsp_last    (dq_rsp_last),
+      .dq_rsp_err     (dq_rsp_err),
+      .pf_rsp_valid   (pf_rsp_valid),
+      .pf_rsp_data    (pf_rsp_data),
+      .pf_rsp_last    (pf_rsp_last),
+      .pf_rsp_err     (pf_rsp_err),
+      .beat_data      (rsp_beat),
+      .beat_bad       (rsp_bad),
+      .ld_beat_valid  (ld_buf_in_valid),
+      .ld_beat_ready  (ld_buf_in_ready),
+      .ld_beat_last   (ld_buf_in_last),
+      .ld_beat_addr   (ld_buf_in_addr),
+      .wt_beat_valid  (wt_beat_valid),
+      .wt_beat_ready  (wt_beat_ready),
+      .burst_end      (burst_end),
+      .fetch_count    (fetch_count),
+      .load_count     (load_count),
+      .weight_count   (weight_count),
+      .orphans        (q_orphans),
+      .ev_pending     (rsp_ev_pending),
+      .ev_codes       (rsp_ev_codes),
+      .ev_addrs       (rsp_ev_addrs),
+      .ev_ack         (ev_ack[1:0]),
+      .busy           (rsp_busy)
   );
 
   assign orphan_ids = q_orphans;
 
-  // a two-entry queue keeps rready a register output
-  smn_fifo #(
-      .WIDTH(IDW + DW + 2),
-      .DEPTH(2)
-  ) u_r_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (m_axi_rvalid && m_axi_rready),
-      .in_ready (r_fifo_ready),
-      .in_data  ({m_axi_rid, m_axi_rresp, m_axi_rdata}),
-      .out_valid(r_valid),
-      .out_ready(r_pop),
-      .out_data (r_data),
-      .count    (unused_r_count)
-  );
-
-  assign m_axi_rready = r_fifo_ready && rst_n;
-
-  assign r_id = r_data[DW+2+:IDW];
-  assign r_resp = r_data[DW+:2];
-  assign r_beat = r_data[DW-1:0];
-  assign r_queue = (r_id == `SMN_ID_ACT_LOAD) ? Q_LOAD[1:0] :
-      (r_id == `SMN_ID_WEIGHT) ? Q_WEIGHT[1:0] : Q_FETCH[1:0];
-  assign r_known = ((r_id == `SMN_ID_FETCH) && q_head_valid[Q_FETCH]) ||
-      ((r_id == `SMN_ID_ACT_LOAD) && q_head_valid[Q_LOAD]) ||
-      ((r_id == `SMN_ID_WEIGHT) && q_head_valid[Q_WEIGHT]);
-
-  always @(*) begin
-    r_beats = fetch_head_info[3:0];
-    r_rx = rx_count_reg[Q_FETCH];
-    r_seen = rx_error_reg[Q_FETCH];
-    r_head_drop = q_head_drop[Q_FETCH];
-    r_head_orphan = q_head_orphan[Q_FETCH];
-    r_head_addr = q_head_addr[Q_FETCH*AW+:AW];
-    if (r_queue == Q_LOAD[1:0]) begin
-      r_beats = load_head_info[3:0];
-      r_rx = rx_count_reg[Q_LOAD];
-      r_seen = rx_error_reg[Q_LOAD];
-      r_head_drop = q_head_drop[Q_LOAD];
-      r_head_orphan = q_head_orphan[Q_LOAD];
-      r_head_addr = q_head_addr[Q_LOAD*AW+:AW];
-    end else if (r_queue == Q_WEIGHT[1:0]) begin
-      r_beats = weight_head_info;
-      r_rx = rx_count_reg[Q_WEIGHT];
-      r_seen = rx_error_reg[Q_WEIGHT];
-      r_head_drop = q_head_drop[Q_WEIGHT];
-      r_head_orphan = q_head_orphan[Q_WEIGHT];
-      r_head_addr = q_head_addr[Q_WEIGHT*AW+:AW];
-    end
-  end
-
-  assign r_last_beat = (r_rx + 4'd1 == r_beats);
-  assign r_error = r_resp[1];
-  assign r_bad = r_error || r_seen;
-  assign r_event = r_known && r_error && !r_seen && !r_head_orphan;
-
-  // the data of an orphan or of a dropped transaction is taken and thrown away
-  assign r_stall = (r_event && err_valid_reg) ||
-      (r_known && (r_queue == Q_LOAD[1:0]) && !r_head_drop && !ld_buf_in_ready) ||
-      (r_known && (r_queue == Q_WEIGHT[1:0]) && !r_head_drop && !wt_beat_ready);
-  assign r_pop = r_valid && !r_stall;
-
-  assign q_pop[Q_FETCH] = r_pop && r_known && (r_queue == Q_FETCH[1:0]) && r_last_beat;
-  assign q_pop[Q_LOAD] = r_pop && r_known && (r_queue == Q_LOAD[1:0]) && r_last_beat;
-  assign q_pop[Q_WEIGHT] = r_pop && r_known && (r_queue == Q_WEIGHT[1:0]) && r_last_beat;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rx_count_reg[0] <= 4'd0;
-      rx_count_reg[1] <= 4'd0;
-      rx_count_reg[2] <= 4'd0;
-      rx_error_reg <= 3'd0;
-    end else if (r_pop && r_known) begin
-      rx_count_reg[r_queue] <= r_last_beat ? 4'd0 : r_rx + 4'd1;
-      rx_error_reg[r_queue] <= !r_last_beat && r_bad;
-    end
-  end
-
-  // read error event, once per burst
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else if (r_pop && r_event) begin
-      err_valid_reg <= 1'b1;
-    end else if (ev_ack[EV_ERR]) begin
-      err_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_pop && r_event) begin
-      err_code_reg <= r_resp[0] ? `SMN_EV_RD_DECERR : `SMN_EV_RD_SLVERR;
-      err_addr_reg <= r_head_addr;
-    end
-  end
-
-  // a timed-out fetch is completed with error beats
-  assign fetch_beat = r_pop && r_known && (r_queue == Q_FETCH[1:0]) && !r_head_orphan;
-  assign fetch_port = fetch_head_info[4];
-  assign fill_beats = q_tmo_head[Q_FETCH] ? fetch_tmo_info[3:0] - rx_count_reg[Q_FETCH] :
-      fetch_tmo_info[3:0];
-
-  always @(posedge clk) begin
-    if (!eng_rst_n) begin
-      dq_valid_reg <= 1'b0;
-      pf_valid_reg <= 1'b0;
-      fill_active_reg <= 1'b0;
-      fill_left_reg <= 4'd0;
-    end else begin
-      dq_valid_reg <= fill_active_reg ? !fill_port_reg : (fetch_beat && !fetch_port);
-      pf_valid_reg <= fill_active_reg ? fill_port_reg : (fetch_beat && fetch_port);
-      if (q_tmo_take[Q_FETCH]) begin
-        fill_active_reg <= 1'b1;
-        fill_left_reg   <= fill_beats;
-      end else if (fill_active_reg) begin
-        fill_left_reg <= fill_left_reg - 4'd1;
-        if (fill_left_reg == 4'd1) begin
-          fill_active_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q_tmo_take[Q_FETCH]) begin
-      fill_port_reg <= fetch_tmo_info[4];
-    end
-    if (fill_active_reg) begin
-      fetch_data_reg <= {DW{1'b0}};
-      fetch_last_reg <= (fill_left_reg == 4'd1);
-      fetch_err_reg  <= 1'b1;
-    end else begin
-      fetch_data_reg <= r_beat;
-      fetch_last_reg <= r_last_beat;
-      fetch_err_reg  <= r_error;
-    end
-  end
-
-  assign dq_rsp_valid = dq_valid_reg;
-  assign dq_rsp_data = fetch_data_reg;
-  assign dq_rsp_last = fetch_last_reg;
-  assign dq_rsp_err = fetch_err_reg;
-  assign pf_rsp_valid = pf_valid_reg;
-  assign pf_rsp_data = fetch_data_reg;
-  assign pf_rsp_last = fetch_last_reg;
-  assign pf_rsp_err = fetch_err_reg;
-
-  // response time-out, one transaction at a time
-  assign tmo_free = !tmo_valid_reg;
-  assign tmo_allow[Q_FETCH] = tmo_free && !fill_active_reg &&
-      !(r_pop && r_known && (r_queue == Q_FETCH[1:0]));
-  assign tmo_allow[Q_LOAD] = tmo_free && !q_tmo_valid[Q_FETCH];
-  assign tmo_allow[Q_WEIGHT] = tmo_free && !q_tmo_valid[Q_FETCH] && !q_tmo_valid[Q_LOAD];
-  assign q_tmo_take = q_tmo_valid & tmo_allow;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tmo_valid_reg <= 1'b0;
-    end else if (q_tmo_take != 3'd0) begin
-      tmo_valid_reg <= 1'b1;
-    end else if (ev_ack[EV_TMO]) begin
-      tmo_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q_tmo_take[Q_FETCH]) begin
-      tmo_addr_reg <= q_tmo_addr[Q_FETCH*AW+:AW];
-    end else if (q_tmo_take[Q_LOAD]) begin
-      tmo_addr_reg <= q_tmo_addr[Q_LOAD*AW+:AW];
-    end else if (q_tmo_take[Q_WEIGHT]) begin
-      tmo_addr_reg <= q_tmo_addr[Q_WEIGHT*AW+:AW];
-    end
-  end
-
-  assign ev_pending = {wt_ev_valid, tmo_valid_reg, err_valid_reg};
-  assign ev_codes = {wt_ev_code, `SMN_EV_AXI_TIMEOUT, err_code_reg};
-  assign ev_addrs = {wt_ev_addr, tmo_addr_reg, err_addr_reg};
+  assign ev_pending = {wt_ev_valid, rsp_ev_pending};
+  assign ev_codes   = {wt_ev_code, rsp_ev_codes};
+  assign ev_addrs   = {wt_ev_addr, rsp_ev_addrs};
 
   // activation load beats
-  assign ld_buf_in_valid = r_pop && r_known && (r_queue == Q_LOAD[1:0]) && !r_head_drop;
-
   smn_fifo #(
       .WIDTH(LD_BUF_W),
       .DEPTH(4)
   ) u_ld_buffer (
-      .clk(clk),
-      .rst_n(eng_rst_n),
-      .flush(abort),
-      .in_valid(ld_buf_in_valid),
-      .in_ready(ld_buf_in_ready),
-      .in_data({
-        !r_bad,
-        load_head_info[4+SAW] && r_last_beat,
-        load_head_info[4+:SAW] + {{(SAW - 9) {1'b0}}, r_rx, 5'd0},
-        r_beat
-      }),
+      .clk      (clk),
+      .rst_n    (eng_rst_n),
+      .flush    (abort),
+      .in_valid (ld_buf_in_valid),
+      .in_ready (ld_buf_in_ready),
+      .in_data  ({!rsp_bad, ld_buf_in_last, ld_buf_in_addr, rsp_beat}),
       .out_valid(ld_buf_valid),
       .out_ready(ld_buf_pop),
-      .out_data(ld_buf_data),
-      .count(unused_ld_buf_count)
+      .out_data (ld_buf_data),
+      .count    (unused_ld_buf_count)
   );
 
   assign ld_buf_we = ld_buf_data[LD_BUF_W-1];
   assign ld_buf_last = ld_buf_data[LD_BUF_W-2];
   assign ld_buf_addr = ld_buf_data[DW+:SAW];
   assign ld_buf_param = ld_buf_addr[`SMN_SPAD_PARAM_BIT];
-
-  assign wt_beat_valid = r_valid && r_known && (r_queue == Q_WEIGHT[1:0]) && !r_head_drop &&
-      !(r_event && err_valid_reg);
 
   // a parameter-store beat goes as four word requests
   assign ld_wants = ld_buf_valid && ld_buf_we;
@@ -803,7 +511,6 @@ module smn_dma_rd (
   assign ld_done = ld_buf_pop && ld_buf_last && !abort;
 
   assign idle = !ld_cmd_valid && !ld_busy && !wt_busy && !ld_buf_valid && !(ar_valid_reg && !ar_cancel_reg) &&
-      (q_live == 3'd0) && !fill_active_reg && !dq_valid_reg && !pf_valid_reg &&
-      !err_valid_reg && !tmo_valid_reg;
+      !rsp_busy;
 
 endmodule
