@@ -407,8 +407,9 @@ word fields
 Addresses, row bytes and strides are multiples of 32, and row bytes is not
 zero. Row ``r`` moves ``row bytes`` bytes between memory address
 ``mem + r * mem_stride`` and scratchpad address ``spad + r * spad_stride``.
-Every scratchpad byte must lie in the activation region. A STORE completes
-when its last write response has returned.
+Every scratchpad byte must lie in the activation region. A LOAD completes
+when its last byte has been written into the scratchpad, and a STORE when
+its last write response has returned.
 
 LOAD_PARAM
 ~~~~~~~~~~

@@ -233,6 +233,16 @@ is acknowledged, too. A write port has at most eight writes waiting for
 their acknowledgements and gets no reservation while it has seven. Without
 events, the acknowledgement follows the handshake by six cycles.
 
+The DMA counts the acknowledgements on ``dmaw_wack`` one for each write,
+weight writes included, and gives the ``ld_done`` of a LOAD or LOAD_PARAM
+two cycles after the acknowledgement of that command's last write, or
+later while a DMA event holds it back. A LOAD_PARAM writes each beat as four
+word requests, and each of them is acknowledged. When the last beat of a
+LOAD came back with an error response and was not written, its done waits
+for the acknowledgements of every write made before it. The writes of an
+aborted LOAD are still acknowledged and counted, but give no done. An
+engine reset clears the count together with the scratchpad.
+
 Error rewrite port
 ------------------
 
@@ -604,9 +614,9 @@ ready low while 63 of its commands have been taken and not yet completed.
 ``ld`` and ``st`` move a 2-D region: ``ld_rows`` rows of ``ld_row_bytes``
 bytes, with row ``r`` at ``ld_mem_addr + r * ld_mem_stride`` in memory and
 ``ld_spad_addr + r * ld_spad_stride`` in the scratchpad. Addresses, row bytes
-and strides are multiples of 32. ``ld_done`` pulses when the last byte has
-been written into the scratchpad. ``st_done`` pulses when the last write
-response has returned. Both are held back while a DMA event is pending, so
+and strides are multiples of 32. ``ld_done`` pulses after the scratchpad has
+acknowledged the last write of the command (see Write acknowledgements).
+``st_done`` pulses when the last write response has returned. Both are held back while a DMA event is pending, so
 the fault of a transfer's own response reaches the error manager before its
 completion can let END retire the job.
 
@@ -661,8 +671,8 @@ drops queued commands and write bursts whose address has not been issued,
 completes the data of write bursts whose address has been issued and
 collects their responses. No ``ld_done``, ``st_read_done`` or ``st_done``
 is given for a dropped command. ``idle`` is high when no command is pending,
-no event is held and no transaction is outstanding, orphaned transactions
-excepted.
+no event is held, every scratchpad write has been acknowledged and no
+transaction is outstanding, orphaned transactions excepted.
 
 Job control
 -----------

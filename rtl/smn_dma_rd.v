@@ -67,6 +67,7 @@ module smn_dma_rd (
     input  wire                    spw_req_ready,
     output wire [`SMN_SPAD_AW-1:0] spw_req_addr,
     output wire [ `SMN_AXI_DW-1:0] spw_req_wdata,
+    input  wire                    spw_wack,
 
     output wire [              2:0] ev_pending,
     output wire [3*`SMN_CODE_W-1:0] ev_codes,
@@ -97,6 +98,10 @@ module smn_dma_rd (
   localparam LD_CMD_W = AW + SAW + 16 + 16 + 32 + SAW;
   localparam LD_CMD_DEPTH = 4;
   localparam LD_BUF_W = 2 + SAW + DW;
+
+  // load ends waiting for the acknowledgement of their last scratchpad write
+  localparam ACK_W = 5;
+  localparam END_DEPTH = 8;
 
   // event slots
   localparam EV_CRC = 2;
@@ -176,6 +181,7 @@ module smn_dma_rd (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          2:0] unused_ld_buf_count;
   wire [          2:0] unused_ld_cmd_count;
+  wire [          3:0] unused_end_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // activation load buffer
@@ -190,6 +196,7 @@ module smn_dma_rd (
   wire                 ld_buf_last;
   wire [      SAW-1:0] ld_buf_addr;
   wire                 ld_buf_param;
+  wire                 ld_hold;
   reg  [          1:0] param_word_reg;
 
   // weight path
@@ -211,6 +218,16 @@ module smn_dma_rd (
   wire                 ld_wants;
   wire                 spw_owner;
   wire                 spw_handshake;
+
+  // write acknowledgements
+  reg  [    ACK_W-1:0] write_count_reg;
+  reg  [    ACK_W-1:0] ack_count_reg;
+  wire                 end_push;
+  wire                 end_ready;
+  wire                 end_valid;
+  wire [    ACK_W-1:0] end_target;
+  wire [    ACK_W-1:0] end_lead;
+  wire                 end_reached;
 
   assign eng_rst_n = rst_n && engine_rst_n;
 
@@ -475,8 +492,11 @@ module smn_dma_rd (
   assign ld_buf_addr = ld_buf_data[DW+:SAW];
   assign ld_buf_param = ld_buf_addr[`SMN_SPAD_PARAM_BIT];
 
+  // the last beat of a load waits for room among the load ends
+  assign ld_hold = ld_buf_last && !end_ready;
+
   // a parameter-store beat goes as four word requests
-  assign ld_wants = ld_buf_valid && ld_buf_we;
+  assign ld_wants = ld_buf_valid && ld_buf_we && !ld_hold;
   assign spw_owner = spw_lock_reg ? spw_owner_reg :
       (ld_wants && wt_wr_valid) ? !spw_last_reg : wt_wr_valid;
   assign spw_req_valid = eng_rst_n && (spw_owner ? wt_wr_valid : ld_wants);
@@ -487,7 +507,7 @@ module smn_dma_rd (
       ld_buf_data[DW-1:0];
   assign spw_handshake = spw_req_valid && spw_req_ready;
   assign wt_wr_ready = spw_owner && spw_req_ready;
-  assign ld_buf_pop = ld_buf_valid &&
+  assign ld_buf_pop = ld_buf_valid && !ld_hold &&
       (!ld_buf_we || (!spw_owner && spw_req_ready && (!ld_buf_param || param_word_reg == 2'd3)));
 
   always @(posedge clk) begin
@@ -508,9 +528,44 @@ module smn_dma_rd (
     end
   end
 
-  assign ld_done = ld_buf_pop && ld_buf_last && !abort;
+  // Writes and acknowledgements are counted modulo 32. A load end keeps the
+  // write count at its last beat and is done once the acknowledgements reach
+  // it, also when that beat was not written. With at most eight writes
+  // waiting, an end is never 16 ahead or behind.
+  always @(posedge clk) begin
+    if (!eng_rst_n) begin
+      write_count_reg <= {ACK_W{1'b0}};
+      ack_count_reg   <= {ACK_W{1'b0}};
+    end else begin
+      write_count_reg <= write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake};
+      ack_count_reg   <= ack_count_reg + {{(ACK_W - 1) {1'b0}}, spw_wack};
+    end
+  end
+
+  assign end_push = ld_buf_pop && ld_buf_last && !abort;
+
+  smn_fifo #(
+      .WIDTH(ACK_W),
+      .DEPTH(END_DEPTH)
+  ) u_ld_ends (
+      .clk      (clk),
+      .rst_n    (eng_rst_n),
+      .flush    (abort),
+      .in_valid (end_push),
+      .in_ready (end_ready),
+      .in_data  (write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake}),
+      .out_valid(end_valid),
+      .out_ready(end_reached),
+      .out_data (end_target),
+      .count    (unused_end_count)
+  );
+
+  assign end_lead = ack_count_reg - end_target;
+  assign end_reached = end_valid && !end_lead[ACK_W-1] && !abort;
+
+  assign ld_done = end_reached;
 
   assign idle = !ld_cmd_valid && !ld_busy && !wt_busy && !ld_buf_valid && !(ar_valid_reg && !ar_cancel_reg) &&
-      !rsp_busy;
+      !rsp_busy && !end_valid && (write_count_reg == ack_count_reg);
 
 endmodule

@@ -782,6 +782,7 @@ module smn_npu_top #(
       .spw_req_ready   (dmaw_req_ready),
       .spw_req_addr    (dmaw_req_addr),
       .spw_req_wdata   (dmaw_req_wdata),
+      .spw_wack        (dmaw_wack),
       .spr_req_valid   (dmar_req_valid),
       .spr_req_ready   (dmar_req_ready),
       .spr_req_addr    (dmar_req_addr),

@@ -193,6 +193,10 @@ class Harness {
   Random& random() { return random_; }
   SlaveConfig slave;
   unsigned spad_ready = 75;
+  // the scratchpad acknowledges a write this many cycles after its handshake,
+  // in order and one a cycle, with at most eight writes waiting
+  unsigned wack_delay_min = 6;
+  unsigned wack_delay_max = 6;
   bool gate_open = true;
   bool abort = false;
   bool hold_wready = false;
@@ -271,6 +275,8 @@ class Harness {
   uint64_t blocks_ok() const { return blocks_ok_; }
   uint64_t fetch_beats() const { return fetch_beats_; }
   uint64_t records_done() const { return records_done_; }
+  uint64_t writes_made() const { return writes_made_; }
+  uint64_t loads_late_ack() const { return loads_late_ack_; }
   uint64_t store_reads_done() const { return store_reads_done_; }
   uint64_t error_pairs() const { return error_pairs_; }
   uint64_t events_held() const { return events_held_; }
@@ -354,6 +360,7 @@ class Harness {
     if (ar_presented_) ar_cancelled_ = true;
     if (aw_presented_) aw_cancelled_ = true;
     forget_commands();
+    forget_writes();
     sweep_left_ = 64;
   }
 
@@ -381,6 +388,7 @@ class Harness {
     reads_out_ = 0;
     writes_out_ = 0;
     forget_commands();
+    forget_writes();
     sweep_left_ = 64;
   }
 
@@ -433,9 +441,17 @@ class Harness {
     dut_->wt_valid = 0;
     dut_->rec_valid = 0;
     dut_->spw_req_ready = 0;
+    dut_->spw_wack = 0;
     dut_->spr_req_ready = 0;
     dut_->spr_rsp_valid = 0;
     dut_->ev_ready = 1;
+  }
+
+  // the scratchpad's engine reset drops the acknowledgements it still owes
+  void forget_writes() {
+    wack_due_.clear();
+    last_write_.clear();
+    writes_acked_ = writes_made_;
   }
 
   void forget_commands() {
@@ -559,7 +575,8 @@ class Harness {
     dut_->ev_ready = !ev_block && ev_hold_left_ == 0;
 
     // scratchpad
-    dut_->spw_req_ready = spad_up && random_.chance(spad_ready);
+    dut_->spw_req_ready = spad_up && wack_due_.size() < kWackMax && random_.chance(spad_ready);
+    dut_->spw_wack = spad_up && !wack_due_.empty() && wack_due_.front() <= cycle();
     dut_->spr_req_ready = spad_up && random_.chance(spad_ready);
     dut_->spr_rsp_valid = 0;
     while (!spad_reads_.empty() && spad_reads_.front().first < cycle()) spad_reads_.pop_front();
@@ -868,9 +885,18 @@ class Harness {
 
   void observe_scratchpad() {
     uint64_t now = cycle();
+    if (dut_->spw_wack) {
+      wack_due_.pop_front();
+      ++writes_acked_;
+    }
     if (dut_->spw_req_valid && dut_->spw_req_ready) {
       uint32_t address = dut_->spw_req_addr;
       Beat beat = get_beat(dut_->spw_req_wdata);
+      ++writes_made_;
+      last_write_[address] = {writes_made_, now};
+      uint64_t due = now + wack_delay_min + random_.below(wack_delay_max - wack_delay_min + 1);
+      if (!wack_due_.empty()) due = std::max(due, wack_due_.back() + 1);
+      wack_due_.push_back(due);
       report_->check((address & 7) == 0, "scratchpad write address 0x%x", address);
       unsigned width = (address & kParamBit) ? 8 : kBeat;
       report_->check(std::count(beat.begin(), beat.begin() + width, kErrorMarker) != int(width),
@@ -968,6 +994,7 @@ class Harness {
         report_->fail("ld_done with no load at cycle %" PRIu64, cycle());
       } else {
         const LoadCommand& command = loads_active_.front();
+        check_load_acks(command);
         if (check_data_) {
           unsigned wrong = 0;
           for (uint32_t row = 0; row < command.rows; ++row)
@@ -1074,6 +1101,30 @@ class Harness {
         ++records_done_;
       }
     }
+  }
+
+  // every write of the load must have been acknowledged in an earlier cycle;
+  // an acknowledgement of this cycle is counted already, so it is left out
+  void check_load_acks(const LoadCommand& command) {
+    uint64_t acked = writes_acked_ - (dut_->spw_wack ? 1 : 0);
+    uint64_t last = 0;
+    uint64_t last_cycle = 0;
+    bool param = command.spad & kParamBit;
+    for (uint32_t row = 0; row < command.rows; ++row)
+      for (uint32_t beat = 0; beat < command.row_bytes / kBeat; ++beat)
+        for (unsigned word = 0; word < (param ? 4u : 1u); ++word) {
+          uint32_t address = command.spad + row * command.spad_stride + beat * kBeat + 8 * word;
+          auto found = last_write_.find(address);
+          if (found != last_write_.end() && found->second.first > last) {
+            last = found->second.first;
+            last_cycle = found->second.second;
+          }
+        }
+    report_->check(last <= acked,
+                   "ld_done at cycle %" PRIu64 " before the acknowledgement of write %" PRIu64
+                   " (%" PRIu64 " acknowledged)",
+                   cycle(), last, acked);
+    if (last != 0 && cycle() > last_cycle + 8) ++loads_late_ack_;
   }
 
   void check_fetch(bool valid, const VlWide<8>& data, bool last, bool err,
@@ -1184,6 +1235,13 @@ class Harness {
   std::vector<uint8_t> param_;
   std::set<uint32_t> poison_;
   std::deque<std::pair<uint64_t, uint32_t>> spad_reads_;
+  static constexpr size_t kWackMax = 8;
+  std::deque<uint64_t> wack_due_;
+  // number and cycle of the last write to each scratchpad address
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> last_write_;
+  uint64_t writes_made_ = 0;
+  uint64_t writes_acked_ = 0;
+  uint64_t loads_late_ack_ = 0;
   unsigned sweep_left_ = 0;
 
   std::map<unsigned, std::deque<ReadBurst>> reads_;
@@ -2030,6 +2088,44 @@ void test_events(Harness& harness) {
   harness.finish_checks();
 }
 
+// acknowledgements of scratchpad writes come late, in order, behind weight
+// writes too, and a load is done only after that of its last write
+void test_load_wack(Harness& harness) {
+  harness.wack_delay_min = 6;
+  harness.wack_delay_max = 120;
+  mixed_traffic(harness, 60, 0, 10, 20, 0, 0);
+  drain(harness, 400000);
+  harness.report().check(harness.loads_done() == 60, "loads done %" PRIu64, harness.loads_done());
+  std::printf("%" PRIu64 " scratchpad writes, %" PRIu64 " loads done more than 8 cycles after their last write\n",
+              harness.writes_made(), harness.loads_late_ack());
+  harness.report().check(harness.loads_late_ack() >= 30, "only %" PRIu64 " loads met a late acknowledgement",
+                         harness.loads_late_ack());
+
+  // one beat whose acknowledgement comes 300 cycles after its write: the done
+  // follows the acknowledgement within two cycles
+  for (uint32_t spad : {kLoadSpad, kParamBit | 0x200u}) {
+    harness.wack_delay_min = 300;
+    harness.wack_delay_max = 300;
+    uint64_t loads = harness.loads_done();
+    uint64_t writes = harness.writes_made();
+    bool param = spad & kParamBit;
+    harness.load(LoadCommand{(param ? kParamSource : kLoadBase) + 0x900000, spad, 32, 1, 32, 32});
+    harness.wait([&] { return harness.writes_made() == writes + (param ? 4 : 1); }, 2000,
+                 "scratchpad write of the held load");
+    uint64_t written = harness.cycle();
+    harness.wait([&] { return harness.loads_done() == loads + 1; }, 2000, "held load done");
+    uint64_t waited = harness.cycle() - written;
+    std::printf("%s load done %" PRIu64 " cycles after its last write\n", param ? "parameter" : "activation",
+                waited);
+    harness.report().check(waited >= 300 && waited <= 303,
+                           "load done %" PRIu64 " cycles after its last write, acknowledged after 300",
+                           waited);
+  }
+  harness.wack_delay_min = 6;
+  harness.wack_delay_max = 6;
+  drain(harness, 20000);
+  harness.finish_checks();
+}
 
 // a response on the bus exactly at the time-out is taken, one cycle later it is
 // an orphan's, for reads and writes
@@ -2099,6 +2195,7 @@ int main(int argc, char** argv) {
       {"store_release", test_store_release},
       {"events", test_events},
       {"timeout_edge", test_timeout_edge},
+      {"load_wack", test_load_wack},
   };
   harness.power_on();
   auto scenario = scenarios.find(test);

@@ -63,6 +63,8 @@ module smn_dma_chk (
     input wire [             7:0] wt_blocks,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                    spw_req_valid,
+    input wire                    spw_req_ready,
+    input wire                    spw_wack,
     // only the parameter-store bit and the upper data bytes are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`SMN_SPAD_AW-1:0] spw_req_addr,
@@ -113,9 +115,18 @@ module smn_dma_chk (
   reg  [2:0] rd_orphans_reg;
   reg  [1:0] wr_orphans_reg;
   reg  [6:0] st_read_ahead_reg;
+  reg  [4:0] wack_owed_reg;
 
   wire       ar_new = m_axi_arvalid && !ar_held_reg;
   wire       aw_new = m_axi_awvalid && !aw_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !engine_rst_n) begin
+      wack_owed_reg <= 5'd0;
+    end else begin
+      wack_owed_reg <= wack_owed_reg + {4'd0, spw_req_valid && spw_req_ready} - {4'd0, spw_wack};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -271,6 +282,11 @@ module smn_dma_chk (
       wt_valid && wt_ready |-> wt_mem_addr[4:0] == 5'd0 && wt_spad_addr[4:0] == 5'd0 &&
       wt_payload_bytes[4:0] == 5'd0 && wt_payload_bytes != 0 && wt_blocks != 8'd0);
 
+  // the load dones count on at most eight writes waiting, each acknowledged once
+  a_wack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
+      wack_owed_reg <= 5'd8 && !(spw_wack && wack_owed_reg == 5'd0));
+
   // stores never read the parameter store
   a_store_source :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -385,6 +401,8 @@ bind smn_dma smn_dma_chk u_dma_chk (
     .wt_payload_bytes(wt_payload_bytes),
     .wt_blocks       (wt_blocks),
     .spw_req_valid   (spw_req_valid),
+    .spw_req_ready   (spw_req_ready),
+    .spw_wack        (spw_wack),
     .spw_req_addr    (spw_req_addr),
     .spw_req_wdata   (spw_req_wdata),
     .spr_req_valid   (spr_req_valid),
