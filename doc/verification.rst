@@ -82,8 +82,8 @@ whole layers and spills                   ``top_layer_target``, ``top_layer_rand
 LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
                                           ``dma_load_stream_*``, ``dma_store_stream_*``,
                                           ``dma_outstanding_*``, ``dma_load_priority_*``,
-                                          ``dma_store_release_*``, ``top_store_load``,
-                                          ``top_copy_range``
+                                          ``dma_store_release_*``, ``dma_load_wack_*``,
+                                          ``top_store_load``, ``top_copy_range``
 weight blocks, CRC and tag                ``dma_weight_*``, ``top_crc_mismatch``,
                                           ``top_ecc_prefetch``
 step window and ordering                  ``cmdproc_directed``, ``cmdproc_random``,
