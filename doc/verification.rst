@@ -81,8 +81,8 @@ whole layers and spills                   ``top_layer_target``, ``top_layer_rand
 LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
                                           ``dma_load_stream_*``, ``dma_store_stream_*``,
                                           ``dma_outstanding_*``, ``dma_load_priority_*``,
-                                          ``dma_store_release_*``, ``top_store_load``,
-                                          ``top_copy_range``
+                                          ``dma_store_release_*``, ``dma_load_wack_*``,
+                                          ``top_store_load``, ``top_copy_range``
 weight blocks, CRC and tag                ``dma_weight_*``, ``top_crc_mismatch``,
                                           ``top_ecc_prefetch``
 step window and ordering                  ``cmdproc_directed``, ``cmdproc_random``,
@@ -285,8 +285,8 @@ random testbench of each harness (``make formal-sim``).
 ======================  ===============================================  ====================  =====================
 unit                    property                                         size                  proof
 ======================  ===============================================  ====================  =====================
-DMA queue               every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
-(``smn_dma_fifo``)      count is the number held
+FIFO                    every entry leaves once, oldest first, and the   4 entries of 4 bits   PDR
+(``smn_fifo``)          count is the number held
 scratchpad arbiter      a lane is granted to one requester at most and   4 requesters,         PDR
 (``smn_spad_arb``)      never while busy, and a requester is granted     4 lanes
                         exactly when none of its lanes is busy or

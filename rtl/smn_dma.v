@@ -105,6 +105,7 @@ module smn_dma (
     input  wire                    spw_req_ready,
     output wire [`SMN_SPAD_AW-1:0] spw_req_addr,
     output wire [ `SMN_AXI_DW-1:0] spw_req_wdata,
+    input  wire                    spw_wack,
     output wire                    spr_req_valid,
     input  wire                    spr_req_ready,
     output wire [`SMN_SPAD_AW-1:0] spr_req_addr,
@@ -233,6 +234,7 @@ module smn_dma (
       .spw_req_ready   (spw_req_ready),
       .spw_req_addr    (spw_req_addr),
       .spw_req_wdata   (spw_req_wdata),
+      .spw_wack        (spw_wack),
       .ev_pending      (rd_ev_pending),
       .ev_codes        (rd_ev_codes),
       .ev_addrs        (rd_ev_addrs),
@@ -325,7 +327,7 @@ module smn_dma (
     end
   end
 
-  smn_dma_fifo #(
+  smn_fifo #(
       .WIDTH(EV_W),
       .DEPTH(EV_DEPTH)
   ) u_ev_queue (
