@@ -90,7 +90,7 @@ module smn_softmax_norm (
 
   reg               y2_valid_reg;
   reg               y2_half_reg;
-  reg [RECIP_W-1:0] y2_recip_reg;
+  (* keep *)reg [RECIP_W-1:0] y2_recip_reg [0:LANES/4-1];
   reg [ HALF_W-1:0] y2_exp_reg;
 
   always @(posedge clk) begin
@@ -101,25 +101,48 @@ module smn_softmax_norm (
     end
   end
 
+  // each group of four lanes reads a copy of the reciprocal of its own,
+  // which synthesis must keep apart, to keep the loads of the products low
+  integer copy;
+
   always @(posedge clk) begin
-    y2_half_reg  <= y1_half_reg;
-    y2_recip_reg <= y1_recip_reg;
-    y2_exp_reg   <= y1_half_reg ? y1_upper_reg : exp_rd_data[HALF_W-1:0];
+    y2_half_reg <= y1_half_reg;
+    for (copy = 0; copy < LANES / 4; copy = copy + 1) begin
+      y2_recip_reg[copy] <= y1_recip_reg;
+    end
+    y2_exp_reg <= y1_half_reg ? y1_upper_reg : exp_rd_data[HALF_W-1:0];
   end
 
-  // products, of which only the bits from the rounding bit up are kept
-  reg                    y3_valid_reg;
-  reg                    y3_half_reg;
-  reg [LANES*KEPT_W-1:0] y3_product_reg;
-  reg [LANES*KEPT_W-1:0] product_kept;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [   PRODUCT_W-1:0] product;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // nibble products
+  // the two nibbles of an exponential are multiplied apart, as sums of
+  // shifted reciprocals, and joined in the next stage. a whole byte in one
+  // stage put the recoding and its large fan-out ahead of the carry chain
+  localparam NIBBLE_W = RECIP_W + 4;
+
+  reg                      y3_valid_reg;
+  reg                      y3_half_reg;
+  reg [LANES*NIBBLE_W-1:0] y3_low_product_reg;
+  reg [LANES*NIBBLE_W-1:0] y3_high_product_reg;
+  reg [LANES*NIBBLE_W-1:0] low_product;
+  reg [LANES*NIBBLE_W-1:0] high_product;
+
+  function [NIBBLE_W-1:0] nibble_times;
+    input [3:0] nibble;
+    input [RECIP_W-1:0] recip;
+    begin
+      nibble_times = ({NIBBLE_W{nibble[0]}} & {4'd0, recip}) +
+                     ({NIBBLE_W{nibble[1]}} & {3'd0, recip, 1'd0}) +
+                     ({NIBBLE_W{nibble[2]}} & {2'd0, recip, 2'd0}) +
+                     ({NIBBLE_W{nibble[3]}} & {1'd0, recip, 3'd0});
+    end
+  endfunction
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      product = y2_exp_reg[lane*8+:8] * y2_recip_reg;
-      product_kept[lane*KEPT_W+:KEPT_W] = product[PRODUCT_W-1:15];
+      low_product[lane*NIBBLE_W+:NIBBLE_W] =
+          nibble_times(y2_exp_reg[lane*8+:4], y2_recip_reg[lane/4]);
+      high_product[lane*NIBBLE_W+:NIBBLE_W] =
+          nibble_times(y2_exp_reg[lane*8+4+:4], y2_recip_reg[lane/4]);
     end
   end
 
@@ -132,19 +155,28 @@ module smn_softmax_norm (
   end
 
   always @(posedge clk) begin
-    y3_half_reg    <= y2_half_reg;
-    y3_product_reg <= product_kept;
+    y3_half_reg         <= y2_half_reg;
+    y3_low_product_reg  <= low_product;
+    y3_high_product_reg <= high_product;
   end
 
-  // rounding and saturation
-  // adding 2^15 carries into bit 16 exactly when bit 15 is set
-  reg [ HALF_W-1:0] probability;
+  // whole product, rounding and saturation
+  // the product is kept modulo 2^32, and adding 2^15
+  // carries into bit 16 exactly when bit 15 is set
+  reg [HALF_W-1:0] probability;
   reg [ROUND_W-1:0] rounded;
-  reg [ KEPT_W-1:0] kept;
+  reg [KEPT_W-1:0] kept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PRODUCT_W-1:0] product;
+  reg [NIBBLE_W-1:0] high_nibble_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      kept = y3_product_reg[lane*KEPT_W+:KEPT_W];
+      high_nibble_product = y3_high_product_reg[lane*NIBBLE_W+:NIBBLE_W];
+      product = {{(PRODUCT_W - NIBBLE_W) {1'b0}}, y3_low_product_reg[lane*NIBBLE_W+:NIBBLE_W]} +
+                {high_nibble_product[PRODUCT_W-5:0], 4'd0};
+      kept = product[PRODUCT_W-1:15];
       rounded = {1'b0, kept[KEPT_W-1:1]} + {{(ROUND_W - 1) {1'b0}}, kept[0]};
       probability[lane*8+:8] = (rounded > P_MAX) ? 8'hff : rounded[7:0];
     end
