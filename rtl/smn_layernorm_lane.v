@@ -70,8 +70,10 @@ module smn_layernorm_lane #(
     root_reg        <= root;
   end
 
-  // stage 3, products of the halves of weighted and the bytes of r
-  // copy k serves byte k of r
+  // stage 3, products of the parts of weighted and the bytes of r
+  // copy k serves byte k of r. for bytes 0 to 2 the low half of weighted is
+  // multiplied a byte at a time (low0 and low1), because the carry chain of
+  // a 16 x 8 product took the whole cycle
   wire signed [     HIGH_W-1:0] high_copy0 = weighted_reg[0][WEIGHTED_W-1:16];
   wire signed [     HIGH_W-1:0] high_copy1 = weighted_reg[1][WEIGHTED_W-1:16];
   wire signed [     HIGH_W-1:0] high_copy2 = weighted_reg[2][WEIGHTED_W-1:16];
@@ -79,9 +81,12 @@ module smn_layernorm_lane #(
   wire signed [            8:0] root_byte1 = {1'b0, root_reg[15:8]};
   wire signed [            8:0] root_byte2 = {1'b0, root_reg[23:16]};
 
-  reg         [           23:0] low_byte0_reg;
-  reg         [           23:0] low_byte1_reg;
-  reg         [           23:0] low_byte2_reg;
+  reg         [           15:0] low0_byte0_reg;
+  reg         [           15:0] low1_byte0_reg;
+  reg         [           15:0] low0_byte1_reg;
+  reg         [           15:0] low1_byte1_reg;
+  reg         [           15:0] low0_byte2_reg;
+  reg         [           15:0] low1_byte2_reg;
   reg         [           21:0] low_byte3_reg;
   reg signed  [BYTE_HIGH_W-1:0] high_byte0_reg;
   reg signed  [BYTE_HIGH_W-1:0] high_byte1_reg;
@@ -94,9 +99,12 @@ module smn_layernorm_lane #(
     negative_reg <= {
       negative_reg[0], weighted_reg[0][WEIGHTED_W-1] && (root_reg != {ROOT_W{1'b0}})
     };
-    low_byte0_reg <= weighted_reg[0][15:0] * root_reg[7:0];
-    low_byte1_reg <= weighted_reg[1][15:0] * root_reg[15:8];
-    low_byte2_reg <= weighted_reg[2][15:0] * root_reg[23:16];
+    low0_byte0_reg <= weighted_reg[0][7:0] * root_reg[7:0];
+    low1_byte0_reg <= weighted_reg[0][15:8] * root_reg[7:0];
+    low0_byte1_reg <= weighted_reg[1][7:0] * root_reg[15:8];
+    low1_byte1_reg <= weighted_reg[1][15:8] * root_reg[15:8];
+    low0_byte2_reg <= weighted_reg[2][7:0] * root_reg[23:16];
+    low1_byte2_reg <= weighted_reg[2][15:8] * root_reg[23:16];
     low_byte3_reg <= weighted_reg[3][15:0] * root_reg[31:24];
     high_byte0_reg <= high_copy0 * root_byte0;
     high_byte1_reg <= high_copy1 * root_byte1;
@@ -115,8 +123,10 @@ module smn_layernorm_lane #(
   reg [TOP_W-1:0] top_reg;
 
   always @(posedge clk) begin
-    low_reg <= {8'd0, low_byte0_reg} + {low_byte1_reg, 8'd0};
-    mid_reg <= {{(MID_W - 24) {1'b0}}, low_byte2_reg} + {low_byte3_reg, 8'd0} + high_low;
+    low_reg <= {16'd0, low0_byte0_reg} + {8'd0, low1_byte0_reg, 8'd0} +
+               {8'd0, low0_byte1_reg, 8'd0} + {low1_byte1_reg, 16'd0};
+    mid_reg <= {{(MID_W - 16) {1'b0}}, low0_byte2_reg} +
+               {{(MID_W - 24) {1'b0}}, low1_byte2_reg, 8'd0} + {low_byte3_reg, 8'd0} + high_low;
     top_reg <= high_byte2_reg + {high_byte3_reg, 8'd0};
   end
 
