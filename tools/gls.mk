@@ -1,6 +1,9 @@
 # gate-level runs of a synthesized build in Poppy
-GLS_BUILD ?= pe8_m8_d256
-GLS_TEST ?= top_d256_gemm_boundary
+GLS_BUILD ?= default
+# the GEMM test of each build, with its post-run check
+GLS_TEST_default := top_gemm_boundary
+GLS_TEST_pe8_m8_d256 := top_d256_gemm_boundary
+GLS_TEST ?= $(GLS_TEST_$(GLS_BUILD))
 GLS_RESET_CYCLES ?= 1 8
 # plusargs added to the test's own, such as a RAM scope list for a test
 # whose arguments lack one
@@ -29,14 +32,20 @@ gls-netlist:
 
 # one top-level test through the C++ harness, passed by its own last line
 # and its post-run check
-gls: gls-netlist
+gls_model = $(call model_of,$(GLS_TEST))
+
+gls:
+	@if [ -z "$(GLS_TEST)" ]; then echo "gls: no test for build $(GLS_BUILD), give GLS_TEST"; exit 1; fi
+	@if [ -z "$(filter rtl/build_$(GLS_BUILD).f,$($(gls_model)_RTL))" ]; then \
+	  echo "gls: $(GLS_TEST) is not a test of build $(GLS_BUILD)"; exit 1; fi
+	@$(MAKE) --no-print-directory gls-netlist
 	@dir=$(GLS_DIR)/$(GLS_TEST); \
 	rm -rf $$dir; mkdir -p $$dir/run; \
 	start=$$(date +%s); \
 	if ! $(POPPY) verilate $(VERILATE_FLAGS) \
 	    --Mdir $$dir/obj --top-module $(TOP) -o Vgls \
-	    $($(call model_of,$(GLS_TEST))_FLAGS) -f $(GLS_DIR)/netlist.f -f $(MODEL_LIST) \
-	    $(abspath $($(call model_of,$(GLS_TEST))_CPP)) > $$dir/build.log 2>&1 || \
+	    $($(gls_model)_FLAGS) -f $(GLS_DIR)/netlist.f -f $(MODEL_LIST) \
+	    $(abspath $($(gls_model)_CPP)) > $$dir/build.log 2>&1 || \
 	  ! $(MAKE) -C $$dir/obj -f V$(TOP).mk $(MODEL_MAKE_FLAGS) >> $$dir/build.log 2>&1; then \
 	  echo "gls: FAIL $(GLS_TEST): build failed, see $$dir/build.log"; exit 1; \
 	fi; \
