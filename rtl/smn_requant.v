@@ -353,7 +353,7 @@ module smn_requant #(
 
   // residual buffer, filled only as far as the reads that res_want allows
   wire [ROW_BYTES_W-1:0] res_row;
-  wire [            2:0] res_fill_reg;
+  wire [            2:0] res_fill;
   reg  [            2:0] fetch_pipe_reg;
   wire                   res_pop;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,13 +374,13 @@ module smn_requant #(
       .out_valid(res_valid),
       .out_ready(res_pop),
       .out_data (res_row),
-      .count    (res_fill_reg)
+      .count    (res_fill)
   );
 
   // a row is issued only once its residual row is here and not yet claimed
   wire [2:0] rows_fetching = {2'b00, fetch_pipe_reg[0]} + fetch_pipe_reg[1] + fetch_pipe_reg[2];
-  assign res_held  = res_fill_reg;
-  assign res_ready = !act_residual_reg || (res_fill_reg > rows_fetching);
+  assign res_held  = res_fill;
+  assign res_ready = !act_residual_reg || (res_fill > rows_fetching);
 
   // partial-sum read, data two cycles after the request
   reg             rd_valid_reg;

@@ -32,7 +32,7 @@ module smn_requant_chk #(
     input logic [       SAT_INC_W-1:0] sat_inc,
     input logic [                 1:0] order_count_reg,
     input logic [                 1:0] slot_busy_reg,
-    input logic [                 2:0] res_fill_reg,
+    input logic [                 2:0] res_fill,
     input logic                        res_push,
     input logic                        res_pop,
     input logic [                 3:0] out_fill_reg,
@@ -97,8 +97,8 @@ module smn_requant_chk #(
 
   residual_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_fill_reg <= RES_DEPTH && !(res_push && !res_pop && res_fill_reg == RES_DEPTH) &&
-                   !(res_pop && res_fill_reg == 0));
+                   res_fill <= RES_DEPTH && !(res_push && !res_pop && res_fill == RES_DEPTH) &&
+                   !(res_pop && res_fill == 0));
 
   // scratchpad write port
   write_held :
@@ -169,7 +169,7 @@ bind smn_requant smn_requant_chk #(
     .sat_inc         (sat_inc),
     .order_count_reg (order_count_reg),
     .slot_busy_reg   (slot_busy_reg),
-    .res_fill_reg    (res_fill_reg),
+    .res_fill        (res_fill),
     .res_push        (res_push),
     .res_pop         (res_pop),
     .out_fill_reg    (out_fill),
