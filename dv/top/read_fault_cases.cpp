@@ -430,13 +430,18 @@ void test_fault_accounting_rows(Env& env) {
 }
 
 // A SOFTMAX reads a 64-byte block as two 32-byte requests. An AV runs beside
-// it and writes its head of 36 bytes at a 4-byte offset into the group of the
-// scores, so that its output rows, merged by read-modify-write in lane 4,
-// compete with the second read of each block. Double-bit errors are planted
-// in both halves of a block a few rows ahead of the reads, so the first half
-// raises the abort. Each job moves the block by one row until the trace shows
-// the second read withdrawn, and every job must log exactly the planted words
-// of the reads granted before the abort.
+// it and writes its head of 36 bytes into the group of the scores, 32 bytes
+// past the head's own column offset. There its merged output words hold the
+// banks of the second read of each block until the abort. At the head's own
+// offset the trace shows the two reads granted within two cycles of each
+// other. The sequence length is not a multiple of 8 and the probabilities
+// are written in place or beside the scores in the same group, so the
+// softmax merges the last word of every probability row as well. Double-bit
+// errors are planted in both halves of a block a few rows ahead of the
+// reads, so the first half raises the abort. Each job changes the length,
+// the place of the probabilities and the planted row and block. Every job
+// must log exactly the planted words of the reads granted before the abort,
+// and at least one must have the second read withdrawn.
 void test_fault_accounting_withdrawn(Env& env) {
   bring_up(env);
   Layout layout;
@@ -457,26 +462,34 @@ void test_fault_accounting_withdrawn(Env& env) {
   uint64_t exp_mem = layout.inputs.take(table.size());
   env.poke(exp_mem, table.data(), table.size());
 
-  const unsigned seq = 128, hidden = 576, heads = 16, dh = hidden / heads, head = 1;
-  const uint32_t p_in = 0x40000, v = 0x60000, s = 0x80000, o = 0x84000, p_out = 0xc0000;
+  // the last probability word of a row lands in lane 7, 6, 5 or 4
+  const unsigned lengths[] = {124, 116, 108, 100};
+  const unsigned hidden = 576, heads = 16, dh = hidden / heads, head = 1, pitch = 128;
+  const uint32_t p_in = 0x40000, v = 0x60000, s = 0x80000, o = 0x84000, beside = 0x98000;
+  const uint32_t o_head = o + dh * head + 32;
   uint32_t dropped = env.read(kRegFaultDropped);
-  bool reached = false;
   unsigned jobs = 0;
+  unsigned withdrawn = 0;
+  uint64_t widest = 0;
 
-  for (unsigned shift = 0; shift < 8 && !reached && env.running(); ++shift) {
-    Instr load_p = load_random(env, layout, p_in, seq, seq, seq);
+  for (unsigned attempt = 0; attempt < 8 && env.running(); ++attempt) {
+    const unsigned seq = lengths[attempt % 4];
+    const bool in_place = attempt < 4;
+    const unsigned shift = (attempt + attempt / 4 * 2) % 4;
+    const uint32_t p_out = in_place ? s : beside;
+    Instr load_p = load_random(env, layout, p_in, seq, pitch, pitch);
     Instr load_v = load_random(env, layout, v, seq, hidden, hidden);
-    Instr load_s = load_random(env, layout, s, seq, seq, seq);
+    Instr load_s = load_random(env, layout, s, seq, pitch, pitch);
     int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
     std::vector<Instr> program = {instr_load_param(exp_mem, kParamExp, 256), load_p, load_v, load_s};
-    program.push_back(instr_av(AvFields{p_in, o + dh * head, v + dh * head, dh, seq, hidden, factor, 22, 0}));
-    program.push_back(instr_softmax(s, p_out, seq, seq));
+    program.push_back(instr_av(AvFields{p_in, o_head, v + dh * head, dh, pitch, hidden, factor, 22, 0}));
+    program.push_back(instr_softmax(s, p_out, pitch, pitch));
     uint64_t o_mem = layout.outputs.take(static_cast<uint64_t>(seq) * hidden);
-    uint64_t p_mem = layout.outputs.take(static_cast<uint64_t>(seq) * seq);
+    uint64_t p_mem = layout.outputs.take(static_cast<uint64_t>(seq) * pitch);
     program.push_back(instr_store(o_mem, o, hidden, seq, hidden, hidden));
-    program.push_back(instr_store(p_mem, p_out, seq, seq, seq, seq));
+    program.push_back(instr_store(p_mem, p_out, pitch, seq, pitch, pitch));
     program.push_back(instr_end());
-    Job job = queue_sized(env, layout, 0x36100 + shift, seq, hidden, heads, program);
+    Job job = queue_sized(env, layout, 0x36100 + attempt, seq, hidden, heads, program);
     ++jobs;
 
     // the scores arrive once the AV writes its rows
@@ -498,7 +511,7 @@ void test_fault_accounting_withdrawn(Env& env) {
       return count;
     };
     uint32_t o_end = o + seq * hidden;
-    uint32_t s_end = s + seq * seq;
+    uint32_t s_end = s + seq * pitch;
     uint32_t faults = env.read(kRegFaultCount);
     env.ring_doorbell();
     if (!run_until(env, [&] { return count_of(kTraceRqwWrite, o, o_end) >= 4; }, 400000, "AV rows written")) return;
@@ -508,27 +521,28 @@ void test_fault_accounting_withdrawn(Env& env) {
 
     const TraceRecord* last_read = last_of(kTraceSmxRead, s, s_end);
     const TraceRecord* last_write = last_of(kTraceRqwWrite, o, o_end);
-    unsigned row = (last_read->address - s) / seq + 3;
+    unsigned row = (last_read->address - s) / pitch + 3;
     env.report().check(last_write && env.now() - last_write->cycle < 16, "the AV rows were no longer written at cycle %" PRIu64,
                        env.now());
     if (!env.report().check(row < seq, "the scores were read too far to plant a row ahead")) return;
-    uint32_t block = s + row * seq;
+    uint32_t block = s + row * pitch + 64 * env.random().below(2);
     std::set<uint32_t> words = {block + 8 * env.random().below(4), block + 32 + 8 * env.random().below(4)};
     for (uint32_t word : words) rams.flip_double(word);
     env.wait_idle(400000);
 
     std::vector<TraceRecord> reads = reads_before_abort(env, mark, kTraceSmxRead);
     std::vector<uint32_t> reported = words_read(reads, 32, words);
-    bool first_read = false;
-    bool second_read = false;
+    const TraceRecord* first_read = nullptr;
+    const TraceRecord* second_read = nullptr;
     for (const TraceRecord& read : reads) {
-      first_read = first_read || read.address == block;
-      second_read = second_read || read.address == block + 32;
+      if (read.address == block) first_read = &read;
+      if (read.address == block + 32) second_read = &read;
     }
     uint64_t aborted = abort_cycle(mark);
-    std::printf("job 0x%x: words 0x%05x and 0x%05x of row %u planted at cycle %" PRIu64 ", abort at cycle %" PRIu64
-                ", %zu of them in reads granted before it\n",
-                job.tag, *words.begin(), *words.rbegin(), row, env.now(), aborted, reported.size());
+    std::printf("job 0x%x: L %u, probabilities %s, words 0x%05x and 0x%05x of row %u planted at cycle %" PRIu64
+                ", abort at cycle %" PRIu64 ", %zu of them in reads granted before it\n",
+                job.tag, seq, in_place ? "in place" : "beside the scores", *words.begin(), *words.rbegin(), row, env.now(),
+                aborted, reported.size());
     for (size_t i = mark; i < records.size() && records[i].cycle <= aborted; ++i) {
       const TraceRecord& record = records[i];
       bool near = record.address >= block && record.address < block + 64;
@@ -539,8 +553,13 @@ void test_fault_accounting_withdrawn(Env& env) {
       }
     }
     env.report().check(first_read, "job 0x%x: the first read of the planted block was not granted before the abort", job.tag);
+    if (first_read) {
+      uint64_t gap = (second_read ? second_read->cycle : aborted) - first_read->cycle;
+      widest = std::max(widest, gap);
+      std::printf("  %" PRIu64 " cycles from the first read to the %s\n", gap, second_read ? "second" : "abort");
+    }
     if (first_read && !second_read) {
-      reached = true;
+      ++withdrawn;
       std::printf("  the second read of the block was withdrawn by the abort\n");
     }
     if (!env.report().check(!reported.empty(), "job 0x%x: no planted word in a read granted before the abort", job.tag)) return;
@@ -557,8 +576,10 @@ void test_fault_accounting_withdrawn(Env& env) {
       env.report().check_eq(env.results[first].retries, 1, "job retries");
     }
   }
-  std::printf("%u jobs\n", jobs);
-  env.report().check(reached, "no job had the second read of the planted block withdrawn by the abort");
+  std::printf("%u of %u jobs had the second read withdrawn, at most %" PRIu64
+              " cycles from the first read of a planted block to the second or the abort\n",
+              withdrawn, jobs, widest);
+  env.report().check(withdrawn > 0, "no job had the second read of the planted block withdrawn by the abort");
   finish_checks(env);
   check_windows(env, kRecoveryBound);
 }
