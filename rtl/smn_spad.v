@@ -592,6 +592,7 @@ module smn_spad #(
   wire [      NUM_SRC-1:0] ev_push;
   wire [  NUM_SRC*SAW-1:0] ev_push_addr;
   wire [NUM_SRC*LANES-1:0] ev_push_mask;
+  wire [      NUM_SRC-1:0] ev_push_carry;
 
   smn_scrubber u_scrubber (
       .clk         (clk),
@@ -613,6 +614,7 @@ module smn_spad #(
   assign ev_push[SRC_SCRUB] = scrub_ev_push;
   assign ev_push_addr[SRC_SCRUB*SAW+:SAW] = scrub_ev_addr;
   assign ev_push_mask[SRC_SCRUB*LANES+:LANES] = {{(LANES - 1) {1'b0}}, 1'b1};
+  assign ev_push_carry[SRC_SCRUB] = 1'b0;
 
   // return paths; the requantizer write port has no response
   /* verilator lint_off UNUSEDSIGNAL */
@@ -727,28 +729,42 @@ module smn_spad #(
   assign lnm_wack  = wack[2];
   assign dmaw_wack = wack[3];
 
+  // a port pushes its event three cycles after the grant, so its carry is
+  // delayed to match
+  reg [NUM_SRC-2:0] ev_carry1_reg;
+  reg [NUM_SRC-2:0] ev_carry2_reg;
+  reg [NUM_SRC-2:0] ev_carry3_reg;
+
+  always @(posedge clk) begin
+    ev_carry1_reg <= port_carry[NUM_SRC-2:0];
+    ev_carry2_reg <= ev_carry1_reg;
+    ev_carry3_reg <= ev_carry2_reg;
+  end
+
+  assign ev_push_carry[NUM_SRC-2:0] = ev_carry3_reg;
+
   // events
   smn_spad_events #(
-      .NUM_SRC   (NUM_SRC),
-      .DEPTH     (EVQ_DEPTH),
-      .SPAD_DEPTH(SPAD_DEPTH),
-      .SEQ_W     (SEQ_W),
-      .SRC_UNIT  (SRC_UNIT),
-      .SRC_CODE  (SRC_CODE)
+      .NUM_SRC (NUM_SRC),
+      .DEPTH   (EVQ_DEPTH),
+      .SEQ_W   (SEQ_W),
+      .SRC_UNIT(SRC_UNIT),
+      .SRC_CODE(SRC_CODE)
   ) u_events (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ev_push),
-      .push_addr(ev_push_addr),
-      .push_mask(ev_push_mask),
-      .count    (evq_count),
-      .posted   (ev_posted),
-      .taken    (ev_taken),
-      .ev_valid (ev_valid),
-      .ev_ready (ev_ready),
-      .ev_code  (ev_code),
-      .ev_unit  (ev_unit),
-      .ev_addr  (ev_addr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ev_push),
+      .push_addr (ev_push_addr),
+      .push_mask (ev_push_mask),
+      .push_carry(ev_push_carry),
+      .count     (evq_count),
+      .posted    (ev_posted),
+      .taken     (ev_taken),
+      .ev_valid  (ev_valid),
+      .ev_ready  (ev_ready),
+      .ev_code   (ev_code),
+      .ev_unit   (ev_unit),
+      .ev_addr   (ev_addr)
   );
 
   // corrected-error count

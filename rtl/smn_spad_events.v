@@ -3,7 +3,6 @@
 module smn_spad_events #(
     parameter NUM_SRC = 8,
     parameter DEPTH = 8,
-    parameter SPAD_DEPTH = 2048,
     parameter SEQ_W = 8,
     parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
     parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
@@ -13,6 +12,7 @@ module smn_spad_events #(
     input  wire [                  NUM_SRC-1:0] push,
     input  wire [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
     input  wire [  NUM_SRC*`SMN_SPAD_LANES-1:0] push_mask,
+    input  wire [                  NUM_SRC-1:0] push_carry,
     output wire [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
     output wire [                    SEQ_W-1:0] posted,
     output wire [                    SEQ_W-1:0] taken,
@@ -76,6 +76,7 @@ module smn_spad_events #(
       reg  [    SAW-1:0] entry_reg  [0:DEPTH-1];
       reg  [  LANES-1:0] mask_reg   [0:DEPTH-1];
       reg  [  SEQ_W-1:0] seq_reg    [0:DEPTH-1];
+      reg                carry_reg  [0:DEPTH-1];
       reg  [  PTR_W-1:0] wr_ptr_reg;
       reg  [  PTR_W-1:0] rd_ptr_reg;
       reg  [COUNT_W-1:0] count_reg;
@@ -131,22 +132,25 @@ module smn_spad_events #(
           entry_reg[wr_ptr_reg] <= push_addr[source*SAW+:SAW];
           mask_reg[wr_ptr_reg]  <= push_mask[source*LANES+:LANES];
           seq_reg[wr_ptr_reg]   <= push_seq[source*SEQ_W+:SEQ_W];
+          carry_reg[wr_ptr_reg] <= push_carry[source];
         end
       end
 
       // a word lies 8 bytes per lane past the request address, so a window
-      // that wraps carries into the next row; in a build of fewer rows the
-      // carry past the last built row goes to row 0 of the next group
-      wire [SAW-1:0] word_addr;
-      wire           past_last;
+      // that wraps goes on in the next row, or in row 0 of the next group
+      // when the port carried the request
+      wire [ SAW-1:0] base_addr;
+      wire [SLOT_W:0] lane_sum;
+      wire            next_group;
 
-      assign word_addr = entry_reg[rd_ptr_reg] + {{(SAW - SLOT_W - 3) {1'b0}}, slot, 3'b000};
-      assign past_last = !word_addr[`SMN_SPAD_PARAM_BIT] && (SPAD_DEPTH < 2048) &&
-          ({21'd0, word_addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB]} == SPAD_DEPTH);
+      assign base_addr = entry_reg[rd_ptr_reg];
+      assign lane_sum = {1'b0, base_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]} + {1'b0, slot};
+      assign next_group = carry_reg[rd_ptr_reg] && lane_sum[SLOT_W];
 
-      assign head_addr[source*SAW+:SAW] = past_last ?
-          {word_addr[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1, {(`SMN_SPAD_GROUP_LSB - `SMN_SPAD_LANE_MSB - 1) {1'b0}},
-           word_addr[`SMN_SPAD_LANE_MSB:0]} : word_addr;
+      assign head_addr[source*SAW+:SAW] = next_group ?
+          {base_addr[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1, {(`SMN_SPAD_ROW_MSB - `SMN_SPAD_ROW_LSB + 1) {1'b0}},
+           lane_sum[SLOT_W-1:0], base_addr[`SMN_SPAD_LANE_LSB-1:0]} :
+          base_addr + {{(SAW - SLOT_W - 3) {1'b0}}, slot, 3'b000};
       assign head_last[source] = (remaining & ~lowest) == {LANES{1'b0}};
       assign nonempty[source] = count_reg != {COUNT_W{1'b0}};
       assign head_seq[source*SEQ_W+:SEQ_W] = seq_reg[rd_ptr_reg];

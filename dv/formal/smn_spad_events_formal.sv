@@ -6,6 +6,7 @@ module smn_spad_events_formal (
     input logic [                  1:0] push,
     input logic [   2*`SMN_SPAD_AW-1:0] push_addr,
     input logic [2*`SMN_SPAD_LANES-1:0] push_mask,
+    input logic [                  1:0] push_carry,
     input logic                         ev_ready,
     input logic                         watch,
     input logic                         watch_source
@@ -35,26 +36,26 @@ module smn_spad_events_formal (
   logic [    `SMN_AXI_AW-1:0] ev_addr;
 
   smn_spad_events #(
-      .NUM_SRC   (NUM_SRC),
-      .DEPTH     (DEPTH),
-      .SPAD_DEPTH(SPAD_DEPTH),
-      .SEQ_W     (SEQ_W),
-      .SRC_UNIT  (SRC_UNIT),
-      .SRC_CODE  (SRC_CODE)
+      .NUM_SRC (NUM_SRC),
+      .DEPTH   (DEPTH),
+      .SEQ_W   (SEQ_W),
+      .SRC_UNIT(SRC_UNIT),
+      .SRC_CODE(SRC_CODE)
   ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (push),
-      .push_addr(push_addr),
-      .push_mask(push_mask),
-      .count    (count),
-      .posted   (posted),
-      .taken    (taken),
-      .ev_valid (ev_valid),
-      .ev_ready (ev_ready),
-      .ev_code  (ev_code),
-      .ev_unit  (ev_unit),
-      .ev_addr  (ev_addr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_addr (push_addr),
+      .push_mask (push_mask),
+      .push_carry(push_carry),
+      .count     (count),
+      .posted    (posted),
+      .taken     (taken),
+      .ev_valid  (ev_valid),
+      .ev_ready  (ev_ready),
+      .ev_code   (ev_code),
+      .ev_unit   (ev_unit),
+      .ev_addr   (ev_addr)
   );
 
   // reset first
@@ -64,7 +65,8 @@ module smn_spad_events_formal (
 
   // pushes carry one or two words, only into a queue with room, and start
   // in the last row of group 0, so that an entry that starts at lane 7
-  // carries into the next group
+  // carries into the next group; the port carries every such entry and
+  // may carry one whose words stay in the row
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_room
@@ -74,6 +76,8 @@ module smn_spad_events_formal (
         if (push[source]) begin
           assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
           assume (push_mask[source*LANES+:LANES] != '0);
+          if (address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] == 3'd7 && push_mask[source*LANES+1])
+            assume (push_carry[source]);
         end
         assume (push_mask[source*LANES+2+:LANES-2] == '0);
         assume (address[2:0] == '0);

@@ -10,6 +10,7 @@ module tb_spad_events;
   logic [        1:0] push = '0;
   logic [  2*SAW-1:0] push_addr = {2{SAW'(255 << `SMN_SPAD_ROW_LSB)}};
   logic [2*LANES-1:0] push_mask = '0;
+  logic [        1:0] push_carry = '0;
   logic               ev_ready = 1'b0;
   logic               watch = 1'b0;
   logic               watch_source = 1'b0;
@@ -33,6 +34,8 @@ module tb_spad_events;
         address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = 3'($urandom_range(7));
         push_addr[source*SAW+:SAW] = address;
         push_mask[source*LANES+:LANES] = 8'($urandom_range(1, 3));
+        push_carry[source] = (address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] == 3'd7 &&
+                              push_mask[source*LANES+1]) || $urandom_range(1) == 0;
       end
       ev_ready = $urandom_range(3) != 0;
       watch = $urandom_range(7) == 0;

@@ -29,7 +29,9 @@ module smn_spad_chk #(
     input logic [                     BANKS-1:0] bank_double,
     input logic                                  param_double,
     input logic [                   NUM_SRC-1:0] ev_push,
+    input logic [      NUM_SRC*`SMN_SPAD_AW-1:0] ev_push_addr,
     input logic [   NUM_SRC*`SMN_SPAD_LANES-1:0] ev_push_mask,
+    input logic [                   NUM_SRC-1:0] ev_push_carry,
     input logic [       NUM_SRC*EVQ_COUNT_W-1:0] evq_count,
     input logic                                  scrub_grant,
     input logic [                 NUM_PORTS-1:0] param_grant,
@@ -193,6 +195,25 @@ module smn_spad_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           ev_push[source] |-> ev_push_mask[source*LANES+:LANES] != '0);
 
+      // an entry carries only from the last built row, and always when one
+      // of its words lies past lane 7 there
+      logic push_last_row;
+      logic push_wraps;
+
+      assign push_last_row = !ev_push_addr[source*SAW+`SMN_SPAD_PARAM_BIT] &&
+          int'(ev_push_addr[source*SAW+`SMN_SPAD_ROW_LSB+:11]) + 1 == SPAD_DEPTH;
+      assign push_wraps = |(ev_push_mask[source*LANES+:LANES] &
+                            ~(8'hff >> ev_push_addr[source*SAW+`SMN_SPAD_LANE_LSB+:3]));
+
+      a_entry_carry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_push[source] |-> (ev_push_carry[source] ? push_last_row : !(push_last_row && push_wraps)));
+
+      if (source < NUM_SRC - 1) begin : g_port_carry
+        c_entry_carry :
+        cover property (@(posedge clk) disable iff (!rst_n) ev_push[source] && ev_push_carry[source] && push_wraps);
+      end
+
       c_entry_words :
       cover property (@(posedge clk) disable iff (!rst_n) ev_push[source] && $countones(
           ev_push_mask[source*LANES+:LANES]
@@ -311,7 +332,9 @@ bind smn_spad smn_spad_chk #(
     .bank_double     (bank_double),
     .param_double    (param_double),
     .ev_push         (ev_push),
+    .ev_push_addr    (ev_push_addr),
     .ev_push_mask    (ev_push_mask),
+    .ev_push_carry   (ev_push_carry),
     .evq_count       (evq_count),
     .scrub_grant     (scrub_grant),
     .param_grant     (param_grant),

@@ -3,7 +3,6 @@
 module smn_spad_events_chk #(
     parameter NUM_SRC = 8,
     parameter DEPTH = 8,
-    parameter SPAD_DEPTH = 2048,
     parameter SEQ_W = 8,
     parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
     parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
@@ -13,6 +12,7 @@ module smn_spad_events_chk #(
     input logic [                  NUM_SRC-1:0] push,
     input logic [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
     input logic [  NUM_SRC*`SMN_SPAD_LANES-1:0] push_mask,
+    input logic [                  NUM_SRC-1:0] push_carry,
     input logic [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
     input logic [                    SEQ_W-1:0] posted,
     input logic [                    SEQ_W-1:0] taken,
@@ -30,13 +30,14 @@ module smn_spad_events_chk #(
 
   wire take = ev_valid && ev_ready;
 
-  // byte address of the word in a lane of a request
-  function automatic logic [SAW-1:0] word_address(input logic [SAW-1:0] base, input int lane);
+  // byte address of the word in a lane of a request; a lane past lane 7
+  // lies in the next row, or in row 0 of the next group if the request
+  // carried
+  function automatic logic [SAW-1:0] word_address(input logic [SAW-1:0] base, input logic carry, input int lane);
     logic [SAW-1:0] word;
     word = base + SAW'(8 * lane);
-    if (!word[`SMN_SPAD_PARAM_BIT] && SPAD_DEPTH < 2048 &&
-        int'(word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB]) == SPAD_DEPTH) begin
-      word[SAW-1:`SMN_SPAD_GROUP_LSB] = word[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1;
+    if (carry && int'(base[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]) + lane >= LANES) begin
+      word[SAW-1:`SMN_SPAD_GROUP_LSB] = base[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1;
       word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = '0;
     end
     return word;
@@ -82,7 +83,7 @@ module smn_spad_events_chk #(
                 SRC_CODE[source*`SMN_CODE_W+:`SMN_CODE_W],
                 SRC_UNIT[source*`SMN_UNIT_W+:`SMN_UNIT_W],
                 {(`SMN_AXI_AW - SAW) {1'b0}},
-                word_address(push_addr[source*SAW+:SAW], lane)
+                word_address(push_addr[source*SAW+:SAW], push_carry[source], lane)
               };
               list_last[length] = lane == final_lane;
               length++;
@@ -137,24 +138,24 @@ module smn_spad_events_chk #(
 endmodule
 
 bind smn_spad_events smn_spad_events_chk #(
-    .NUM_SRC   (NUM_SRC),
-    .DEPTH     (DEPTH),
-    .SPAD_DEPTH(SPAD_DEPTH),
-    .SEQ_W     (SEQ_W),
-    .SRC_UNIT  (SRC_UNIT),
-    .SRC_CODE  (SRC_CODE)
+    .NUM_SRC (NUM_SRC),
+    .DEPTH   (DEPTH),
+    .SEQ_W   (SEQ_W),
+    .SRC_UNIT(SRC_UNIT),
+    .SRC_CODE(SRC_CODE)
 ) u_events_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (push),
-    .push_addr(push_addr),
-    .push_mask(push_mask),
-    .count    (count),
-    .posted   (posted),
-    .taken    (taken),
-    .ev_valid (ev_valid),
-    .ev_ready (ev_ready),
-    .ev_code  (ev_code),
-    .ev_unit  (ev_unit),
-    .ev_addr  (ev_addr)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .push_addr (push_addr),
+    .push_mask (push_mask),
+    .push_carry(push_carry),
+    .count     (count),
+    .posted    (posted),
+    .taken     (taken),
+    .ev_valid  (ev_valid),
+    .ev_ready  (ev_ready),
+    .ev_code   (ev_code),
+    .ev_unit   (ev_unit),
+    .ev_addr   (ev_addr)
 );
