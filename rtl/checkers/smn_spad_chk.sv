@@ -6,7 +6,8 @@ module smn_spad_chk #(
     parameter NUM_SRC    = 8,
     parameter EVQ_DEPTH  = 8,
     parameter EVQ_COUNT_W = 4,
-    parameter BANKS = `SMN_SPAD_GROUPS * `SMN_SPAD_LANES
+    parameter BANKS = `SMN_SPAD_GROUPS * `SMN_SPAD_LANES,
+    parameter WSTRB_W = `SMN_SPAD_LANES * 8
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -20,6 +21,7 @@ module smn_spad_chk #(
     input logic [NUM_PORTS*`SMN_SPAD_GROUPS-1:0] group_grant,
     input logic [ NUM_PORTS*`SMN_SPAD_LANES-1:0] port_lanes,
     input logic [                 NUM_PORTS-1:0] port_carry,
+    input logic [         NUM_PORTS*WSTRB_W-1:0] port_wstrb,
     input logic [           NUM_PORTS*BANKS-1:0] port_banks,
     // the write-only ports raise no events
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,6 +55,9 @@ module smn_spad_chk #(
   // one cycle each, and only the three ports that merge can hold its banks
   // busy, three cycles each; its own reservation adds a cycle
   localparam ARB_BOUND = 32;
+
+  // the ports that may merge (rqw, smx and lnm), which that bound counts
+  localparam [NUM_PORTS-1:0] MERGE_PORTS = 9'b0_0011_1000;
 
   genvar port;
   generate
@@ -102,6 +107,27 @@ module smn_spad_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           port_valid[port] && addr[`SMN_SPAD_PARAM_BIT] |->
           addr[`SMN_SPAD_GROUP_MSB:`SMN_PARAM_WORD_MSB+1] == '0);
+
+      // every other port writes whole words or has no strobes
+      if (!MERGE_PORTS[port]) begin : g_whole
+        logic partial;
+
+        always_comb begin
+          logic [7:0] strobes;
+          partial = 1'b0;
+          for (int slot = 0; slot < LANES; slot++) begin
+            strobes = port_wstrb[port*WSTRB_W+slot*8+:8];
+            if (strobes != 8'h00 && strobes != 8'hff) partial = 1'b1;
+          end
+        end
+
+        a_whole_words :
+        assert property (@(posedge clk) disable iff (!rst_n) port_valid[port] && port_write[port] |-> !partial);
+
+        a_no_strobes :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            port_valid[port] && !port_write[port] |-> port_wstrb[port*WSTRB_W+:WSTRB_W] == '0);
+      end
 
       // a waiting request stays as it is; requesters withdraw one when the
       // engine aborts, which the scratchpad does not see, and a withdrawn
@@ -326,6 +352,7 @@ bind smn_spad smn_spad_chk #(
     .group_grant     (group_grant),
     .port_lanes      (port_lanes),
     .port_carry      (port_carry),
+    .port_wstrb      (port_wstrb),
     .port_banks      (port_banks),
     .port_param      (port_param),
     .port_lane       (port_lane),
