@@ -320,13 +320,17 @@ withdraws it, since withdrawals happen only in an engine abort. The step
 window starts a step only while ``head_go`` is high for its port, and the
 units complete the steps of a port in the order they took them, with a
 STORE read before it completes. The event queues are pushed only while they
-have room, and every entry holds at least one word. The event proof gives
-each entry lanes 0 and 1 only and starts it in the last row of group 0, so
-that an entry starting at lane 7 carries into the next group. With all eight
-lanes, PDR had not decided the order of the words after 20 minutes, so the
-full width is checked only by the bound checker in simulation. The error
-manager's events carry three class bits, one more code
-bit and one address bit. The log moves entries without reading them, so
+have room, every entry holds at least one word, and the port carries every
+entry with a word past lane 7 of the last row. The event proof starts each
+entry in row 255 of group 0, at any lane, with lanes 0 and 1 only, so that
+an entry starting at lane 7 carries into row 0 of group 1. The port may also
+carry an entry none of whose words wraps, which must then stay in its row.
+The remaining address bits and mask bits 2 to 7 are zero. Entries in other
+rows and groups, and wraps into the next row of the same group, are checked
+only by the bound checker in simulation. With all eight lanes, PDR had not
+decided the order of the words after 20 minutes, so the full width is also
+checked only there. The error manager's events carry three class bits, one
+more code bit and one address bit. The log moves entries without reading them, so
 these bits are enough for a watched entry to differ from those around it.
 
 The log proof is bounded at 24 cycles from reset, because unbounded proofs

@@ -1,15 +1,15 @@
 `include "smn_defs.vh"
 
 module smn_spad_events_formal (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [                  1:0] push,
-    input logic [   2*`SMN_SPAD_AW-1:0] push_addr,
-    input logic [2*`SMN_SPAD_LANES-1:0] push_mask,
-    input logic [                  1:0] push_carry,
-    input logic                         ev_ready,
-    input logic                         watch,
-    input logic                         watch_source
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] push,
+    input logic [5:0] push_lane,
+    input logic [3:0] push_words,
+    input logic [1:0] push_carry,
+    input logic       ev_ready,
+    input logic       watch,
+    input logic       watch_source
 );
 
   localparam NUM_SRC = 2;
@@ -27,6 +27,8 @@ module smn_spad_events_formal (
     `SMN_EV_SCRUB_DOUBLE, `SMN_EV_ECC_DOUBLE
   };
 
+  logic [    NUM_SRC*SAW-1:0] push_addr;
+  logic [  NUM_SRC*LANES-1:0] push_mask;
   logic [NUM_SRC*COUNT_W-1:0] count;
   logic [          SEQ_W-1:0] posted;
   logic [          SEQ_W-1:0] taken;
@@ -63,26 +65,26 @@ module smn_spad_events_formal (
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
-  // pushes carry one or two words, only into a queue with room, and start
-  // in the last row of group 0, so that an entry that starts at lane 7
-  // carries into the next group; the port carries every such entry and
-  // may carry one whose words stay in the row
+  // entries start in the last row of group 0, so that an entry that starts
+  // at lane 7 carries into the next group, and hold lanes 0 and 1 only; the
+  // other address and mask bits are tied rather than assumed
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_room
-      wire [SAW-1:0] address = push_addr[source*SAW+:SAW];
+      assign push_addr[source*SAW+:SAW] = {
+        {(SAW - `SMN_SPAD_ROW_MSB - 1) {1'b0}}, 11'(SPAD_DEPTH - 1), push_lane[source*3+:3], 3'b000
+      };
+      assign push_mask[source*LANES+:LANES] = {{(LANES - 2) {1'b0}}, push_words[source*2+:2]};
 
+      // only into a queue with room, at least one word, and carried when a
+      // word lies past lane 7; the port may also carry an entry whose words
+      // stay in the row
       always_ff @(posedge clk) begin
         if (push[source]) begin
           assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
-          assume (push_mask[source*LANES+:LANES] != '0);
-          if (address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] == 3'd7 && push_mask[source*LANES+1])
-            assume (push_carry[source]);
+          assume (push_words[source*2+:2] != '0);
+          if (push_lane[source*3+:3] == 3'd7 && push_words[source*2+1]) assume (push_carry[source]);
         end
-        assume (push_mask[source*LANES+2+:LANES-2] == '0);
-        assume (address[2:0] == '0);
-        assume (address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == SPAD_DEPTH - 1);
-        assume (address[SAW-1:`SMN_SPAD_ROW_MSB+1] == '0);
       end
     end
   endgenerate
@@ -98,16 +100,6 @@ module smn_spad_events_formal (
       word[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = '0;
     end
     return word;
-  endfunction
-
-  // lane of the lowest set bit
-  function automatic logic [2:0] lowest_lane(input logic [LANES-1:0] mask);
-    logic [2:0] lane;
-    lane = '0;
-    for (int index = LANES - 1; index >= 0; index--) begin
-      if (mask[index]) lane = 3'(index);
-    end
-    return lane;
   endfunction
 
   wire              take = ev_valid && ev_ready;
@@ -132,18 +124,17 @@ module smn_spad_events_formal (
   // one watched entry, numbered as the entries are posted, lower sources
   // first within a cycle; it is at the head once taken reaches its number,
   // and its words go out lowest address first
-  logic                   armed_reg;
-  logic [      SEQ_W-1:0] watched_seq_reg;
-  logic [        SAW-1:0] watched_addr_reg;
-  logic [      LANES-1:0] watched_left_reg;
-  logic [     UNIT_W-1:0] watched_unit_reg;
-  logic [`SMN_CODE_W-1:0] watched_code_reg;
-  logic                   checked_reg;
-  logic                   checked_last_reg;
+  logic             armed_reg;
+  logic [SEQ_W-1:0] watched_seq_reg;
+  logic             watched_source_reg;
+  logic [      2:0] watched_lane_reg;
+  logic [      1:0] watched_left_reg;
+  logic             checked_reg;
+  logic             checked_last_reg;
 
-  wire                    watch_now = watch && push[watch_source];
-  wire                    at_head = armed_reg && taken == watched_seq_reg;
-  wire  [      LANES-1:0] watched_after = watched_left_reg & (watched_left_reg - 1'b1);
+  wire              watch_now = watch && push[watch_source];
+  wire              at_head = armed_reg && taken == watched_seq_reg;
+  wire  [      1:0] watched_after = watched_left_reg & (watched_left_reg - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,17 +149,20 @@ module smn_spad_events_formal (
           if (watched_after == '0) armed_reg <= 1'b0;
         end
       end else if (watch_now) begin
-        armed_reg        <= 1'b1;
-        watched_seq_reg  <= posted + SEQ_W'(watch_source && push[0]);
-        watched_addr_reg <= push_addr[watch_source*SAW+:SAW];
-        watched_left_reg <= push_mask[watch_source*LANES+:LANES];
-        watched_unit_reg <= SRC_UNIT[watch_source*UNIT_W+:UNIT_W];
-        watched_code_reg <= SRC_CODE[watch_source*`SMN_CODE_W+:`SMN_CODE_W];
+        armed_reg          <= 1'b1;
+        watched_seq_reg    <= posted + SEQ_W'(watch_source && push[0]);
+        watched_source_reg <= watch_source;
+        watched_lane_reg   <= push_lane[watch_source*3+:3];
+        watched_left_reg   <= push_words[watch_source*2+:2];
       end
     end
   end
 
-  wire [  SAW-1:0] watched_word = word_address(watched_addr_reg, lowest_lane(watched_left_reg));
+  wire [SAW-1:0] watched_word = word_address(
+      {{(SAW - `SMN_SPAD_ROW_MSB - 1) {1'b0}}, 11'(SPAD_DEPTH - 1), watched_lane_reg, 3'b000},
+      {2'b00, watched_left_reg[0] ? 1'b0 : 1'b1});
+  wire [UNIT_W-1:0] watched_unit = SRC_UNIT[watched_source_reg*UNIT_W+:UNIT_W];
+  wire [`SMN_CODE_W-1:0] watched_code = SRC_CODE[watched_source_reg*`SMN_CODE_W+:`SMN_CODE_W];
   wire [SEQ_W-1:0] held = posted - taken;
 
   always_ff @(posedge clk) begin
@@ -183,7 +177,7 @@ module smn_spad_events_formal (
       a_oldest_first :
       assert (!(at_head && ev_valid) ||
           (ev_addr == {{(`SMN_AXI_AW - SAW){1'b0}}, watched_word} &&
-           ev_unit == watched_unit_reg && ev_code == watched_code_reg));
+           ev_unit == watched_unit && ev_code == watched_code));
       a_kept : assert (!armed_reg || watched_seq_reg - taken < held);
       a_no_stall : assert (!free_queued_reg || ev_valid);
     end

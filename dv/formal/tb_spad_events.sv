@@ -2,20 +2,17 @@
 
 module tb_spad_events;
 
-  localparam SAW = `SMN_SPAD_AW;
-  localparam LANES = `SMN_SPAD_LANES;
-
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
-  logic [        1:0] push = '0;
-  logic [  2*SAW-1:0] push_addr = {2{SAW'(255 << `SMN_SPAD_ROW_LSB)}};
-  logic [2*LANES-1:0] push_mask = '0;
-  logic [        1:0] push_carry = '0;
-  logic               ev_ready = 1'b0;
-  logic               watch = 1'b0;
-  logic               watch_source = 1'b0;
-  int                 taken = 0;
-  int                 wrapped = 0;
+  logic       clk = 1'b0;
+  logic       rst_n = 1'b0;
+  logic [1:0] push = '0;
+  logic [5:0] push_lane = '0;
+  logic [3:0] push_words = '0;
+  logic [1:0] push_carry = '0;
+  logic       ev_ready = 1'b0;
+  logic       watch = 1'b0;
+  logic       watch_source = 1'b0;
+  int         taken = 0;
+  int         wrapped = 0;
 
   smn_spad_events_formal u_formal (.*);
 
@@ -27,15 +24,11 @@ module tb_spad_events;
     repeat (20000) begin
       @(negedge clk);
       for (int source = 0; source < 2; source++) begin
-        logic [SAW-1:0] address;
         push[source] = $urandom_range(2) == 0 && u_formal.count[source*2+:2] < 2;
-        address = '0;
-        address[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] = 11'd255;
-        address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] = 3'($urandom_range(7));
-        push_addr[source*SAW+:SAW] = address;
-        push_mask[source*LANES+:LANES] = 8'($urandom_range(1, 3));
-        push_carry[source] = (address[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB] == 3'd7 &&
-                              push_mask[source*LANES+1]) || $urandom_range(1) == 0;
+        push_lane[source*3+:3] = 3'($urandom_range(7));
+        push_words[source*2+:2] = 2'($urandom_range(1, 3));
+        push_carry[source] = (push_lane[source*3+:3] == 3'd7 && push_words[source*2+1]) ||
+            $urandom_range(1) == 0;
       end
       ev_ready = $urandom_range(3) != 0;
       watch = $urandom_range(7) == 0;
