@@ -10,7 +10,7 @@
 SBY ?= sby
 
 # longest first, so that a parallel run ends sooner
-FORMAL_JOBS += spad_events scoreboard spad_grant spad_grant_room errmgr_log errmgr_gate \
+FORMAL_JOBS += spad_events spad_grant_room spad_grant scoreboard errmgr_log errmgr_gate \
 	errmgr_watchdog dma_fifo spad_arb
 
 FORMAL_DIR = $(BUILD)/formal
