@@ -359,19 +359,23 @@ module smn_cmdproc_check #(
 
   // products, one 16x16 multiplier shared by the phases and split into two
   // 16x8 halves to keep it inside a cycle
-  reg  [15:0] mul_a_reg;
-  reg  [15:0] mul_b_reg;
-  reg  [23:0] mul_low_reg;
-  reg  [23:0] mul_high_reg;
-  reg  [31:0] mul_p_reg;
-  reg  [31:0] prod_reg                                                           [0:5];
-  wire        mul_phase = (phase_reg != PH_FIELDS) && (phase_reg <= PH_MUL_LAST);
-  wire [ 3:0] mul_index = phase_reg - 4'd1;
-  wire [ 2:0] prod_index = phase_reg[2:0] - PH_CAPTURE[2:0];
+  reg  [ 15:0] mul_a_reg;
+  reg  [ 15:0] mul_b_reg;
+  reg  [ 23:0] mul_low_reg;
+  reg  [ 23:0] mul_high_reg;
+  reg  [ 31:0] mul_p_reg;
+  reg  [ 31:0] prod_reg                                                           [0:5];
+  wire         mul_phase = (phase_reg != PH_FIELDS) && (phase_reg <= PH_MUL_LAST);
+  wire [  2:0] mul_slot = phase_reg[2:0] - 3'd1;
+  wire [  2:0] prod_index = phase_reg[2:0] - PH_CAPTURE[2:0];
+
+  // six operand pairs padded to eight, so no slot reads past the end
+  wire [127:0] op_a_slots = {32'd0, op_a_reg};
+  wire [127:0] op_b_slots = {32'd0, op_b_reg};
 
   always @(posedge clk) begin
-    mul_a_reg <= mul_phase ? op_a_reg[16*mul_index+:16] : 16'd0;
-    mul_b_reg <= mul_phase ? op_b_reg[16*mul_index+:16] : 16'd0;
+    mul_a_reg <= mul_phase ? op_a_slots[16*mul_slot+:16] : 16'd0;
+    mul_b_reg <= mul_phase ? op_b_slots[16*mul_slot+:16] : 16'd0;
     mul_low_reg <= mul_a_reg * mul_b_reg[7:0];
     mul_high_reg <= mul_a_reg * mul_b_reg[15:8];
     mul_p_reg <= {8'd0, mul_low_reg} + {mul_high_reg, 8'd0};

@@ -256,8 +256,10 @@ module smn_scoreboard (
   end
 
   always @(posedge clk) begin
-    if (enter) begin
-      order_reg[{enter_port, tail_reg[enter_port][ID_W-1:0]}] <= free_id;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      if (enter && (enter_port == p[2:0])) begin
+        order_reg[{p[2:0], tail_reg[p][ID_W-1:0]}] <= free_id;
+      end
     end
   end
 

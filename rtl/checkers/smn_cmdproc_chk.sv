@@ -103,7 +103,9 @@ module smn_cmdproc_chk #(
     input wire                     st_done,
     input wire                     tile_done,
     input wire                     sx_done,
-    input wire                     ln_done
+    input wire                     ln_done,
+    input wire                     mul_phase,
+    input wire [              2:0] mul_slot
 );
 
   localparam PAGE_BEATS = 128;
@@ -402,6 +404,12 @@ module smn_cmdproc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || abort) !start_unknown)
   else $error("step started that is not waiting in the window");
 
+  // the range check multiplies six operand pairs, and the two padding slots
+  // must never be read
+  a_mul_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_phase |-> mul_slot < 3'd6)
+  else $error("range check read an operand slot past its six pairs");
+
   a_window_live :
   assert property (@(posedge clk) disable iff (!rst_n || abort) live == sb_valid)
   else $error("scoreboard window differs from the steps entered and not completed");
@@ -511,5 +519,7 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .st_done       (u_scoreboard.st_done),
     .tile_done     (u_scoreboard.tile_done),
     .sx_done       (u_scoreboard.sx_done),
-    .ln_done       (u_scoreboard.ln_done)
+    .ln_done       (u_scoreboard.ln_done),
+    .mul_phase     (u_decode.u_check.mul_phase),
+    .mul_slot      (u_decode.u_check.mul_slot)
 );

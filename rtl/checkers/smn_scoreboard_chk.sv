@@ -179,6 +179,10 @@ module smn_scoreboard_chk (
     end
   end
 
+  // the entering step's port picks the order queue it joins
+  a_enter_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) enter |-> enter_port < 3'(PORTS));
+
   a_window_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n || clear) enter |-> !valid_reg[enter_slot]);
 
