@@ -2,6 +2,7 @@
 rtl/smn_cmdproc.v
 rtl/smn_cmdproc_decode.v
 rtl/smn_cmdproc_check.v
+rtl/smn_cmdproc_range.v
 rtl/smn_cmdproc_fetch.v
 rtl/smn_cmdproc_wtload.v
 rtl/smn_scoreboard.v

@@ -1,7 +1,5 @@
-CMDPROC_RTL := +incdir+rtl rtl/smn_cmdproc.v rtl/smn_cmdproc_fetch.v rtl/smn_cmdproc_decode.v rtl/smn_cmdproc_check.v \
-	rtl/smn_cmdproc_wtload.v rtl/smn_scoreboard.v rtl/smn_tile_seq.v rtl/smn_ram_1r1w.v \
-	rtl/models/fakeregfile_64x64.v rtl/checkers/smn_cmdproc_chk.sv \
-	rtl/checkers/smn_scoreboard_chk.sv
+CMDPROC_RTL := -f rtl/smn_cmdproc.f rtl/smn_ram_1r1w.v rtl/models/fakeregfile_64x64.v \
+	rtl/checkers/smn_cmdproc_chk.sv rtl/checkers/smn_scoreboard_chk.sv
 CMDPROC_CPP := dv/cmdproc/cmdproc_main.cpp
 
 cmdproc_TOP := smn_cmdproc

@@ -520,6 +520,6 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .tile_done     (u_scoreboard.tile_done),
     .sx_done       (u_scoreboard.sx_done),
     .ln_done       (u_scoreboard.ln_done),
-    .mul_phase     (u_decode.u_check.mul_phase),
-    .mul_slot      (u_decode.u_check.mul_slot)
+    .mul_phase     (u_decode.u_check.u_range.mul_phase),
+    .mul_slot      (u_decode.u_check.u_range.mul_slot)
 );
