@@ -7,139 +7,139 @@ module smn_cmdproc #(
     parameter HAS_SOFTMAX   = 0,
     parameter HAS_LAYERNORM = 0
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       job_start,
-    input  wire [     `SMN_TAG_W-1:0] job_tag,
-    input  wire [    `SMN_AXI_AW-1:0] job_prog_addr,
-    input  wire [`SMN_PROG_LEN_W-1:0] job_prog_len,
-    input  wire [     `SMN_SEQ_W-1:0] job_seq_len,
-    input  wire [  `SMN_HIDDEN_W-1:0] job_hidden,
-    input  wire [   `SMN_HEADS_W-1:0] job_heads,
-    input  wire [     `SMN_FFN_W-1:0] job_ffn,
-    input  wire [    `SMN_MASK_W-1:0] job_mask,
-    output wire                       job_end,
-    input  wire                       job_restart,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         job_start,
+    input  wire [       `SMN_TAG_W-1:0] job_tag,
+    input  wire [      `SMN_AXI_AW-1:0] job_prog_addr,
+    input  wire [  `SMN_PROG_LEN_W-1:0] job_prog_len,
+    input  wire [       `SMN_SEQ_W-1:0] job_seq_len,
+    input  wire [    `SMN_HIDDEN_W-1:0] job_hidden,
+    input  wire [     `SMN_HEADS_W-1:0] job_heads,
+    input  wire [       `SMN_FFN_W-1:0] job_ffn,
+    input  wire [      `SMN_MASK_W-1:0] job_mask,
+    output wire                         job_end,
+    input  wire                         job_restart,
     // the top level fixes this name, which is also a C library symbol
     /* verilator lint_off SYMRSVDWORD */
-    input  wire                       abort,
+    input  wire                         abort,
     /* verilator lint_on SYMRSVDWORD */
-    output wire                       idle,
-    output wire                       gemm_active,
-    output wire                       pf_req_valid,
-    input  wire                       pf_req_ready,
-    output wire [    `SMN_AXI_AW-1:0] pf_req_addr,
-    output wire [                3:0] pf_req_beats,
-    input  wire                       pf_rsp_valid,
-    input  wire [    `SMN_AXI_DW-1:0] pf_rsp_data,
-    input  wire                       pf_rsp_last,
-    input  wire                       pf_rsp_err,
-    output wire                       ld_valid,
-    input  wire                       ld_ready,
-    output wire [    `SMN_AXI_AW-1:0] ld_mem_addr,
-    output wire [   `SMN_SPAD_AW-1:0] ld_spad_addr,
-    output wire [               15:0] ld_row_bytes,
-    output wire [               15:0] ld_rows,
-    output wire [               31:0] ld_mem_stride,
-    output wire [   `SMN_SPAD_AW-1:0] ld_spad_stride,
-    input  wire                       ld_done,
-    output wire                       st_valid,
-    input  wire                       st_ready,
-    output wire [    `SMN_AXI_AW-1:0] st_mem_addr,
-    output wire [   `SMN_SPAD_AW-1:0] st_spad_addr,
-    output wire [               15:0] st_row_bytes,
-    output wire [               15:0] st_rows,
-    output wire [               31:0] st_mem_stride,
-    output wire [   `SMN_SPAD_AW-1:0] st_spad_stride,
-    input  wire                       st_read_done,
-    input  wire                       st_done,
-    output wire                       wt_valid,
-    input  wire                       wt_ready,
-    output wire [    `SMN_AXI_AW-1:0] wt_mem_addr,
-    output wire [   `SMN_SPAD_AW-1:0] wt_spad_addr,
-    output wire [     `SMN_DIM_W+4:0] wt_payload_bytes,
-    output wire [                7:0] wt_blocks,
-    output wire [               15:0] wt_tag,
-    output wire [               15:0] wt_first_block,
-    input  wire                       wt_block_ok,
-    input  wire                       wt_done,
-    output wire                       tc_valid,
-    input  wire                       tc_ready,
-    output wire [    `SMN_MODE_W-1:0] tc_mode,
-    output wire                       tc_bank,
-    output wire                       tc_first,
-    output wire                       tc_last,
-    output wire [   `SMN_SPAD_AW-1:0] tc_w_addr,
-    output wire [               15:0] tc_w_pitch,
-    output wire                       tc_bias_en,
-    output wire [   `SMN_SPAD_AW-1:0] tc_bias_addr,
-    output wire [   `SMN_SPAD_AW-1:0] tc_x_addr,
-    output wire [               15:0] tc_x_pitch,
-    output wire [  `SMN_PSUM_ROW_W:0] tc_rows,
-    output wire [  `SMN_PSUM_ROW_W:0] tc_rows_valid,
-    output wire [                5:0] tc_k_valid,
-    output wire [                5:0] tc_n_valid,
-    input  wire                       tc_loaded,
-    output wire                       rc_valid,
-    input  wire                       rc_ready,
-    output wire                       rc_bank,
-    output wire [    `SMN_MODE_W-1:0] rc_mode,
-    output wire [   `SMN_SPAD_AW-1:0] rc_dst_addr,
-    output wire [               15:0] rc_dst_pitch,
-    output wire [  `SMN_PSUM_ROW_W:0] rc_rows_valid,
-    output wire [                5:0] rc_cols_valid,
-    output wire [               31:0] rc_factor,
-    output wire [                5:0] rc_shift,
-    output wire                       rc_gelu,
-    output wire                       rc_gelu_load,
-    output wire                       rc_residual,
-    output wire [   `SMN_SPAD_AW-1:0] rc_res_addr,
-    output wire [                7:0] rc_res_scale,
-    output wire [                5:0] rc_res_shift,
-    input  wire                       rq_pass_done,
-    output wire                       sx_valid,
-    input  wire                       sx_ready,
-    output wire [   `SMN_SPAD_AW-1:0] sx_src_addr,
-    output wire [   `SMN_SPAD_AW-1:0] sx_dst_addr,
-    output wire [               15:0] sx_src_pitch,
-    output wire [               15:0] sx_dst_pitch,
-    output wire [     `SMN_SEQ_W-1:0] sx_rows,
-    output wire [     `SMN_SEQ_W-1:0] sx_keys,
-    input  wire                       sx_done,
-    output wire                       ln_valid,
-    input  wire                       ln_ready,
-    output wire [   `SMN_SPAD_AW-1:0] ln_src_addr,
-    output wire [   `SMN_SPAD_AW-1:0] ln_dst_addr,
-    output wire [               15:0] ln_src_pitch,
-    output wire [               15:0] ln_dst_pitch,
-    output wire [     `SMN_SEQ_W-1:0] ln_rows,
-    output wire [  `SMN_HIDDEN_W-1:0] ln_hidden,
-    output wire [               13:0] ln_gamma,
-    output wire [               13:0] ln_beta,
-    output wire [                5:0] ln_shift,
-    input  wire                       ln_done,
-    output wire                       ev_valid,
-    input  wire                       ev_ready,
-    output wire [    `SMN_CODE_W-1:0] ev_code,
-    output wire [    `SMN_UNIT_W-1:0] ev_unit,
-    output wire [    `SMN_AXI_AW-1:0] ev_addr
+    output wire                         idle,
+    output wire                         gemm_active,
+    output wire                         pf_req_valid,
+    input  wire                         pf_req_ready,
+    output wire [      `SMN_AXI_AW-1:0] pf_req_addr,
+    output wire [                  3:0] pf_req_beats,
+    input  wire                         pf_rsp_valid,
+    input  wire [      `SMN_AXI_DW-1:0] pf_rsp_data,
+    input  wire                         pf_rsp_last,
+    input  wire                         pf_rsp_err,
+    output wire                         ld_valid,
+    input  wire                         ld_ready,
+    output wire [      `SMN_AXI_AW-1:0] ld_mem_addr,
+    output wire [     `SMN_SPAD_AW-1:0] ld_spad_addr,
+    output wire [ `SMN_ROW_BYTES_W-1:0] ld_row_bytes,
+    output wire [      `SMN_ROWS_W-1:0] ld_rows,
+    output wire [    `SMN_STRIDE_W-1:0] ld_mem_stride,
+    output wire [     `SMN_SPAD_AW-1:0] ld_spad_stride,
+    input  wire                         ld_done,
+    output wire                         st_valid,
+    input  wire                         st_ready,
+    output wire [      `SMN_AXI_AW-1:0] st_mem_addr,
+    output wire [     `SMN_SPAD_AW-1:0] st_spad_addr,
+    output wire [ `SMN_ROW_BYTES_W-1:0] st_row_bytes,
+    output wire [      `SMN_ROWS_W-1:0] st_rows,
+    output wire [    `SMN_STRIDE_W-1:0] st_mem_stride,
+    output wire [     `SMN_SPAD_AW-1:0] st_spad_stride,
+    input  wire                         st_read_done,
+    input  wire                         st_done,
+    output wire                         wt_valid,
+    input  wire                         wt_ready,
+    output wire [      `SMN_AXI_AW-1:0] wt_mem_addr,
+    output wire [     `SMN_SPAD_AW-1:0] wt_spad_addr,
+    output wire [   `SMN_PAYLOAD_W-1:0] wt_payload_bytes,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] wt_blocks,
+    output wire [    `SMN_WT_TAG_W-1:0] wt_tag,
+    output wire [                 15:0] wt_first_block,
+    input  wire                         wt_block_ok,
+    input  wire                         wt_done,
+    output wire                         tc_valid,
+    input  wire                         tc_ready,
+    output wire [      `SMN_MODE_W-1:0] tc_mode,
+    output wire                         tc_bank,
+    output wire                         tc_first,
+    output wire                         tc_last,
+    output wire [     `SMN_SPAD_AW-1:0] tc_w_addr,
+    output wire [     `SMN_PITCH_W-1:0] tc_w_pitch,
+    output wire                         tc_bias_en,
+    output wire [     `SMN_SPAD_AW-1:0] tc_bias_addr,
+    output wire [     `SMN_SPAD_AW-1:0] tc_x_addr,
+    output wire [     `SMN_PITCH_W-1:0] tc_x_pitch,
+    output wire [    `SMN_PSUM_ROW_W:0] tc_rows,
+    output wire [    `SMN_PSUM_ROW_W:0] tc_rows_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] tc_k_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] tc_n_valid,
+    input  wire                         tc_loaded,
+    output wire                         rc_valid,
+    input  wire                         rc_ready,
+    output wire                         rc_bank,
+    output wire [      `SMN_MODE_W-1:0] rc_mode,
+    output wire [     `SMN_SPAD_AW-1:0] rc_dst_addr,
+    output wire [     `SMN_PITCH_W-1:0] rc_dst_pitch,
+    output wire [    `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] rc_cols_valid,
+    output wire [    `SMN_FACTOR_W-1:0] rc_factor,
+    output wire [     `SMN_SHIFT_W-1:0] rc_shift,
+    output wire                         rc_gelu,
+    output wire                         rc_gelu_load,
+    output wire                         rc_residual,
+    output wire [     `SMN_SPAD_AW-1:0] rc_res_addr,
+    output wire [ `SMN_RES_SCALE_W-1:0] rc_res_scale,
+    output wire [     `SMN_SHIFT_W-1:0] rc_res_shift,
+    input  wire                         rq_pass_done,
+    output wire                         sx_valid,
+    input  wire                         sx_ready,
+    output wire [     `SMN_SPAD_AW-1:0] sx_src_addr,
+    output wire [     `SMN_SPAD_AW-1:0] sx_dst_addr,
+    output wire [     `SMN_PITCH_W-1:0] sx_src_pitch,
+    output wire [     `SMN_PITCH_W-1:0] sx_dst_pitch,
+    output wire [       `SMN_SEQ_W-1:0] sx_rows,
+    output wire [       `SMN_SEQ_W-1:0] sx_keys,
+    input  wire                         sx_done,
+    output wire                         ln_valid,
+    input  wire                         ln_ready,
+    output wire [     `SMN_SPAD_AW-1:0] ln_src_addr,
+    output wire [     `SMN_SPAD_AW-1:0] ln_dst_addr,
+    output wire [     `SMN_PITCH_W-1:0] ln_src_pitch,
+    output wire [     `SMN_PITCH_W-1:0] ln_dst_pitch,
+    output wire [       `SMN_SEQ_W-1:0] ln_rows,
+    output wire [    `SMN_HIDDEN_W-1:0] ln_hidden,
+    output wire [    `SMN_PARAM_AW-1:0] ln_gamma,
+    output wire [    `SMN_PARAM_AW-1:0] ln_beta,
+    output wire [  `SMN_LN_SHIFT_W-1:0] ln_shift,
+    input  wire                         ln_done,
+    output wire                         ev_valid,
+    input  wire                         ev_ready,
+    output wire [      `SMN_CODE_W-1:0] ev_code,
+    output wire [      `SMN_UNIT_W-1:0] ev_unit,
+    output wire [      `SMN_AXI_AW-1:0] ev_addr
 );
 
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam LEN_W = `SMN_PROG_LEN_W;
-  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam PAY_W = `SMN_PAYLOAD_W;
 
-  localparam [3:0] KIND_LOAD = 4'd0;
-  localparam [3:0] KIND_STORE = 4'd1;
-  localparam [3:0] KIND_PARAM = 4'd2;
-  localparam [3:0] KIND_GEMM = 4'd3;
-  localparam [3:0] KIND_BOUNDARY = 4'd4;
-  localparam [3:0] KIND_END = 4'd5;
-  localparam [3:0] KIND_QK = 4'd6;
-  localparam [3:0] KIND_AV = 4'd7;
-  localparam [3:0] KIND_SOFTMAX = 4'd8;
-  localparam [3:0] KIND_LAYERNORM = 4'd9;
+  localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
+  localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
+  localparam [`SMN_KIND_W-1:0] KIND_PARAM = 4'd2;
+  localparam [`SMN_KIND_W-1:0] KIND_GEMM = 4'd3;
+  localparam [`SMN_KIND_W-1:0] KIND_BOUNDARY = 4'd4;
+  localparam [`SMN_KIND_W-1:0] KIND_END = 4'd5;
+  localparam [`SMN_KIND_W-1:0] KIND_QK = 4'd6;
+  localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
+  localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
+  localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
 
   localparam WINDOW = 8;
   localparam PORTS = 6;
@@ -192,59 +192,59 @@ module smn_cmdproc #(
   wire [AW-1:0] err_addr;
   wire step_valid;
   wire step_ready;
-  wire [3:0] step_kind;
+  wire [`SMN_KIND_W-1:0] step_kind;
   wire [`SMN_MODE_W-1:0] step_mode;
   wire [LEN_W-1:0] step_index;
   wire step_rd0_en;
-  wire [15:0] step_rd0_lo;
-  wire [15:0] step_rd0_hi;
+  wire [`SMN_SPAD_LINE_W-1:0] step_rd0_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] step_rd0_hi;
   wire step_rd1_en;
-  wire [15:0] step_rd1_lo;
-  wire [15:0] step_rd1_hi;
+  wire [`SMN_SPAD_LINE_W-1:0] step_rd1_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] step_rd1_hi;
   wire step_wr_en;
-  wire [15:0] step_wr_lo;
-  wire [15:0] step_wr_hi;
+  wire [`SMN_SPAD_LINE_W-1:0] step_wr_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] step_wr_hi;
   wire step_mem_en;
   wire step_mem_write;
-  wire [35:0] step_mem_lo;
-  wire [35:0] step_mem_hi;
+  wire [`SMN_MEM_LINE_W-1:0] step_mem_lo;
+  wire [`SMN_MEM_LINE_W-1:0] step_mem_hi;
   wire [AW-1:0] step_mem_addr;
   wire [SAW-1:0] step_spad_addr;
-  wire [15:0] step_row_bytes;
-  wire [15:0] step_rows;
-  wire [31:0] step_mem_stride;
+  wire [`SMN_ROW_BYTES_W-1:0] step_row_bytes;
+  wire [`SMN_ROWS_W-1:0] step_rows;
+  wire [`SMN_STRIDE_W-1:0] step_mem_stride;
   wire [SAW-1:0] step_spad_stride;
   wire [SAW-1:0] step_x_addr;
   wire [SAW-1:0] step_y_addr;
   wire [SAW-1:0] step_r_addr;
-  wire [15:0] step_x_pitch;
-  wire [15:0] step_y_pitch;
-  wire [15:0] step_w_pitch;
-  wire [9:0] step_k_chunks;
-  wire [9:0] step_blocks;
-  wire [10:0] step_k_total;
-  wire [10:0] step_n_total;
-  wire [7:0] step_sub_blocks;
+  wire [`SMN_PITCH_W-1:0] step_x_pitch;
+  wire [`SMN_PITCH_W-1:0] step_y_pitch;
+  wire [`SMN_PITCH_W-1:0] step_w_pitch;
+  wire [`SMN_CHUNK_W-1:0] step_k_chunks;
+  wire [`SMN_CHUNK_W-1:0] step_blocks;
+  wire [`SMN_TOTAL_W-1:0] step_k_total;
+  wire [`SMN_TOTAL_W-1:0] step_n_total;
+  wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks;
   wire [PAY_W-1:0] step_payload;
   wire [PAY_W-1:0] step_bias_offset;
-  wire [31:0] step_factor;
-  wire [5:0] step_shift;
-  wire [5:0] step_res_shift;
-  wire [7:0] step_res_scale;
+  wire [`SMN_FACTOR_W-1:0] step_factor;
+  wire [`SMN_SHIFT_W-1:0] step_shift;
+  wire [`SMN_SHIFT_W-1:0] step_res_shift;
+  wire [`SMN_RES_SCALE_W-1:0] step_res_scale;
   wire step_gelu;
   wire step_residual;
-  wire [13:0] step_gamma;
-  wire [13:0] step_beta;
+  wire [`SMN_PARAM_AW-1:0] step_gamma;
+  wire [`SMN_PARAM_AW-1:0] step_beta;
 
   // weight records
   wire wt_push;
   wire wt_room;
   wire [AW-1:0] wt_push_addr;
-  wire [15:0] wt_push_tag;
-  wire [9:0] wt_push_blocks;
-  wire [7:0] wt_push_sub_blocks;
+  wire [`SMN_WT_TAG_W-1:0] wt_push_tag;
+  wire [`SMN_CHUNK_W-1:0] wt_push_blocks;
+  wire [`SMN_SUB_BLOCKS_W-1:0] wt_push_sub_blocks;
   wire [PAY_W-1:0] wt_push_payload;
-  wire [24:0] wt_push_sub_step;
+  wire [`SMN_SUB_STEP_W-1:0] wt_push_sub_step;
   wire wtload_idle;
 
   // window
@@ -256,15 +256,15 @@ module smn_cmdproc #(
   wire [3*PORTS-1:0] head_slot;
   wire half_load;
   wire half_load_half;
-  wire [7:0] half_load_blocks;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_load_blocks;
   wire half_load_first;
   wire first_loaded;
   wire half_consume;
   wire half_consume_half;
   wire [1:0] half_empty;
   wire [1:0] half_ready;
-  wire [7:0] half_ok0;
-  wire [7:0] half_ok1;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1;
   wire halves_idle;
   wire [1:0] bank_busy;
 
@@ -298,10 +298,12 @@ module smn_cmdproc #(
   assign step_ready = enter;
 
   // step fields, one record per window entry
-  localparam XFER_W = AW + SAW + 16 + 16 + 32 + SAW;
-  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 16 + 16;
-  localparam GEMM_W = `SMN_MODE_W + SAW + 16 + 10 + 10 + 11 + 11 + 8 + 2 * PAY_W + 32 + 6 + 6 + 8 + 1 + 1;
-  localparam NORM_W = 6 + 14 + 14;
+  localparam XFER_W = AW + SAW + `SMN_ROW_BYTES_W + `SMN_ROWS_W + `SMN_STRIDE_W + SAW;
+  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 2 * `SMN_PITCH_W;
+  localparam LOOP_W = `SMN_MODE_W + SAW + `SMN_PITCH_W + 2 * `SMN_CHUNK_W + 2 * `SMN_TOTAL_W;
+  localparam QUANT_W = `SMN_FACTOR_W + 2 * `SMN_SHIFT_W + `SMN_RES_SCALE_W + 1 + 1;
+  localparam GEMM_W = LOOP_W + `SMN_SUB_BLOCKS_W + 2 * PAY_W + QUANT_W;
+  localparam NORM_W = `SMN_LN_SHIFT_W + 2 * `SMN_PARAM_AW;
   localparam FENCE_W = LEN_W + 1;
 
   reg [XFER_W-1:0] xfer_reg[0:WINDOW-1];
@@ -363,22 +365,22 @@ module smn_cmdproc #(
   wire [`SMN_SEQ_W-1:0] tile_rows;
   wire [SAW-1:0] tile_x_addr;
   wire [SAW-1:0] tile_y_addr;
-  wire [15:0] tile_x_pitch;
-  wire [15:0] tile_y_pitch;
-  wire [5:0] tile_shift;
+  wire [`SMN_PITCH_W-1:0] tile_x_pitch;
+  wire [`SMN_PITCH_W-1:0] tile_y_pitch;
+  wire [`SMN_SHIFT_W-1:0] tile_shift;
   wire [`SMN_MODE_W-1:0] tile_mode;
   wire [SAW-1:0] tile_r_addr;
-  wire [15:0] tile_w_pitch;
-  wire [9:0] tile_k_chunks;
-  wire [9:0] tile_blocks;
-  wire [10:0] tile_k_total;
-  wire [10:0] tile_n_total;
-  wire [7:0] tile_sub_blocks;
+  wire [`SMN_PITCH_W-1:0] tile_w_pitch;
+  wire [`SMN_CHUNK_W-1:0] tile_k_chunks;
+  wire [`SMN_CHUNK_W-1:0] tile_blocks;
+  wire [`SMN_TOTAL_W-1:0] tile_k_total;
+  wire [`SMN_TOTAL_W-1:0] tile_n_total;
+  wire [`SMN_SUB_BLOCKS_W-1:0] tile_sub_blocks;
   wire [PAY_W-1:0] tile_payload;
   wire [PAY_W-1:0] tile_bias_offset;
-  wire [31:0] tile_factor;
-  wire [5:0] tile_res_shift;
-  wire [7:0] tile_res_scale;
+  wire [`SMN_FACTOR_W-1:0] tile_factor;
+  wire [`SMN_SHIFT_W-1:0] tile_res_shift;
+  wire [`SMN_RES_SCALE_W-1:0] tile_res_scale;
   wire tile_gelu;
   wire tile_residual;
 

@@ -7,47 +7,47 @@ module smn_cmdproc_check #(
     parameter HAS_SOFTMAX   = 0,
     parameter HAS_LAYERNORM = 0
 ) (
-    input  wire                     clk,
-    input  wire                     run,
-    input  wire [ `SMN_INSTR_W-1:0] instr_data,
-    input  wire [   `SMN_SEQ_W-1:0] seq_len,
-    input  wire [`SMN_HIDDEN_W-1:0] hidden,
-    input  wire [ `SMN_HEADS_W-1:0] heads,
-    output wire                     done,
-    output wire [              3:0] kind,
-    output wire                     bad,
-    output wire                     unbuilt,
-    output wire                     nofit,
-    output wire [             15:0] rows,
-    output wire [              9:0] k_chunks,
-    output wire [              9:0] blocks,
-    output wire [             10:0] k_total,
-    output wire [             10:0] n_total,
-    output wire [   `SMN_DIM_W+4:0] payload,
-    output wire [   `SMN_DIM_W+4:0] bias_offset,
-    output wire [             24:0] sub_step,
-    output wire [             15:0] rd0_lo,
-    output wire [             15:0] rd0_hi,
-    output wire [             15:0] rd1_lo,
-    output wire [             15:0] rd1_hi,
-    output wire [             15:0] wr_lo,
-    output wire [             15:0] wr_hi,
-    output wire [             35:0] mem_lo,
-    output wire [             35:0] mem_hi
+    input  wire                        clk,
+    input  wire                        run,
+    input  wire [    `SMN_INSTR_W-1:0] instr_data,
+    input  wire [      `SMN_SEQ_W-1:0] seq_len,
+    input  wire [   `SMN_HIDDEN_W-1:0] hidden,
+    input  wire [    `SMN_HEADS_W-1:0] heads,
+    output wire                        done,
+    output wire [     `SMN_KIND_W-1:0] kind,
+    output wire                        bad,
+    output wire                        unbuilt,
+    output wire                        nofit,
+    output wire [     `SMN_ROWS_W-1:0] rows,
+    output wire [    `SMN_CHUNK_W-1:0] k_chunks,
+    output wire [    `SMN_CHUNK_W-1:0] blocks,
+    output wire [    `SMN_TOTAL_W-1:0] k_total,
+    output wire [    `SMN_TOTAL_W-1:0] n_total,
+    output wire [  `SMN_PAYLOAD_W-1:0] payload,
+    output wire [  `SMN_PAYLOAD_W-1:0] bias_offset,
+    output wire [ `SMN_SUB_STEP_W-1:0] sub_step,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd0_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd0_hi,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd1_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd1_hi,
+    output wire [`SMN_SPAD_LINE_W-1:0] wr_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] wr_hi,
+    output wire [ `SMN_MEM_LINE_W-1:0] mem_lo,
+    output wire [ `SMN_MEM_LINE_W-1:0] mem_hi
 );
 
-  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam PAY_W = `SMN_PAYLOAD_W;
 
-  localparam [3:0] KIND_LOAD = 4'd0;
-  localparam [3:0] KIND_STORE = 4'd1;
-  localparam [3:0] KIND_PARAM = 4'd2;
-  localparam [3:0] KIND_GEMM = 4'd3;
-  localparam [3:0] KIND_BOUNDARY = 4'd4;
-  localparam [3:0] KIND_END = 4'd5;
-  localparam [3:0] KIND_QK = 4'd6;
-  localparam [3:0] KIND_AV = 4'd7;
-  localparam [3:0] KIND_SOFTMAX = 4'd8;
-  localparam [3:0] KIND_LAYERNORM = 4'd9;
+  localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
+  localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
+  localparam [`SMN_KIND_W-1:0] KIND_PARAM = 4'd2;
+  localparam [`SMN_KIND_W-1:0] KIND_GEMM = 4'd3;
+  localparam [`SMN_KIND_W-1:0] KIND_BOUNDARY = 4'd4;
+  localparam [`SMN_KIND_W-1:0] KIND_END = 4'd5;
+  localparam [`SMN_KIND_W-1:0] KIND_QK = 4'd6;
+  localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
+  localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
+  localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
 
   localparam integer BIAS_BYTES_INT = 4 * NUM_PE;
   localparam [PAY_W-1:0] BIAS_BYTES = BIAS_BYTES_INT[PAY_W-1:0];
@@ -107,8 +107,8 @@ module smn_cmdproc_check #(
   wire [15:0] hidden_bytes = {5'd0, hidden};
 
   // common fields
-  wire [15:0] pitch_lo = word[7][15:0];
-  wire [15:0] pitch_hi = word[7][31:16];
+  wire [`SMN_PITCH_W-1:0] pitch_lo = word[7][15:0];
+  wire [`SMN_PITCH_W-1:0] pitch_hi = word[7][31:16];
   wire [15:0] head = word[6][15:0];
   wire addr_high = (word[3][31:21] != 11'd0) || (word[4][31:21] != 11'd0)
                  || (word[5][31:21] != 11'd0);
@@ -117,8 +117,8 @@ module smn_cmdproc_check #(
                  || (word[10] != 32'd0) || !tail_zero[12] || bad_rows || pitch_odd;
 
   // transfer fields
-  wire [15:0] row_bytes = word[4][15:0];
-  wire [15:0] xfer_rows = word[4][31:16];
+  wire [`SMN_ROW_BYTES_W-1:0] row_bytes = word[4][15:0];
+  wire [`SMN_ROWS_W-1:0] xfer_rows = word[4][31:16];
   wire [15:0] xfer_minus = xfer_rows - 16'd1;
 
   wire bad_transfer = (flags != 8'd0) || word0_high || (word[2][31:8] != 24'd0)
@@ -135,7 +135,7 @@ module smn_cmdproc_check #(
   // gemm fields
   wire [15:0] dim_k = word[6][15:0];
   wire [15:0] dim_n = word[6][31:16];
-  wire [7:0] sub_blocks = word[10][7:0];
+  wire [`SMN_SUB_BLOCKS_W-1:0] sub_blocks = word[10][7:0];
 
   wire dim_k_bad = (dim_k[4:0] != 5'd0) || (dim_k < 16'd32) || (dim_k > 16'd4096);
   wire dim_n_bad = (dim_n[4:0] != 5'd0) || (dim_n < 16'd32) || (dim_n > 16'd4096);
@@ -175,10 +175,11 @@ module smn_cmdproc_check #(
   wire bad_barrier = (flags != 8'd0) || word0_high || !tail_zero[1];
 
   // derived sizes
-  wire [9:0] gemm_blocks = dim_n[PE_SHIFT+9:PE_SHIFT];
+  wire [`SMN_CHUNK_W-1:0] gemm_blocks = dim_n[PE_SHIFT+9:PE_SHIFT];
   wire [11:0] payload_lines = ({4'd0, dim_k[12:5]} << TILE_LINE_SHIFT) + BIAS_LINES[11:0];
   wire [15:0] stride_lines = {4'd0, payload_lines} + 16'd1;
-  wire [7:0] sub_eff = ({2'd0, sub_blocks} < gemm_blocks) ? sub_blocks : gemm_blocks[7:0];
+  wire [`SMN_SUB_BLOCKS_W-1:0] sub_eff =
+      ({2'd0, sub_blocks} < gemm_blocks) ? sub_blocks : gemm_blocks[7:0];
   // chunk and tile counts round up, so the low bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] head_round = head + HALF_ROUND;
@@ -188,18 +189,18 @@ module smn_cmdproc_check #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tensors: a and b are read, c is written (the gemm residual is b)
-  reg [3:0] kind_next;
+  reg [`SMN_KIND_W-1:0] kind_next;
   reg bad_next;
   reg nofit_next;
   reg unbuilt_next;
-  reg [15:0] rows_next;
-  reg [9:0] k_chunks_next;
-  reg [9:0] blocks_next;
-  reg [10:0] k_total_next;
-  reg [10:0] n_total_next;
-  reg [15:0] a_bytes_next;
-  reg [15:0] b_bytes_next;
-  reg [15:0] c_bytes_next;
+  reg [`SMN_ROWS_W-1:0] rows_next;
+  reg [`SMN_CHUNK_W-1:0] k_chunks_next;
+  reg [`SMN_CHUNK_W-1:0] blocks_next;
+  reg [`SMN_TOTAL_W-1:0] k_total_next;
+  reg [`SMN_TOTAL_W-1:0] n_total_next;
+  reg [`SMN_ROW_BYTES_W-1:0] a_bytes_next;
+  reg [`SMN_ROW_BYTES_W-1:0] b_bytes_next;
+  reg [`SMN_ROW_BYTES_W-1:0] c_bytes_next;
   reg [95:0] op_a_next;
   reg [95:0] op_b_next;
 
@@ -282,23 +283,23 @@ module smn_cmdproc_check #(
 
   // field cycle
   wire fields;
-  reg [3:0] kind_reg;
+  reg [`SMN_KIND_W-1:0] kind_reg;
   reg bad_reg;
   reg nofit_reg;
   reg unbuilt_reg;
   reg gelu_reg;
   reg residual_reg;
-  reg [15:0] rows_reg;
-  reg [9:0] k_chunks_reg;
-  reg [9:0] blocks_reg;
-  reg [10:0] k_total_reg;
-  reg [10:0] n_total_reg;
+  reg [`SMN_ROWS_W-1:0] rows_reg;
+  reg [`SMN_CHUNK_W-1:0] k_chunks_reg;
+  reg [`SMN_CHUNK_W-1:0] blocks_reg;
+  reg [`SMN_TOTAL_W-1:0] k_total_reg;
+  reg [`SMN_TOTAL_W-1:0] n_total_reg;
   reg [11:0] payload_lines_reg;
   reg [15:0] row_lines_reg;
   reg [34:0] mem_first_reg;
-  reg [15:0] a_bytes_reg;
-  reg [15:0] b_bytes_reg;
-  reg [15:0] c_bytes_reg;
+  reg [`SMN_ROW_BYTES_W-1:0] a_bytes_reg;
+  reg [`SMN_ROW_BYTES_W-1:0] b_bytes_reg;
+  reg [`SMN_ROW_BYTES_W-1:0] c_bytes_reg;
   reg [95:0] op_a_reg;
   reg [95:0] op_b_reg;
 

@@ -7,90 +7,90 @@ module smn_cmdproc_decode #(
     parameter HAS_SOFTMAX   = 0,
     parameter HAS_LAYERNORM = 0
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       clear,
-    input  wire [     `SMN_SEQ_W-1:0] seq_len,
-    input  wire [  `SMN_HIDDEN_W-1:0] hidden,
-    input  wire [   `SMN_HEADS_W-1:0] heads,
-    input  wire                       instr_valid,
-    output wire                       instr_ready,
-    input  wire [   `SMN_INSTR_W-1:0] instr_data,
-    input  wire [`SMN_PROG_LEN_W-1:0] instr_index,
-    input  wire [    `SMN_AXI_AW-1:0] instr_addr,
-    input  wire                       instr_end,
-    output wire                       end_seen,
-    output wire                       err_valid,
-    output wire [    `SMN_CODE_W-1:0] err_code,
-    output wire [    `SMN_AXI_AW-1:0] err_addr,
-    output wire                       step_valid,
-    input  wire                       step_ready,
-    output wire [                3:0] step_kind,
-    output wire [    `SMN_MODE_W-1:0] step_mode,
-    output wire [`SMN_PROG_LEN_W-1:0] step_index,
-    output wire                       step_rd0_en,
-    output wire [               15:0] step_rd0_lo,
-    output wire [               15:0] step_rd0_hi,
-    output wire                       step_rd1_en,
-    output wire [               15:0] step_rd1_lo,
-    output wire [               15:0] step_rd1_hi,
-    output wire                       step_wr_en,
-    output wire [               15:0] step_wr_lo,
-    output wire [               15:0] step_wr_hi,
-    output wire                       step_mem_en,
-    output wire                       step_mem_write,
-    output wire [               35:0] step_mem_lo,
-    output wire [               35:0] step_mem_hi,
-    output wire [    `SMN_AXI_AW-1:0] step_mem_addr,
-    output wire [   `SMN_SPAD_AW-1:0] step_spad_addr,
-    output wire [               15:0] step_row_bytes,
-    output wire [               15:0] step_rows,
-    output wire [               31:0] step_mem_stride,
-    output wire [   `SMN_SPAD_AW-1:0] step_spad_stride,
-    output wire [   `SMN_SPAD_AW-1:0] step_x_addr,
-    output wire [   `SMN_SPAD_AW-1:0] step_y_addr,
-    output wire [   `SMN_SPAD_AW-1:0] step_r_addr,
-    output wire [               15:0] step_x_pitch,
-    output wire [               15:0] step_y_pitch,
-    output wire [               15:0] step_w_pitch,
-    output wire [                9:0] step_k_chunks,
-    output wire [                9:0] step_blocks,
-    output wire [               10:0] step_k_total,
-    output wire [               10:0] step_n_total,
-    output wire [                7:0] step_sub_blocks,
-    output wire [     `SMN_DIM_W+4:0] step_payload,
-    output wire [     `SMN_DIM_W+4:0] step_bias_offset,
-    output wire [               31:0] step_factor,
-    output wire [                5:0] step_shift,
-    output wire [                5:0] step_res_shift,
-    output wire [                7:0] step_res_scale,
-    output wire                       step_gelu,
-    output wire                       step_residual,
-    output wire [               13:0] step_gamma,
-    output wire [               13:0] step_beta,
-    output wire                       wt_push,
-    input  wire                       wt_room,
-    output wire [    `SMN_AXI_AW-1:0] wt_push_addr,
-    output wire [               15:0] wt_push_tag,
-    output wire [                9:0] wt_push_blocks,
-    output wire [                7:0] wt_push_sub_blocks,
-    output wire [     `SMN_DIM_W+4:0] wt_push_payload,
-    output wire [               24:0] wt_push_sub_step
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire [       `SMN_SEQ_W-1:0] seq_len,
+    input  wire [    `SMN_HIDDEN_W-1:0] hidden,
+    input  wire [     `SMN_HEADS_W-1:0] heads,
+    input  wire                         instr_valid,
+    output wire                         instr_ready,
+    input  wire [     `SMN_INSTR_W-1:0] instr_data,
+    input  wire [  `SMN_PROG_LEN_W-1:0] instr_index,
+    input  wire [      `SMN_AXI_AW-1:0] instr_addr,
+    input  wire                         instr_end,
+    output wire                         end_seen,
+    output wire                         err_valid,
+    output wire [      `SMN_CODE_W-1:0] err_code,
+    output wire [      `SMN_AXI_AW-1:0] err_addr,
+    output wire                         step_valid,
+    input  wire                         step_ready,
+    output wire [      `SMN_KIND_W-1:0] step_kind,
+    output wire [      `SMN_MODE_W-1:0] step_mode,
+    output wire [  `SMN_PROG_LEN_W-1:0] step_index,
+    output wire                         step_rd0_en,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_rd0_lo,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_rd0_hi,
+    output wire                         step_rd1_en,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_rd1_lo,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_rd1_hi,
+    output wire                         step_wr_en,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_wr_lo,
+    output wire [ `SMN_SPAD_LINE_W-1:0] step_wr_hi,
+    output wire                         step_mem_en,
+    output wire                         step_mem_write,
+    output wire [  `SMN_MEM_LINE_W-1:0] step_mem_lo,
+    output wire [  `SMN_MEM_LINE_W-1:0] step_mem_hi,
+    output wire [      `SMN_AXI_AW-1:0] step_mem_addr,
+    output wire [     `SMN_SPAD_AW-1:0] step_spad_addr,
+    output wire [ `SMN_ROW_BYTES_W-1:0] step_row_bytes,
+    output wire [      `SMN_ROWS_W-1:0] step_rows,
+    output wire [    `SMN_STRIDE_W-1:0] step_mem_stride,
+    output wire [     `SMN_SPAD_AW-1:0] step_spad_stride,
+    output wire [     `SMN_SPAD_AW-1:0] step_x_addr,
+    output wire [     `SMN_SPAD_AW-1:0] step_y_addr,
+    output wire [     `SMN_SPAD_AW-1:0] step_r_addr,
+    output wire [     `SMN_PITCH_W-1:0] step_x_pitch,
+    output wire [     `SMN_PITCH_W-1:0] step_y_pitch,
+    output wire [     `SMN_PITCH_W-1:0] step_w_pitch,
+    output wire [     `SMN_CHUNK_W-1:0] step_k_chunks,
+    output wire [     `SMN_CHUNK_W-1:0] step_blocks,
+    output wire [     `SMN_TOTAL_W-1:0] step_k_total,
+    output wire [     `SMN_TOTAL_W-1:0] step_n_total,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks,
+    output wire [   `SMN_PAYLOAD_W-1:0] step_payload,
+    output wire [   `SMN_PAYLOAD_W-1:0] step_bias_offset,
+    output wire [    `SMN_FACTOR_W-1:0] step_factor,
+    output wire [     `SMN_SHIFT_W-1:0] step_shift,
+    output wire [     `SMN_SHIFT_W-1:0] step_res_shift,
+    output wire [ `SMN_RES_SCALE_W-1:0] step_res_scale,
+    output wire                         step_gelu,
+    output wire                         step_residual,
+    output wire [    `SMN_PARAM_AW-1:0] step_gamma,
+    output wire [    `SMN_PARAM_AW-1:0] step_beta,
+    output wire                         wt_push,
+    input  wire                         wt_room,
+    output wire [      `SMN_AXI_AW-1:0] wt_push_addr,
+    output wire [    `SMN_WT_TAG_W-1:0] wt_push_tag,
+    output wire [     `SMN_CHUNK_W-1:0] wt_push_blocks,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] wt_push_sub_blocks,
+    output wire [   `SMN_PAYLOAD_W-1:0] wt_push_payload,
+    output wire [  `SMN_SUB_STEP_W-1:0] wt_push_sub_step
 );
 
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
-  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam PAY_W = `SMN_PAYLOAD_W;
 
-  localparam [3:0] KIND_LOAD = 4'd0;
-  localparam [3:0] KIND_STORE = 4'd1;
-  localparam [3:0] KIND_PARAM = 4'd2;
-  localparam [3:0] KIND_GEMM = 4'd3;
-  localparam [3:0] KIND_END = 4'd5;
-  localparam [3:0] KIND_QK = 4'd6;
-  localparam [3:0] KIND_AV = 4'd7;
-  localparam [3:0] KIND_SOFTMAX = 4'd8;
-  localparam [3:0] KIND_LAYERNORM = 4'd9;
+  localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
+  localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
+  localparam [`SMN_KIND_W-1:0] KIND_PARAM = 4'd2;
+  localparam [`SMN_KIND_W-1:0] KIND_GEMM = 4'd3;
+  localparam [`SMN_KIND_W-1:0] KIND_END = 4'd5;
+  localparam [`SMN_KIND_W-1:0] KIND_QK = 4'd6;
+  localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
+  localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
+  localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_CHECK = 2'd1;
@@ -109,26 +109,26 @@ module smn_cmdproc_decode #(
 
   // checks
   wire check_done;
-  wire [3:0] kind;
+  wire [`SMN_KIND_W-1:0] kind;
   wire bad;
   wire unbuilt;
   wire nofit;
-  wire [15:0] rows;
-  wire [9:0] k_chunks;
-  wire [9:0] blocks;
-  wire [10:0] k_total;
-  wire [10:0] n_total;
+  wire [`SMN_ROWS_W-1:0] rows;
+  wire [`SMN_CHUNK_W-1:0] k_chunks;
+  wire [`SMN_CHUNK_W-1:0] blocks;
+  wire [`SMN_TOTAL_W-1:0] k_total;
+  wire [`SMN_TOTAL_W-1:0] n_total;
   wire [PAY_W-1:0] payload;
   wire [PAY_W-1:0] bias_offset;
-  wire [24:0] sub_step;
-  wire [15:0] rd0_lo;
-  wire [15:0] rd0_hi;
-  wire [15:0] rd1_lo;
-  wire [15:0] rd1_hi;
-  wire [15:0] wr_lo;
-  wire [15:0] wr_hi;
-  wire [35:0] mem_lo;
-  wire [35:0] mem_hi;
+  wire [`SMN_SUB_STEP_W-1:0] sub_step;
+  wire [`SMN_SPAD_LINE_W-1:0] rd0_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] rd0_hi;
+  wire [`SMN_SPAD_LINE_W-1:0] rd1_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] rd1_hi;
+  wire [`SMN_SPAD_LINE_W-1:0] wr_lo;
+  wire [`SMN_SPAD_LINE_W-1:0] wr_hi;
+  wire [`SMN_MEM_LINE_W-1:0] mem_lo;
+  wire [`SMN_MEM_LINE_W-1:0] mem_hi;
 
   smn_cmdproc_check #(
       .NUM_PE       (NUM_PE),
@@ -175,58 +175,58 @@ module smn_cmdproc_decode #(
 
   // step slot
   reg slot_valid_reg;
-  reg [3:0] slot_kind_reg;
+  reg [`SMN_KIND_W-1:0] slot_kind_reg;
   reg [`SMN_MODE_W-1:0] slot_mode_reg;
-  reg [15:0] slot_index_reg;
+  reg [`SMN_PROG_LEN_W-1:0] slot_index_reg;
   reg slot_rd0_en_reg;
-  reg [15:0] slot_rd0_lo_reg;
-  reg [15:0] slot_rd0_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_rd0_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_rd0_hi_reg;
   reg slot_rd1_en_reg;
-  reg [15:0] slot_rd1_lo_reg;
-  reg [15:0] slot_rd1_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_rd1_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_rd1_hi_reg;
   reg slot_wr_en_reg;
-  reg [15:0] slot_wr_lo_reg;
-  reg [15:0] slot_wr_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_wr_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] slot_wr_hi_reg;
   reg slot_mem_en_reg;
   reg slot_mem_write_reg;
-  reg [35:0] slot_mem_lo_reg;
-  reg [35:0] slot_mem_hi_reg;
+  reg [`SMN_MEM_LINE_W-1:0] slot_mem_lo_reg;
+  reg [`SMN_MEM_LINE_W-1:0] slot_mem_hi_reg;
   reg [AW-1:0] slot_mem_addr_reg;
   reg [SAW-1:0] slot_spad_addr_reg;
-  reg [15:0] slot_row_bytes_reg;
-  reg [15:0] slot_rows_reg;
-  reg [31:0] slot_mem_stride_reg;
+  reg [`SMN_ROW_BYTES_W-1:0] slot_row_bytes_reg;
+  reg [`SMN_ROWS_W-1:0] slot_rows_reg;
+  reg [`SMN_STRIDE_W-1:0] slot_mem_stride_reg;
   reg [SAW-1:0] slot_spad_stride_reg;
   reg [SAW-1:0] slot_x_addr_reg;
   reg [SAW-1:0] slot_y_addr_reg;
   reg [SAW-1:0] slot_r_addr_reg;
-  reg [15:0] slot_x_pitch_reg;
-  reg [15:0] slot_y_pitch_reg;
-  reg [15:0] slot_w_pitch_reg;
-  reg [9:0] slot_k_chunks_reg;
-  reg [9:0] slot_blocks_reg;
-  reg [10:0] slot_k_total_reg;
-  reg [10:0] slot_n_total_reg;
-  reg [7:0] slot_sub_blocks_reg;
+  reg [`SMN_PITCH_W-1:0] slot_x_pitch_reg;
+  reg [`SMN_PITCH_W-1:0] slot_y_pitch_reg;
+  reg [`SMN_PITCH_W-1:0] slot_w_pitch_reg;
+  reg [`SMN_CHUNK_W-1:0] slot_k_chunks_reg;
+  reg [`SMN_CHUNK_W-1:0] slot_blocks_reg;
+  reg [`SMN_TOTAL_W-1:0] slot_k_total_reg;
+  reg [`SMN_TOTAL_W-1:0] slot_n_total_reg;
+  reg [`SMN_SUB_BLOCKS_W-1:0] slot_sub_blocks_reg;
   reg [PAY_W-1:0] slot_payload_reg;
   reg [PAY_W-1:0] slot_bias_offset_reg;
-  reg [31:0] slot_factor_reg;
-  reg [5:0] slot_shift_reg;
-  reg [5:0] slot_res_shift_reg;
-  reg [7:0] slot_res_scale_reg;
+  reg [`SMN_FACTOR_W-1:0] slot_factor_reg;
+  reg [`SMN_SHIFT_W-1:0] slot_shift_reg;
+  reg [`SMN_SHIFT_W-1:0] slot_res_shift_reg;
+  reg [`SMN_RES_SCALE_W-1:0] slot_res_scale_reg;
   reg slot_gelu_reg;
   reg slot_residual_reg;
-  reg [13:0] slot_gamma_reg;
-  reg [13:0] slot_beta_reg;
+  reg [`SMN_PARAM_AW-1:0] slot_gamma_reg;
+  reg [`SMN_PARAM_AW-1:0] slot_beta_reg;
 
   // weight record
   reg wt_push_reg;
   reg [AW-1:0] wt_addr_reg;
-  reg [15:0] wt_tag_reg;
-  reg [9:0] wt_blocks_reg;
-  reg [7:0] wt_sub_blocks_reg;
+  reg [`SMN_WT_TAG_W-1:0] wt_tag_reg;
+  reg [`SMN_CHUNK_W-1:0] wt_blocks_reg;
+  reg [`SMN_SUB_BLOCKS_W-1:0] wt_sub_blocks_reg;
   reg [PAY_W-1:0] wt_payload_reg;
-  reg [24:0] wt_sub_step_reg;
+  reg [`SMN_SUB_STEP_W-1:0] wt_sub_step_reg;
 
   wire rejected = bad || unbuilt || nofit;
   wire emit_go = check_done && !rejected && !slot_valid_reg && ((kind != KIND_GEMM) || wt_room);

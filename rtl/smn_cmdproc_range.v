@@ -3,52 +3,52 @@
 module smn_cmdproc_range #(
     parameter SPAD_DEPTH = 2048
 ) (
-    input  wire                     clk,
-    input  wire                     run,
-    output wire                     fields,
-    output wire                     done,
-    input  wire [              3:0] kind,
-    input  wire                     field_bad,
-    input  wire                     field_nofit,
-    input  wire                     gelu,
-    input  wire                     residual,
-    input  wire [`SMN_HIDDEN_W-1:0] hidden,
-    input  wire [             95:0] op_a,
-    input  wire [             95:0] op_b,
-    input  wire [             15:0] a_bytes,
-    input  wire [             15:0] b_bytes,
-    input  wire [             15:0] c_bytes,
-    input  wire [             15:0] row_lines,
-    input  wire [             34:0] mem_first,
-    input  wire [             20:0] a_addr,
-    input  wire [             20:0] b_addr,
-    input  wire [             20:0] c_addr,
-    input  wire [             13:5] param_addr,
-    input  wire [             13:0] gamma,
-    input  wire [             13:0] beta,
-    input  wire                     same_pitch,
-    output wire                     bad,
-    output wire                     nofit,
-    output wire [             19:0] sub_lines,
-    output wire [             15:0] rd0_lo,
-    output wire [             15:0] rd0_hi,
-    output wire [             15:0] rd1_lo,
-    output wire [             15:0] rd1_hi,
-    output wire [             15:0] wr_lo,
-    output wire [             15:0] wr_hi,
-    output wire [             35:0] mem_hi
+    input  wire                        clk,
+    input  wire                        run,
+    output wire                        fields,
+    output wire                        done,
+    input  wire [     `SMN_KIND_W-1:0] kind,
+    input  wire                        field_bad,
+    input  wire                        field_nofit,
+    input  wire                        gelu,
+    input  wire                        residual,
+    input  wire [   `SMN_HIDDEN_W-1:0] hidden,
+    input  wire [                95:0] op_a,
+    input  wire [                95:0] op_b,
+    input  wire [`SMN_ROW_BYTES_W-1:0] a_bytes,
+    input  wire [`SMN_ROW_BYTES_W-1:0] b_bytes,
+    input  wire [`SMN_ROW_BYTES_W-1:0] c_bytes,
+    input  wire [                15:0] row_lines,
+    input  wire [                34:0] mem_first,
+    input  wire [    `SMN_SPAD_AW-1:0] a_addr,
+    input  wire [    `SMN_SPAD_AW-1:0] b_addr,
+    input  wire [    `SMN_SPAD_AW-1:0] c_addr,
+    input  wire [                13:5] param_addr,
+    input  wire [   `SMN_PARAM_AW-1:0] gamma,
+    input  wire [   `SMN_PARAM_AW-1:0] beta,
+    input  wire                        same_pitch,
+    output wire                        bad,
+    output wire                        nofit,
+    output wire [                19:0] sub_lines,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd0_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd0_hi,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd1_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] rd1_hi,
+    output wire [`SMN_SPAD_LINE_W-1:0] wr_lo,
+    output wire [`SMN_SPAD_LINE_W-1:0] wr_hi,
+    output wire [ `SMN_MEM_LINE_W-1:0] mem_hi
 );
 
   localparam END_W = 38;
 
-  localparam [3:0] KIND_LOAD = 4'd0;
-  localparam [3:0] KIND_STORE = 4'd1;
-  localparam [3:0] KIND_PARAM = 4'd2;
-  localparam [3:0] KIND_GEMM = 4'd3;
-  localparam [3:0] KIND_QK = 4'd6;
-  localparam [3:0] KIND_AV = 4'd7;
-  localparam [3:0] KIND_SOFTMAX = 4'd8;
-  localparam [3:0] KIND_LAYERNORM = 4'd9;
+  localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
+  localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
+  localparam [`SMN_KIND_W-1:0] KIND_PARAM = 4'd2;
+  localparam [`SMN_KIND_W-1:0] KIND_GEMM = 4'd3;
+  localparam [`SMN_KIND_W-1:0] KIND_QK = 4'd6;
+  localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
+  localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
+  localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
 
   // phases after the field cycle
   localparam [3:0] PH_FIELDS = 4'd0;
@@ -113,21 +113,21 @@ module smn_cmdproc_range #(
   end
 
   // tensor ends in bytes
-  reg [END_W-1:0] a_end_reg;
-  reg [END_W-1:0] b_end_reg;
-  reg [END_W-1:0] c_end_reg;
-  reg [     35:0] row_end_reg;
-  reg [     43:0] span_reg;
-  reg [     23:0] mem_low_reg;
-  reg [     11:0] param_end_reg;
-  reg [     45:0] mem_end_reg;
-  reg [     35:0] wt_end_reg;
-  reg [     19:6] a_last_reg;
-  reg [     19:6] b_last_reg;
-  reg [     19:6] c_last_reg;
-  reg [     15:0] a_hi_reg;
-  reg [     15:0] b_hi_reg;
-  reg [     15:0] c_hi_reg;
+  reg [           END_W-1:0] a_end_reg;
+  reg [           END_W-1:0] b_end_reg;
+  reg [           END_W-1:0] c_end_reg;
+  reg [                35:0] row_end_reg;
+  reg [                43:0] span_reg;
+  reg [                23:0] mem_low_reg;
+  reg [                11:0] param_end_reg;
+  reg [                45:0] mem_end_reg;
+  reg [                35:0] wt_end_reg;
+  reg [                19:6] a_last_reg;
+  reg [                19:6] b_last_reg;
+  reg [                19:6] c_last_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] a_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] b_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] c_hi_reg;
 
   function automatic [END_W-1:0] tensor_end;
     input [20:0] addr;
@@ -270,13 +270,13 @@ module smn_cmdproc_range #(
   // verdict and scoreboard ranges, the decode picks those that apply
   reg verdict_bad_reg;
   reg verdict_nofit_reg;
-  reg [15:0] rd0_lo_reg;
-  reg [15:0] rd0_hi_reg;
-  reg [15:0] rd1_lo_reg;
-  reg [15:0] rd1_hi_reg;
-  reg [15:0] wr_lo_reg;
-  reg [15:0] wr_hi_reg;
-  reg [35:0] mem_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] rd0_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] rd0_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] rd1_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] rd1_hi_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] wr_lo_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] wr_hi_reg;
+  reg [`SMN_MEM_LINE_W-1:0] mem_hi_reg;
 
   always @(posedge clk) begin
     if (phase_reg == PH_COMPARE) begin

@@ -1,70 +1,71 @@
 `include "smn_defs.vh"
 
 module smn_cmdproc_wtload (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    clear,
-    input  wire                    push,
-    output wire                    room,
-    input  wire [ `SMN_AXI_AW-1:0] push_addr,
-    input  wire [            15:0] push_tag,
-    input  wire [             9:0] push_blocks,
-    input  wire [             7:0] push_sub_blocks,
-    input  wire [  `SMN_DIM_W+4:0] push_payload,
-    input  wire [            24:0] push_sub_step,
-    input  wire [             1:0] half_empty,
-    output wire                    wt_valid,
-    input  wire                    wt_ready,
-    output wire [ `SMN_AXI_AW-1:0] wt_mem_addr,
-    output wire [`SMN_SPAD_AW-1:0] wt_spad_addr,
-    output wire [  `SMN_DIM_W+4:0] wt_payload_bytes,
-    output wire [             7:0] wt_blocks,
-    output wire [            15:0] wt_tag,
-    output wire [            15:0] wt_first_block,
-    output wire                    half_load,
-    output wire                    half_load_half,
-    output wire [             7:0] half_load_blocks,
-    output wire                    half_load_first,
-    output wire                    idle
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire                         push,
+    output wire                         room,
+    input  wire [      `SMN_AXI_AW-1:0] push_addr,
+    input  wire [    `SMN_WT_TAG_W-1:0] push_tag,
+    input  wire [     `SMN_CHUNK_W-1:0] push_blocks,
+    input  wire [`SMN_SUB_BLOCKS_W-1:0] push_sub_blocks,
+    input  wire [   `SMN_PAYLOAD_W-1:0] push_payload,
+    input  wire [  `SMN_SUB_STEP_W-1:0] push_sub_step,
+    input  wire [                  1:0] half_empty,
+    output wire                         wt_valid,
+    input  wire                         wt_ready,
+    output wire [      `SMN_AXI_AW-1:0] wt_mem_addr,
+    output wire [     `SMN_SPAD_AW-1:0] wt_spad_addr,
+    output wire [   `SMN_PAYLOAD_W-1:0] wt_payload_bytes,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] wt_blocks,
+    output wire [    `SMN_WT_TAG_W-1:0] wt_tag,
+    output wire [                 15:0] wt_first_block,
+    output wire                         half_load,
+    output wire                         half_load_half,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] half_load_blocks,
+    output wire                         half_load_first,
+    output wire                         idle
 );
 
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
-  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam PAY_W = `SMN_PAYLOAD_W;
   localparam DEPTH = 8;
   localparam PTR_W = 3;
-  localparam REC_W = AW + 16 + 10 + 8 + PAY_W + 25;
+  localparam SUB_W = `SMN_SUB_BLOCKS_W;
+  localparam REC_W = AW + `SMN_WT_TAG_W + `SMN_CHUNK_W + SUB_W + PAY_W + `SMN_SUB_STEP_W;
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
 
   // queued gemm records
-  reg  [REC_W-1:0] queue_reg                                                      [0:DEPTH-1];
-  reg  [PTR_W-1:0] queue_head_reg;
-  reg  [PTR_W-1:0] queue_tail_reg;
-  reg  [  PTR_W:0] queue_count_reg;
+  reg [REC_W-1:0] queue_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] queue_head_reg;
+  reg [PTR_W-1:0] queue_tail_reg;
+  reg [PTR_W:0] queue_count_reg;
 
   // sub-stage walk of the active record
-  reg              active_reg;
-  reg  [   AW-1:0] addr_reg;
-  reg  [     15:0] tag_reg;
-  reg  [      9:0] first_reg;
-  reg  [      9:0] left_reg;
-  reg  [      7:0] sub_reg;
-  reg  [PAY_W-1:0] payload_reg;
-  reg  [     24:0] step_reg;
-  reg  [      7:0] this_reg;
-  reg              half_reg;
+  reg active_reg;
+  reg [AW-1:0] addr_reg;
+  reg [`SMN_WT_TAG_W-1:0] tag_reg;
+  reg [`SMN_CHUNK_W-1:0] first_reg;
+  reg [`SMN_CHUNK_W-1:0] left_reg;
+  reg [SUB_W-1:0] sub_reg;
+  reg [PAY_W-1:0] payload_reg;
+  reg [`SMN_SUB_STEP_W-1:0] step_reg;
+  reg [SUB_W-1:0] this_reg;
+  reg half_reg;
 
   wire [REC_W-1:0] head_rec = queue_reg[queue_head_reg];
-  wire             pop = !active_reg && (queue_count_reg != {(PTR_W + 1) {1'b0}});
-  wire             fire = wt_valid && wt_ready;
-  wire [      9:0] left_next = left_reg - {2'd0, this_reg};
+  wire pop = !active_reg && (queue_count_reg != {(PTR_W + 1) {1'b0}});
+  wire fire = wt_valid && wt_ready;
+  wire [`SMN_CHUNK_W-1:0] left_next = left_reg - {2'd0, this_reg};
 
-  wire [   AW-1:0] head_addr;
-  wire [     15:0] head_tag;
-  wire [      9:0] head_blocks;
-  wire [      7:0] head_sub;
+  wire [AW-1:0] head_addr;
+  wire [`SMN_WT_TAG_W-1:0] head_tag;
+  wire [`SMN_CHUNK_W-1:0] head_blocks;
+  wire [SUB_W-1:0] head_sub;
   wire [PAY_W-1:0] head_payload;
-  wire [     24:0] head_step;
+  wire [`SMN_SUB_STEP_W-1:0] head_step;
 
   assign {head_addr, head_tag, head_blocks, head_sub, head_payload, head_step} = head_rec;
 

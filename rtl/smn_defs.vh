@@ -113,6 +113,28 @@
 `define SMN_OP_BOUNDARY     8'h30
 `define SMN_OP_END          8'h3f
 
+// step fields from decode to the window, the tile sequencer and the ports
+`define SMN_KIND_W          4
+`define SMN_ROWS_W          16
+`define SMN_ROW_BYTES_W     16
+`define SMN_STRIDE_W        32
+`define SMN_PITCH_W         16
+`define SMN_CHUNK_W         10
+`define SMN_TOTAL_W         11
+`define SMN_SUB_BLOCKS_W    8
+`define SMN_PAYLOAD_W       (`SMN_DIM_W + 5)
+`define SMN_SUB_STEP_W      25
+`define SMN_WT_TAG_W        16
+`define SMN_FACTOR_W        32
+`define SMN_SHIFT_W         6
+`define SMN_RES_SCALE_W     8
+`define SMN_PARAM_AW        14
+`define SMN_LANE_COUNT_W    6
+
+// scoreboard ranges in 32-byte lines
+`define SMN_SPAD_LINE_W     16
+`define SMN_MEM_LINE_W      36
+
 // gemm flags
 `define SMN_FLAG_GELU       0
 `define SMN_FLAG_RESIDUAL   1

@@ -1,56 +1,58 @@
+`include "smn_defs.vh"
+
 module smn_scoreboard (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        clear,
-    input  wire        enter,
-    input  wire [ 2:0] enter_port,
-    input  wire        cand_rd0_en,
-    input  wire [15:0] cand_rd0_lo,
-    input  wire [15:0] cand_rd0_hi,
-    input  wire        cand_rd1_en,
-    input  wire [15:0] cand_rd1_lo,
-    input  wire [15:0] cand_rd1_hi,
-    input  wire        cand_wr_en,
-    input  wire [15:0] cand_wr_lo,
-    input  wire [15:0] cand_wr_hi,
-    input  wire        cand_mem_en,
-    input  wire        cand_mem_write,
-    input  wire [35:0] cand_mem_lo,
-    input  wire [35:0] cand_mem_hi,
-    output wire        room,
-    output wire [ 2:0] enter_slot,
-    output wire        empty,
-    input  wire [ 5:0] start,
-    output wire [ 5:0] head_go,
-    output wire [17:0] head_slot,
-    input  wire        ld_done,
-    input  wire        st_read_done,
-    input  wire        st_done,
-    input  wire        tile_done,
-    input  wire        sx_done,
-    input  wire        ln_done,
-    input  wire        half_load,
-    input  wire        half_load_half,
-    input  wire [ 7:0] half_load_blocks,
-    input  wire        half_load_first,
-    input  wire        wt_block_ok,
-    input  wire        half_consume,
-    input  wire        half_consume_half,
-    input  wire        tc_fire,
-    input  wire        tc_release,
-    input  wire        tc_half,
-    input  wire        tc_loaded,
-    output wire [ 1:0] half_empty,
-    output wire [ 1:0] half_ready,
-    output wire [ 7:0] half_ok0,
-    output wire [ 7:0] half_ok1,
-    output wire        halves_idle,
-    output wire        first_loaded,
-    input  wire        pass_start,
-    input  wire        pass_start_bank,
-    input  wire        pass_end,
-    input  wire        pass_end_bank,
-    output wire [ 1:0] bank_busy
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire                         enter,
+    input  wire [                  2:0] enter_port,
+    input  wire                         cand_rd0_en,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_rd0_lo,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_rd0_hi,
+    input  wire                         cand_rd1_en,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_rd1_lo,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_rd1_hi,
+    input  wire                         cand_wr_en,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_wr_lo,
+    input  wire [ `SMN_SPAD_LINE_W-1:0] cand_wr_hi,
+    input  wire                         cand_mem_en,
+    input  wire                         cand_mem_write,
+    input  wire [  `SMN_MEM_LINE_W-1:0] cand_mem_lo,
+    input  wire [  `SMN_MEM_LINE_W-1:0] cand_mem_hi,
+    output wire                         room,
+    output wire [                  2:0] enter_slot,
+    output wire                         empty,
+    input  wire [                  5:0] start,
+    output wire [                  5:0] head_go,
+    output wire [                 17:0] head_slot,
+    input  wire                         ld_done,
+    input  wire                         st_read_done,
+    input  wire                         st_done,
+    input  wire                         tile_done,
+    input  wire                         sx_done,
+    input  wire                         ln_done,
+    input  wire                         half_load,
+    input  wire                         half_load_half,
+    input  wire [`SMN_SUB_BLOCKS_W-1:0] half_load_blocks,
+    input  wire                         half_load_first,
+    input  wire                         wt_block_ok,
+    input  wire                         half_consume,
+    input  wire                         half_consume_half,
+    input  wire                         tc_fire,
+    input  wire                         tc_release,
+    input  wire                         tc_half,
+    input  wire                         tc_loaded,
+    output wire [                  1:0] half_empty,
+    output wire [                  1:0] half_ready,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0,
+    output wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1,
+    output wire                         halves_idle,
+    output wire                         first_loaded,
+    input  wire                         pass_start,
+    input  wire                         pass_start_bank,
+    input  wire                         pass_end,
+    input  wire                         pass_end_bank,
+    output wire [                  1:0] bank_busy
 );
 
   localparam ENTRIES = 8;
@@ -70,51 +72,51 @@ module smn_scoreboard (
   localparam HALF_DRAINING = 2'd2;
 
   // window entries
-  reg [ENTRIES-1:0] valid_reg;
-  reg [ENTRIES-1:0] released_reg;
-  reg [ENTRIES-1:0] fence_reg;
-  reg [ENTRIES-1:0] rd0_en_reg;
-  reg [ENTRIES-1:0] rd1_en_reg;
-  reg [ENTRIES-1:0] wr_en_reg;
-  reg [ENTRIES-1:0] mem_en_reg;
-  reg [ENTRIES-1:0] mem_write_reg;
-  reg [       15:0] rd0_lo_reg    [      0:ENTRIES-1];
-  reg [       15:0] rd0_hi_reg    [      0:ENTRIES-1];
-  reg [       15:0] rd1_lo_reg    [      0:ENTRIES-1];
-  reg [       15:0] rd1_hi_reg    [      0:ENTRIES-1];
-  reg [       15:0] wr_lo_reg     [      0:ENTRIES-1];
-  reg [       15:0] wr_hi_reg     [      0:ENTRIES-1];
-  reg [       35:0] mem_lo_reg    [      0:ENTRIES-1];
-  reg [       35:0] mem_hi_reg    [      0:ENTRIES-1];
+  reg [         ENTRIES-1:0] valid_reg;
+  reg [         ENTRIES-1:0] released_reg;
+  reg [         ENTRIES-1:0] fence_reg;
+  reg [         ENTRIES-1:0] rd0_en_reg;
+  reg [         ENTRIES-1:0] rd1_en_reg;
+  reg [         ENTRIES-1:0] wr_en_reg;
+  reg [         ENTRIES-1:0] mem_en_reg;
+  reg [         ENTRIES-1:0] mem_write_reg;
+  reg [`SMN_SPAD_LINE_W-1:0] rd0_lo_reg    [      0:ENTRIES-1];
+  reg [`SMN_SPAD_LINE_W-1:0] rd0_hi_reg    [      0:ENTRIES-1];
+  reg [`SMN_SPAD_LINE_W-1:0] rd1_lo_reg    [      0:ENTRIES-1];
+  reg [`SMN_SPAD_LINE_W-1:0] rd1_hi_reg    [      0:ENTRIES-1];
+  reg [`SMN_SPAD_LINE_W-1:0] wr_lo_reg     [      0:ENTRIES-1];
+  reg [`SMN_SPAD_LINE_W-1:0] wr_hi_reg     [      0:ENTRIES-1];
+  reg [ `SMN_MEM_LINE_W-1:0] mem_lo_reg    [      0:ENTRIES-1];
+  reg [ `SMN_MEM_LINE_W-1:0] mem_hi_reg    [      0:ENTRIES-1];
 
   // older entries each entry waits for: while their scratchpad ranges are
   // held, or until they complete
-  reg [ENTRIES-1:0] wait_range_reg[      0:ENTRIES-1];
-  reg [ENTRIES-1:0] wait_done_reg [      0:ENTRIES-1];
+  reg [         ENTRIES-1:0] wait_range_reg[      0:ENTRIES-1];
+  reg [         ENTRIES-1:0] wait_done_reg [      0:ENTRIES-1];
 
   // step order of each port: entered, started, read (stores) and done
-  reg [   ID_W-1:0] order_reg     [0:PORTS*ENTRIES-1];
-  reg [  PTR_W-1:0] tail_reg      [        0:PORTS-1];
-  reg [  PTR_W-1:0] start_ptr_reg [        0:PORTS-1];
-  reg [  PTR_W-1:0] done_ptr_reg  [        0:PORTS-1];
-  reg [  PTR_W-1:0] read_ptr_reg;
+  reg [            ID_W-1:0] order_reg     [0:PORTS*ENTRIES-1];
+  reg [           PTR_W-1:0] tail_reg      [        0:PORTS-1];
+  reg [           PTR_W-1:0] start_ptr_reg [        0:PORTS-1];
+  reg [           PTR_W-1:0] done_ptr_reg  [        0:PORTS-1];
+  reg [           PTR_W-1:0] read_ptr_reg;
 
   // ranges are half-open, so touching ranges do not conflict
   function automatic spad_overlap;
-    input [15:0] a_lo;
-    input [15:0] a_hi;
-    input [15:0] b_lo;
-    input [15:0] b_hi;
+    input [`SMN_SPAD_LINE_W-1:0] a_lo;
+    input [`SMN_SPAD_LINE_W-1:0] a_hi;
+    input [`SMN_SPAD_LINE_W-1:0] b_lo;
+    input [`SMN_SPAD_LINE_W-1:0] b_hi;
     begin
       spad_overlap = (a_lo < b_hi) && (b_lo < a_hi);
     end
   endfunction
 
   function automatic mem_overlap;
-    input [35:0] a_lo;
-    input [35:0] a_hi;
-    input [35:0] b_lo;
-    input [35:0] b_hi;
+    input [`SMN_MEM_LINE_W-1:0] a_lo;
+    input [`SMN_MEM_LINE_W-1:0] a_hi;
+    input [`SMN_MEM_LINE_W-1:0] b_lo;
+    input [`SMN_MEM_LINE_W-1:0] b_hi;
     begin
       mem_overlap = (a_lo < b_hi) && (b_lo < a_hi);
     end
@@ -305,17 +307,17 @@ module smn_scoreboard (
   assign empty = valid_reg == {ENTRIES{1'b0}};
 
   // weight halves
-  reg     [1:0] half_state_reg [0:1];
-  reg     [7:0] half_ok_reg    [0:1];
-  reg     [7:0] half_blocks_reg[0:1];
-  reg     [1:0] half_first_reg;
-  reg     [7:0] mark_reg       [0:1];
-  reg     [1:0] mark_valid_reg;
-  reg           ok_half_reg;
-  reg     [7:0] issued_reg;
-  reg     [7:0] loaded_reg;
+  reg     [                  1:0] half_state_reg [0:1];
+  reg     [`SMN_SUB_BLOCKS_W-1:0] half_ok_reg    [0:1];
+  reg     [`SMN_SUB_BLOCKS_W-1:0] half_blocks_reg[0:1];
+  reg     [                  1:0] half_first_reg;
+  reg     [                  7:0] mark_reg       [0:1];
+  reg     [                  1:0] mark_valid_reg;
+  reg                             ok_half_reg;
+  reg     [                  7:0] issued_reg;
+  reg     [                  7:0] loaded_reg;
 
-  integer       h;
+  integer                         h;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       half_state_reg[0] <= HALF_EMPTY;

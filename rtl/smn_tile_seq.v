@@ -4,103 +4,107 @@ module smn_tile_seq #(
     parameter NUM_PE   = 32,
     parameter PE_MULTS = 32
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     clear,
-    input  wire                     step_valid,
-    output wire                     step_ready,
-    input  wire [  `SMN_MODE_W-1:0] step_mode,
-    input  wire [   `SMN_SEQ_W-1:0] step_rows,
-    input  wire [ `SMN_SPAD_AW-1:0] step_x_addr,
-    input  wire [ `SMN_SPAD_AW-1:0] step_y_addr,
-    input  wire [ `SMN_SPAD_AW-1:0] step_r_addr,
-    input  wire [             15:0] step_x_pitch,
-    input  wire [             15:0] step_y_pitch,
-    input  wire [             15:0] step_w_pitch,
-    input  wire [              9:0] step_k_chunks,
-    input  wire [              9:0] step_blocks,
-    input  wire [             10:0] step_k_total,
-    input  wire [             10:0] step_n_total,
-    input  wire [              7:0] step_sub_blocks,
-    input  wire [   `SMN_DIM_W+4:0] step_payload,
-    input  wire [   `SMN_DIM_W+4:0] step_bias_offset,
-    input  wire [             31:0] step_factor,
-    input  wire [              5:0] step_shift,
-    input  wire [              5:0] step_res_shift,
-    input  wire [              7:0] step_res_scale,
-    input  wire                     step_gelu,
-    input  wire                     step_residual,
-    input  wire [              1:0] half_ready,
-    input  wire [              7:0] half_ok0,
-    input  wire [              7:0] half_ok1,
-    output wire                     half_consume,
-    output wire                     half_consume_half,
-    output wire                     tc_valid,
-    input  wire                     tc_ready,
-    output wire [  `SMN_MODE_W-1:0] tc_mode,
-    output wire                     tc_bank,
-    output wire                     tc_first,
-    output wire                     tc_last,
-    output wire [ `SMN_SPAD_AW-1:0] tc_w_addr,
-    output wire [             15:0] tc_w_pitch,
-    output wire                     tc_bias_en,
-    output wire [ `SMN_SPAD_AW-1:0] tc_bias_addr,
-    output wire [ `SMN_SPAD_AW-1:0] tc_x_addr,
-    output wire [             15:0] tc_x_pitch,
-    output wire [`SMN_PSUM_ROW_W:0] tc_rows,
-    output wire [`SMN_PSUM_ROW_W:0] tc_rows_valid,
-    output wire [              5:0] tc_k_valid,
-    output wire [              5:0] tc_n_valid,
-    output wire                     tc_release,
-    output wire                     tc_half,
-    output wire                     rc_valid,
-    input  wire                     rc_ready,
-    output wire                     rc_bank,
-    output wire [  `SMN_MODE_W-1:0] rc_mode,
-    output wire [ `SMN_SPAD_AW-1:0] rc_dst_addr,
-    output wire [             15:0] rc_dst_pitch,
-    output wire [`SMN_PSUM_ROW_W:0] rc_rows_valid,
-    output wire [              5:0] rc_cols_valid,
-    output wire [             31:0] rc_factor,
-    output wire [              5:0] rc_shift,
-    output wire                     rc_gelu,
-    output wire                     rc_gelu_load,
-    output wire                     rc_residual,
-    output wire [ `SMN_SPAD_AW-1:0] rc_res_addr,
-    output wire [              7:0] rc_res_scale,
-    output wire [              5:0] rc_res_shift,
-    input  wire                     rq_pass_done,
-    output wire                     pass_start,
-    output wire                     pass_start_bank,
-    output wire                     pass_end,
-    output wire                     pass_end_bank,
-    output wire                     step_done,
-    output wire                     gemm_active,
-    output wire                     idle
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire                         step_valid,
+    output wire                         step_ready,
+    input  wire [      `SMN_MODE_W-1:0] step_mode,
+    input  wire [       `SMN_SEQ_W-1:0] step_rows,
+    input  wire [     `SMN_SPAD_AW-1:0] step_x_addr,
+    input  wire [     `SMN_SPAD_AW-1:0] step_y_addr,
+    input  wire [     `SMN_SPAD_AW-1:0] step_r_addr,
+    input  wire [     `SMN_PITCH_W-1:0] step_x_pitch,
+    input  wire [     `SMN_PITCH_W-1:0] step_y_pitch,
+    input  wire [     `SMN_PITCH_W-1:0] step_w_pitch,
+    input  wire [     `SMN_CHUNK_W-1:0] step_k_chunks,
+    input  wire [     `SMN_CHUNK_W-1:0] step_blocks,
+    input  wire [     `SMN_TOTAL_W-1:0] step_k_total,
+    input  wire [     `SMN_TOTAL_W-1:0] step_n_total,
+    input  wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks,
+    input  wire [   `SMN_PAYLOAD_W-1:0] step_payload,
+    input  wire [   `SMN_PAYLOAD_W-1:0] step_bias_offset,
+    input  wire [    `SMN_FACTOR_W-1:0] step_factor,
+    input  wire [     `SMN_SHIFT_W-1:0] step_shift,
+    input  wire [     `SMN_SHIFT_W-1:0] step_res_shift,
+    input  wire [ `SMN_RES_SCALE_W-1:0] step_res_scale,
+    input  wire                         step_gelu,
+    input  wire                         step_residual,
+    input  wire [                  1:0] half_ready,
+    input  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0,
+    input  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1,
+    output wire                         half_consume,
+    output wire                         half_consume_half,
+    output wire                         tc_valid,
+    input  wire                         tc_ready,
+    output wire [      `SMN_MODE_W-1:0] tc_mode,
+    output wire                         tc_bank,
+    output wire                         tc_first,
+    output wire                         tc_last,
+    output wire [     `SMN_SPAD_AW-1:0] tc_w_addr,
+    output wire [     `SMN_PITCH_W-1:0] tc_w_pitch,
+    output wire                         tc_bias_en,
+    output wire [     `SMN_SPAD_AW-1:0] tc_bias_addr,
+    output wire [     `SMN_SPAD_AW-1:0] tc_x_addr,
+    output wire [     `SMN_PITCH_W-1:0] tc_x_pitch,
+    output wire [    `SMN_PSUM_ROW_W:0] tc_rows,
+    output wire [    `SMN_PSUM_ROW_W:0] tc_rows_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] tc_k_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] tc_n_valid,
+    output wire                         tc_release,
+    output wire                         tc_half,
+    output wire                         rc_valid,
+    input  wire                         rc_ready,
+    output wire                         rc_bank,
+    output wire [      `SMN_MODE_W-1:0] rc_mode,
+    output wire [     `SMN_SPAD_AW-1:0] rc_dst_addr,
+    output wire [     `SMN_PITCH_W-1:0] rc_dst_pitch,
+    output wire [    `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    output wire [`SMN_LANE_COUNT_W-1:0] rc_cols_valid,
+    output wire [    `SMN_FACTOR_W-1:0] rc_factor,
+    output wire [     `SMN_SHIFT_W-1:0] rc_shift,
+    output wire                         rc_gelu,
+    output wire                         rc_gelu_load,
+    output wire                         rc_residual,
+    output wire [     `SMN_SPAD_AW-1:0] rc_res_addr,
+    output wire [ `SMN_RES_SCALE_W-1:0] rc_res_scale,
+    output wire [     `SMN_SHIFT_W-1:0] rc_res_shift,
+    input  wire                         rq_pass_done,
+    output wire                         pass_start,
+    output wire                         pass_start_bank,
+    output wire                         pass_end,
+    output wire                         pass_end_bank,
+    output wire                         step_done,
+    output wire                         gemm_active,
+    output wire                         idle
 );
 
   localparam SAW = `SMN_SPAD_AW;
-  localparam PAY_W = `SMN_DIM_W + 5;
+  localparam PAY_W = `SMN_PAYLOAD_W;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
+  localparam LANE_W = `SMN_LANE_COUNT_W;
   localparam HALF = PE_MULTS / 2;
   localparam PE_SHIFT = $clog2(NUM_PE);
   localparam HALF_SHIFT = $clog2(PE_MULTS) - 1;
   localparam integer TILE_BYTES_INT = NUM_PE * PE_MULTS / 2;
   localparam [SAW-1:0] TILE_BYTES = TILE_BYTES_INT[SAW-1:0];
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
-  localparam [9:0] CHUNK_ROWS = `SMN_PSUM_ROWS;
+  localparam [`SMN_SEQ_W-1:0] CHUNK_ROWS = `SMN_PSUM_ROWS;
   localparam [ROW_W-1:0] MIN_ROWS = `SMN_MIN_PASS_ROWS;
-  localparam [5:0] K_VALID = PE_MULTS[5:0];
-  localparam [5:0] N_VALID = NUM_PE[5:0];
-  localparam [5:0] HALF_LANES = HALF[5:0];
-  localparam [10:0] HALF_COUNT = HALF[10:0];
-  localparam [10:0] PE_COUNT = NUM_PE[10:0];
+  localparam [LANE_W-1:0] K_VALID = PE_MULTS[5:0];
+  localparam [LANE_W-1:0] N_VALID = NUM_PE[5:0];
+  localparam [LANE_W-1:0] HALF_LANES = HALF[5:0];
+  localparam [`SMN_TOTAL_W-1:0] HALF_COUNT = HALF[10:0];
+  localparam [`SMN_TOTAL_W-1:0] PE_COUNT = NUM_PE[10:0];
   localparam [SAW-1:0] K_STEP = PE_MULTS[SAW-1:0];
   localparam [SAW-1:0] HALF_STEP = HALF[SAW-1:0];
   localparam [SAW-1:0] N_STEP = NUM_PE[SAW-1:0];
   localparam ROW_SHIFT = `SMN_PSUM_ROW_W;
 
-  localparam RC_W = 1 + `SMN_MODE_W + SAW + 16 + ROW_W + 6 + 32 + 6 + 1 + 1 + 1 + SAW + 8 + 6;
+  // requantizer context: the output rows, then the requantization and residual
+  localparam RC_ROWS_W = 1 + `SMN_MODE_W + SAW + `SMN_PITCH_W + ROW_W + LANE_W;
+  localparam RC_QUANT_W = `SMN_FACTOR_W + 2 * `SMN_SHIFT_W + 1 + 1 + 1 + SAW + `SMN_RES_SCALE_W;
+  localparam RC_W = RC_ROWS_W + RC_QUANT_W;
   localparam RC_DEPTH = 2;
   localparam PASS_DEPTH = 4;
 
@@ -108,34 +112,34 @@ module smn_tile_seq #(
   reg busy_reg;
   reg started_reg;
   reg [`SMN_MODE_W-1:0] mode_reg;
-  reg [9:0] rows_reg;
+  reg [`SMN_SEQ_W-1:0] rows_reg;
   reg [SAW-1:0] x_base_reg;
-  reg [15:0] x_pitch_reg;
-  reg [15:0] y_pitch_reg;
-  reg [15:0] w_pitch_reg;
-  reg [9:0] k_chunks_reg;
-  reg [10:0] k_total_reg;
-  reg [7:0] sub_blocks_reg;
+  reg [`SMN_PITCH_W-1:0] x_pitch_reg;
+  reg [`SMN_PITCH_W-1:0] y_pitch_reg;
+  reg [`SMN_PITCH_W-1:0] w_pitch_reg;
+  reg [`SMN_CHUNK_W-1:0] k_chunks_reg;
+  reg [`SMN_TOTAL_W-1:0] k_total_reg;
+  reg [`SMN_SUB_BLOCKS_W-1:0] sub_blocks_reg;
   reg [SAW-1:0] block_step_reg;
   reg [SAW-1:0] w_step_reg;
   reg [SAW-1:0] x_step_reg;
   reg [PAY_W-1:0] bias_offset_reg;
-  reg [31:0] factor_reg;
-  reg [5:0] shift_reg;
-  reg [5:0] res_shift_reg;
-  reg [7:0] res_scale_reg;
+  reg [`SMN_FACTOR_W-1:0] factor_reg;
+  reg [`SMN_SHIFT_W-1:0] shift_reg;
+  reg [`SMN_SHIFT_W-1:0] res_shift_reg;
+  reg [`SMN_RES_SCALE_W-1:0] res_scale_reg;
   reg gelu_reg;
   reg residual_reg;
 
   // loop state of the next command
-  reg [9:0] k_left_reg;
+  reg [`SMN_CHUNK_W-1:0] k_left_reg;
   reg first_k_reg;
-  reg [10:0] k_rest_reg;
-  reg [10:0] n_rest_reg;
-  reg [9:0] rows_left_reg;
-  reg [9:0] blocks_left_reg;
-  reg [7:0] sub_left_reg;
-  reg [7:0] block_in_sub_reg;
+  reg [`SMN_TOTAL_W-1:0] k_rest_reg;
+  reg [`SMN_TOTAL_W-1:0] n_rest_reg;
+  reg [`SMN_SEQ_W-1:0] rows_left_reg;
+  reg [`SMN_CHUNK_W-1:0] blocks_left_reg;
+  reg [`SMN_SUB_BLOCKS_W-1:0] sub_left_reg;
+  reg [`SMN_SUB_BLOCKS_W-1:0] block_in_sub_reg;
   reg half_reg;
   reg bank_reg;
   reg first_pass_reg;
@@ -156,14 +160,14 @@ module smn_tile_seq #(
   reg tc_last_reg;
   reg tc_bias_en_reg;
   reg [SAW-1:0] tc_w_addr_reg;
-  reg [15:0] tc_w_pitch_reg;
+  reg [`SMN_PITCH_W-1:0] tc_w_pitch_reg;
   reg [SAW-1:0] tc_bias_addr_reg;
   reg [SAW-1:0] tc_x_addr_reg;
   reg [ROW_W-1:0] tc_rows_reg;
   reg [ROW_W-1:0] tc_rows_valid_reg;
-  reg [5:0] tc_k_valid_reg;
-  reg [5:0] tc_n_valid_reg;
-  reg [15:0] tc_x_pitch_reg;
+  reg [LANE_W-1:0] tc_k_valid_reg;
+  reg [LANE_W-1:0] tc_n_valid_reg;
+  reg [`SMN_PITCH_W-1:0] tc_x_pitch_reg;
   reg tc_release_reg;
   reg tc_half_reg;
 
@@ -181,7 +185,7 @@ module smn_tile_seq #(
   wire gemm = mode_reg == `SMN_MODE_8X4;
   wire accept_gemm = step_mode == `SMN_MODE_8X4;
   wire accept_qk = step_mode == `SMN_MODE_QK;
-  wire [7:0] half_ok = half_reg ? half_ok1 : half_ok0;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok = half_reg ? half_ok1 : half_ok0;
   wire weights_ok = !gemm || (half_ready[half_reg] && (half_ok > block_in_sub_reg));
   wire last_k = k_left_reg == 10'd1;
   wire last_chunk = rows_left_reg <= CHUNK_ROWS;
@@ -193,9 +197,10 @@ module smn_tile_seq #(
   wire rc_pop = rc_valid && rc_ready;
 
   wire [ROW_W-1:0] rows_valid_next = last_chunk ? rows_left_reg[ROW_W-1:0] : CHUNK_ROWS[ROW_W-1:0];
-  wire [5:0] k_valid_next = !gemm ? ((k_rest_reg < HALF_COUNT) ? k_rest_reg[5:0] : HALF_LANES)
-                          : K_VALID;
-  wire [5:0] n_valid_next = !gemm ? ((n_rest_reg < PE_COUNT) ? n_rest_reg[5:0] : N_VALID) : N_VALID;
+  wire [LANE_W-1:0] k_valid_next =
+      !gemm ? ((k_rest_reg < HALF_COUNT) ? k_rest_reg[5:0] : HALF_LANES) : K_VALID;
+  wire [LANE_W-1:0] n_valid_next =
+      !gemm ? ((n_rest_reg < PE_COUNT) ? n_rest_reg[5:0] : N_VALID) : N_VALID;
   wire [SAW-1:0] x_chunk_step = {x_pitch_reg[SAW-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
   wire [SAW-1:0] y_chunk_step = {y_pitch_reg[SAW-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
   wire [SAW-1:0] x_row_next = x_row_reg + x_chunk_step;
@@ -204,7 +209,7 @@ module smn_tile_seq #(
   wire [SAW-1:0] y_col_next = y_col_reg + N_STEP;
   wire [SAW-1:0] r_col_next = r_col_reg + N_STEP;
   wire [SAW-1:0] block_next = block_base_reg + block_step_reg;
-  wire [9:0] blocks_after = blocks_left_reg - 10'd1;
+  wire [`SMN_CHUNK_W-1:0] blocks_after = blocks_left_reg - 10'd1;
   wire [SAW-1:0] other_half_base = half_reg ? {SAW{1'b0}} : HALF1_BASE;
   wire [SAW-1:0] first_block = !accept_gemm ? step_r_addr : half_reg ? HALF1_BASE : {SAW{1'b0}};
   wire [SAW-1:0] pitch_wide = {{(SAW - 16) {1'b0}}, step_w_pitch};

@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang smn_scoreboard.v smn_scoreboard_m26.v m26_miter.sv
+read_slang -I . smn_scoreboard.v smn_scoreboard_m26.v m26_miter.sv
 prep -top m26_miter
 memory_map
 opt_clean
@@ -14,6 +14,7 @@ opt_clean
 zinit -all
 
 [files]
+smn_defs.vh
 smn_scoreboard.v
 smn_scoreboard_m26.v
 m26_miter.sv

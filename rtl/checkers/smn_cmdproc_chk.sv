@@ -4,108 +4,108 @@ module smn_cmdproc_chk #(
     parameter NUM_PE   = 32,
     parameter PE_MULTS = 32
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     abort,
-    input wire                     idle,
-    input wire                     job_end,
-    input wire                     ev_valid,
-    input wire                     ev_ready,
-    input wire [  `SMN_CODE_W-1:0] ev_code,
-    input wire [  `SMN_AXI_AW-1:0] ev_addr,
-    input wire                     err_valid,
-    input wire                     ev_held,
-    input wire [              3:0] offered,
-    input wire                     pf_req_valid,
-    input wire                     pf_req_ready,
-    input wire [  `SMN_AXI_AW-1:0] pf_req_addr,
-    input wire [              3:0] pf_req_beats,
-    input wire                     pf_rsp_valid,
-    input wire [              6:0] pf_outstanding,
-    input wire                     ld_valid,
-    input wire                     ld_ready,
-    input wire [  `SMN_AXI_AW-1:0] ld_mem_addr,
-    input wire [ `SMN_SPAD_AW-1:0] ld_spad_addr,
-    input wire [             15:0] ld_rows,
-    input wire                     st_valid,
-    input wire                     st_ready,
-    input wire [  `SMN_AXI_AW-1:0] st_mem_addr,
-    input wire [ `SMN_SPAD_AW-1:0] st_spad_addr,
-    input wire [             15:0] st_rows,
-    input wire                     wt_valid,
-    input wire                     wt_ready,
-    input wire [  `SMN_AXI_AW-1:0] wt_mem_addr,
-    input wire [ `SMN_SPAD_AW-1:0] wt_spad_addr,
-    input wire [              7:0] wt_blocks,
-    input wire [             15:0] wt_first_block,
-    input wire                     wt_block_ok,
-    input wire                     tc_valid,
-    input wire                     tc_ready,
-    input wire                     tc_bank,
-    input wire                     tc_first,
-    input wire                     tc_last,
-    input wire [ `SMN_SPAD_AW-1:0] tc_w_addr,
-    input wire [ `SMN_SPAD_AW-1:0] tc_x_addr,
-    input wire [`SMN_PSUM_ROW_W:0] tc_rows,
-    input wire [`SMN_PSUM_ROW_W:0] tc_rows_valid,
-    input wire                     rc_valid,
-    input wire                     rc_ready,
-    input wire                     rc_bank,
-    input wire [ `SMN_SPAD_AW-1:0] rc_dst_addr,
-    input wire [`SMN_PSUM_ROW_W:0] rc_rows_valid,
-    input wire [              5:0] rc_cols_valid,
-    input wire [  `SMN_MODE_W-1:0] tc_mode,
-    input wire [              5:0] tc_k_valid,
-    input wire [              5:0] tc_n_valid,
-    input wire                     tc_bias_en,
-    input wire [              2:0] tc_bias_low,
-    input wire [              1:0] tc_x_pitch_low,
-    input wire                     sx_valid,
-    input wire                     sx_ready,
-    input wire [ `SMN_SPAD_AW-1:0] sx_src_addr,
-    input wire [ `SMN_SPAD_AW-1:0] sx_dst_addr,
-    input wire [   `SMN_SEQ_W-1:0] sx_rows,
-    input wire                     ln_valid,
-    input wire                     ln_ready,
-    input wire [ `SMN_SPAD_AW-1:0] ln_src_addr,
-    input wire [ `SMN_SPAD_AW-1:0] ln_dst_addr,
-    input wire [   `SMN_SEQ_W-1:0] ln_rows,
-    input wire                     run,
-    input wire                     halted,
-    input wire                     fetch_idle,
-    input wire                     fetch_error,
-    input wire                     sb_empty,
-    input wire [              7:0] sb_valid,
-    input wire [              7:0] sb_retiring,
-    input wire [              1:0] half_empty,
-    input wire [              1:0] half_ready,
-    input wire [              1:0] bank_busy,
-    input wire                     enter,
-    input wire [              2:0] enter_slot,
-    input wire [              2:0] enter_port,
-    input wire                     rd0_en,
-    input wire [             15:0] rd0_lo,
-    input wire [             15:0] rd0_hi,
-    input wire                     rd1_en,
-    input wire [             15:0] rd1_lo,
-    input wire [             15:0] rd1_hi,
-    input wire                     wr_en,
-    input wire [             15:0] wr_lo,
-    input wire [             15:0] wr_hi,
-    input wire                     mem_en,
-    input wire                     mem_write,
-    input wire [             35:0] mem_lo,
-    input wire [             35:0] mem_hi,
-    input wire [              5:0] port_start,
-    input wire [             17:0] head_slot,
-    input wire                     ld_done,
-    input wire                     st_read_done,
-    input wire                     st_done,
-    input wire                     tile_done,
-    input wire                     sx_done,
-    input wire                     ln_done,
-    input wire                     mul_phase,
-    input wire [              2:0] mul_slot
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         abort,
+    input wire                         idle,
+    input wire                         job_end,
+    input wire                         ev_valid,
+    input wire                         ev_ready,
+    input wire [      `SMN_CODE_W-1:0] ev_code,
+    input wire [      `SMN_AXI_AW-1:0] ev_addr,
+    input wire                         err_valid,
+    input wire                         ev_held,
+    input wire [                  3:0] offered,
+    input wire                         pf_req_valid,
+    input wire                         pf_req_ready,
+    input wire [      `SMN_AXI_AW-1:0] pf_req_addr,
+    input wire [                  3:0] pf_req_beats,
+    input wire                         pf_rsp_valid,
+    input wire [                  6:0] pf_outstanding,
+    input wire                         ld_valid,
+    input wire                         ld_ready,
+    input wire [      `SMN_AXI_AW-1:0] ld_mem_addr,
+    input wire [     `SMN_SPAD_AW-1:0] ld_spad_addr,
+    input wire [      `SMN_ROWS_W-1:0] ld_rows,
+    input wire                         st_valid,
+    input wire                         st_ready,
+    input wire [      `SMN_AXI_AW-1:0] st_mem_addr,
+    input wire [     `SMN_SPAD_AW-1:0] st_spad_addr,
+    input wire [      `SMN_ROWS_W-1:0] st_rows,
+    input wire                         wt_valid,
+    input wire                         wt_ready,
+    input wire [      `SMN_AXI_AW-1:0] wt_mem_addr,
+    input wire [     `SMN_SPAD_AW-1:0] wt_spad_addr,
+    input wire [`SMN_SUB_BLOCKS_W-1:0] wt_blocks,
+    input wire [                 15:0] wt_first_block,
+    input wire                         wt_block_ok,
+    input wire                         tc_valid,
+    input wire                         tc_ready,
+    input wire                         tc_bank,
+    input wire                         tc_first,
+    input wire                         tc_last,
+    input wire [     `SMN_SPAD_AW-1:0] tc_w_addr,
+    input wire [     `SMN_SPAD_AW-1:0] tc_x_addr,
+    input wire [    `SMN_PSUM_ROW_W:0] tc_rows,
+    input wire [    `SMN_PSUM_ROW_W:0] tc_rows_valid,
+    input wire                         rc_valid,
+    input wire                         rc_ready,
+    input wire                         rc_bank,
+    input wire [     `SMN_SPAD_AW-1:0] rc_dst_addr,
+    input wire [    `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    input wire [`SMN_LANE_COUNT_W-1:0] rc_cols_valid,
+    input wire [      `SMN_MODE_W-1:0] tc_mode,
+    input wire [`SMN_LANE_COUNT_W-1:0] tc_k_valid,
+    input wire [`SMN_LANE_COUNT_W-1:0] tc_n_valid,
+    input wire                         tc_bias_en,
+    input wire [                  2:0] tc_bias_low,
+    input wire [                  1:0] tc_x_pitch_low,
+    input wire                         sx_valid,
+    input wire                         sx_ready,
+    input wire [     `SMN_SPAD_AW-1:0] sx_src_addr,
+    input wire [     `SMN_SPAD_AW-1:0] sx_dst_addr,
+    input wire [       `SMN_SEQ_W-1:0] sx_rows,
+    input wire                         ln_valid,
+    input wire                         ln_ready,
+    input wire [     `SMN_SPAD_AW-1:0] ln_src_addr,
+    input wire [     `SMN_SPAD_AW-1:0] ln_dst_addr,
+    input wire [       `SMN_SEQ_W-1:0] ln_rows,
+    input wire                         run,
+    input wire                         halted,
+    input wire                         fetch_idle,
+    input wire                         fetch_error,
+    input wire                         sb_empty,
+    input wire [                  7:0] sb_valid,
+    input wire [                  7:0] sb_retiring,
+    input wire [                  1:0] half_empty,
+    input wire [                  1:0] half_ready,
+    input wire [                  1:0] bank_busy,
+    input wire                         enter,
+    input wire [                  2:0] enter_slot,
+    input wire [                  2:0] enter_port,
+    input wire                         rd0_en,
+    input wire [ `SMN_SPAD_LINE_W-1:0] rd0_lo,
+    input wire [ `SMN_SPAD_LINE_W-1:0] rd0_hi,
+    input wire                         rd1_en,
+    input wire [ `SMN_SPAD_LINE_W-1:0] rd1_lo,
+    input wire [ `SMN_SPAD_LINE_W-1:0] rd1_hi,
+    input wire                         wr_en,
+    input wire [ `SMN_SPAD_LINE_W-1:0] wr_lo,
+    input wire [ `SMN_SPAD_LINE_W-1:0] wr_hi,
+    input wire                         mem_en,
+    input wire                         mem_write,
+    input wire [  `SMN_MEM_LINE_W-1:0] mem_lo,
+    input wire [  `SMN_MEM_LINE_W-1:0] mem_hi,
+    input wire [                  5:0] port_start,
+    input wire [                 17:0] head_slot,
+    input wire                         ld_done,
+    input wire                         st_read_done,
+    input wire                         st_done,
+    input wire                         tile_done,
+    input wire                         sx_done,
+    input wire                         ln_done,
+    input wire                         mul_phase,
+    input wire [                  2:0] mul_slot
 );
 
   localparam PAGE_BEATS = 128;
@@ -248,38 +248,40 @@ module smn_cmdproc_chk #(
   localparam PORTS = 6;
   localparam [2:0] PORT_FENCE = 3'd5;
 
-  logic [ENTRIES-1:0] live;
-  logic [ENTRIES-1:0] held;
-  logic [ENTRIES-1:0] started;
-  logic [ENTRIES-1:0] older       [ENTRIES];
-  logic [        2:0] port_of     [ENTRIES];
-  logic [ENTRIES-1:0] e_rd0_en;
-  logic [ENTRIES-1:0] e_rd1_en;
-  logic [ENTRIES-1:0] e_wr_en;
-  logic [ENTRIES-1:0] e_mem_en;
-  logic [ENTRIES-1:0] e_mem_write;
-  logic [       15:0] e_rd0_lo    [ENTRIES];
-  logic [       15:0] e_rd0_hi    [ENTRIES];
-  logic [       15:0] e_rd1_lo    [ENTRIES];
-  logic [       15:0] e_rd1_hi    [ENTRIES];
-  logic [       15:0] e_wr_lo     [ENTRIES];
-  logic [       15:0] e_wr_hi     [ENTRIES];
-  logic [       35:0] e_mem_lo    [ENTRIES];
-  logic [       35:0] e_mem_hi    [ENTRIES];
+  logic [         ENTRIES-1:0] live;
+  logic [         ENTRIES-1:0] held;
+  logic [         ENTRIES-1:0] started;
+  logic [         ENTRIES-1:0] older       [ENTRIES];
+  logic [                 2:0] port_of     [ENTRIES];
+  logic [         ENTRIES-1:0] e_rd0_en;
+  logic [         ENTRIES-1:0] e_rd1_en;
+  logic [         ENTRIES-1:0] e_wr_en;
+  logic [         ENTRIES-1:0] e_mem_en;
+  logic [         ENTRIES-1:0] e_mem_write;
+  logic [`SMN_SPAD_LINE_W-1:0] e_rd0_lo    [ENTRIES];
+  logic [`SMN_SPAD_LINE_W-1:0] e_rd0_hi    [ENTRIES];
+  logic [`SMN_SPAD_LINE_W-1:0] e_rd1_lo    [ENTRIES];
+  logic [`SMN_SPAD_LINE_W-1:0] e_rd1_hi    [ENTRIES];
+  logic [`SMN_SPAD_LINE_W-1:0] e_wr_lo     [ENTRIES];
+  logic [`SMN_SPAD_LINE_W-1:0] e_wr_hi     [ENTRIES];
+  logic [ `SMN_MEM_LINE_W-1:0] e_mem_lo    [ENTRIES];
+  logic [ `SMN_MEM_LINE_W-1:0] e_mem_hi    [ENTRIES];
 
   // started steps of each port in start order, popped by that port's done
-  logic [        2:0] flight      [  PORTS] [ENTRIES];
-  logic [        3:0] flight_wr   [  PORTS];
-  logic [        3:0] flight_rd   [  PORTS];
-  logic [        3:0] read_rd;
+  logic [                 2:0] flight      [  PORTS] [ENTRIES];
+  logic [                 3:0] flight_wr   [  PORTS];
+  logic [                 3:0] flight_rd   [  PORTS];
+  logic [                 3:0] read_rd;
 
-  function automatic logic overlap16(logic [15:0] a_lo, logic [15:0] a_hi, logic [15:0] b_lo,
-                                     logic [15:0] b_hi);
+  function automatic logic overlap16(
+      logic [`SMN_SPAD_LINE_W-1:0] a_lo, logic [`SMN_SPAD_LINE_W-1:0] a_hi,
+      logic [`SMN_SPAD_LINE_W-1:0] b_lo, logic [`SMN_SPAD_LINE_W-1:0] b_hi);
     return (a_lo < b_hi) && (b_lo < a_hi);
   endfunction
 
-  function automatic logic overlap36(logic [35:0] a_lo, logic [35:0] a_hi, logic [35:0] b_lo,
-                                     logic [35:0] b_hi);
+  function automatic logic overlap36(
+      logic [`SMN_MEM_LINE_W-1:0] a_lo, logic [`SMN_MEM_LINE_W-1:0] a_hi,
+      logic [`SMN_MEM_LINE_W-1:0] b_lo, logic [`SMN_MEM_LINE_W-1:0] b_hi);
     return (a_lo < b_hi) && (b_lo < a_hi);
   endfunction
 
