@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/smn_cmdproc.v
+rtl/smn_cmdproc_dispatch.v
 rtl/smn_cmdproc_decode.v
 rtl/smn_cmdproc_check.v
 rtl/smn_cmdproc_range.v

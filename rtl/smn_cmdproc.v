@@ -130,26 +130,6 @@ module smn_cmdproc #(
   localparam LEN_W = `SMN_PROG_LEN_W;
   localparam PAY_W = `SMN_PAYLOAD_W;
 
-  localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
-  localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
-  localparam [`SMN_KIND_W-1:0] KIND_PARAM = 4'd2;
-  localparam [`SMN_KIND_W-1:0] KIND_GEMM = 4'd3;
-  localparam [`SMN_KIND_W-1:0] KIND_BOUNDARY = 4'd4;
-  localparam [`SMN_KIND_W-1:0] KIND_END = 4'd5;
-  localparam [`SMN_KIND_W-1:0] KIND_QK = 4'd6;
-  localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
-  localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
-  localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
-
-  localparam WINDOW = 8;
-  localparam PORTS = 6;
-  localparam [2:0] PORT_LD = 3'd0;
-  localparam [2:0] PORT_ST = 3'd1;
-  localparam [2:0] PORT_TILE = 3'd2;
-  localparam [2:0] PORT_SX = 3'd3;
-  localparam [2:0] PORT_LN = 3'd4;
-  localparam [2:0] PORT_FENCE = 3'd5;
-
   // the softmax unit takes the mask from the command queue, and the feed-forward
   // width is carried by each GEMM
   /* verilator lint_off UNUSEDSIGNAL */
@@ -186,182 +166,18 @@ module smn_cmdproc #(
   wire fetch_idle;
   wire end_seen;
 
-  // decoded step
+  // dispatch
   wire err_valid;
   wire [`SMN_CODE_W-1:0] err_code;
   wire [AW-1:0] err_addr;
-  wire step_valid;
-  wire step_ready;
-  wire [`SMN_KIND_W-1:0] step_kind;
-  wire [`SMN_MODE_W-1:0] step_mode;
-  wire [LEN_W-1:0] step_index;
-  wire step_rd0_en;
-  wire [`SMN_SPAD_LINE_W-1:0] step_rd0_lo;
-  wire [`SMN_SPAD_LINE_W-1:0] step_rd0_hi;
-  wire step_rd1_en;
-  wire [`SMN_SPAD_LINE_W-1:0] step_rd1_lo;
-  wire [`SMN_SPAD_LINE_W-1:0] step_rd1_hi;
-  wire step_wr_en;
-  wire [`SMN_SPAD_LINE_W-1:0] step_wr_lo;
-  wire [`SMN_SPAD_LINE_W-1:0] step_wr_hi;
-  wire step_mem_en;
-  wire step_mem_write;
-  wire [`SMN_MEM_LINE_W-1:0] step_mem_lo;
-  wire [`SMN_MEM_LINE_W-1:0] step_mem_hi;
-  wire [AW-1:0] step_mem_addr;
-  wire [SAW-1:0] step_spad_addr;
-  wire [`SMN_ROW_BYTES_W-1:0] step_row_bytes;
-  wire [`SMN_ROWS_W-1:0] step_rows;
-  wire [`SMN_STRIDE_W-1:0] step_mem_stride;
-  wire [SAW-1:0] step_spad_stride;
-  wire [SAW-1:0] step_x_addr;
-  wire [SAW-1:0] step_y_addr;
-  wire [SAW-1:0] step_r_addr;
-  wire [`SMN_PITCH_W-1:0] step_x_pitch;
-  wire [`SMN_PITCH_W-1:0] step_y_pitch;
-  wire [`SMN_PITCH_W-1:0] step_w_pitch;
-  wire [`SMN_CHUNK_W-1:0] step_k_chunks;
-  wire [`SMN_CHUNK_W-1:0] step_blocks;
-  wire [`SMN_TOTAL_W-1:0] step_k_total;
-  wire [`SMN_TOTAL_W-1:0] step_n_total;
-  wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks;
-  wire [PAY_W-1:0] step_payload;
-  wire [PAY_W-1:0] step_bias_offset;
-  wire [`SMN_FACTOR_W-1:0] step_factor;
-  wire [`SMN_SHIFT_W-1:0] step_shift;
-  wire [`SMN_SHIFT_W-1:0] step_res_shift;
-  wire [`SMN_RES_SCALE_W-1:0] step_res_scale;
-  wire step_gelu;
-  wire step_residual;
-  wire [`SMN_PARAM_AW-1:0] step_gamma;
-  wire [`SMN_PARAM_AW-1:0] step_beta;
-
-  // weight records
-  wire wt_push;
-  wire wt_room;
-  wire [AW-1:0] wt_push_addr;
-  wire [`SMN_WT_TAG_W-1:0] wt_push_tag;
-  wire [`SMN_CHUNK_W-1:0] wt_push_blocks;
-  wire [`SMN_SUB_BLOCKS_W-1:0] wt_push_sub_blocks;
-  wire [PAY_W-1:0] wt_push_payload;
-  wire [`SMN_SUB_STEP_W-1:0] wt_push_sub_step;
-  wire wtload_idle;
-
-  // window
-  wire sb_room;
-  wire [2:0] enter_slot;
-  wire sb_empty;
-  wire [PORTS-1:0] port_start;
-  wire [PORTS-1:0] head_go;
-  wire [3*PORTS-1:0] head_slot;
-  wire half_load;
-  wire half_load_half;
-  wire [`SMN_SUB_BLOCKS_W-1:0] half_load_blocks;
-  wire half_load_first;
-  wire first_loaded;
-  wire half_consume;
-  wire half_consume_half;
-  wire [1:0] half_empty;
-  wire [1:0] half_ready;
-  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0;
-  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1;
-  wire halves_idle;
-  wire [1:0] bank_busy;
-
-  // tile sequencer
-  wire tile_valid;
-  wire tile_ready;
-  wire tc_release;
-  wire tc_half;
-  wire pass_start;
-  wire pass_start_bank;
-  wire pass_end;
-  wire pass_end_bank;
-  wire tile_done;
-  wire tile_idle;
-
-  // window entry, in program order
-  reg [2:0] step_port;
-  always @(*) begin
-    case (step_kind)
-      KIND_LOAD, KIND_PARAM: step_port = PORT_LD;
-      KIND_STORE: step_port = PORT_ST;
-      KIND_GEMM, KIND_QK, KIND_AV: step_port = PORT_TILE;
-      KIND_SOFTMAX: step_port = PORT_SX;
-      KIND_LAYERNORM: step_port = PORT_LN;
-      KIND_BOUNDARY, KIND_END: step_port = PORT_FENCE;
-      default: step_port = PORT_FENCE;
-    endcase
-  end
-
-  wire enter = step_valid && sb_room && run_reg && !abort;
-  assign step_ready = enter;
-
-  // step fields, one record per window entry
-  localparam XFER_W = AW + SAW + `SMN_ROW_BYTES_W + `SMN_ROWS_W + `SMN_STRIDE_W + SAW;
-  localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 2 * `SMN_PITCH_W;
-  localparam LOOP_W = `SMN_MODE_W + SAW + `SMN_PITCH_W + 2 * `SMN_CHUNK_W + 2 * `SMN_TOTAL_W;
-  localparam QUANT_W = `SMN_FACTOR_W + 2 * `SMN_SHIFT_W + `SMN_RES_SCALE_W + 1 + 1;
-  localparam GEMM_W = LOOP_W + `SMN_SUB_BLOCKS_W + 2 * PAY_W + QUANT_W;
-  localparam NORM_W = `SMN_LN_SHIFT_W + 2 * `SMN_PARAM_AW;
-  localparam FENCE_W = LEN_W + 1;
-
-  reg [XFER_W-1:0] xfer_reg[0:WINDOW-1];
-  reg [ROW_W-1:0] row_reg[0:WINDOW-1];
-  reg [GEMM_W-1:0] gemm_reg[0:WINDOW-1];
-  reg [NORM_W-1:0] norm_reg[0:WINDOW-1];
-  reg [FENCE_W-1:0] fence_reg[0:WINDOW-1];
-
-  wire enter_xfer = enter && (step_port == PORT_LD || step_port == PORT_ST);
-  wire enter_row = enter && (step_port == PORT_TILE || step_port == PORT_SX || step_port == PORT_LN);
-
-  always @(posedge clk) begin
-    if (enter_xfer) begin
-      xfer_reg[enter_slot] <= {
-        step_mem_addr, step_spad_addr, step_row_bytes, step_rows, step_mem_stride, step_spad_stride
-      };
-    end
-    if (enter_row) begin
-      row_reg[enter_slot] <= {
-        step_rows[`SMN_SEQ_W-1:0], step_x_addr, step_y_addr, step_x_pitch, step_y_pitch
-      };
-    end
-    if (enter && (step_port == PORT_TILE)) begin
-      gemm_reg[enter_slot] <= {
-        step_mode,
-        step_r_addr,
-        step_w_pitch,
-        step_k_chunks,
-        step_blocks,
-        step_k_total,
-        step_n_total,
-        step_sub_blocks,
-        step_payload,
-        step_bias_offset,
-        step_factor,
-        step_shift,
-        step_res_shift,
-        step_res_scale,
-        step_gelu,
-        step_residual
-      };
-    end
-    if (enter && (step_port == PORT_LN)) begin
-      norm_reg[enter_slot] <= {step_shift, step_gamma, step_beta};
-    end
-    if (enter && (step_port == PORT_FENCE)) begin
-      fence_reg[enter_slot] <= {step_kind == KIND_END, step_index};
-    end
-  end
-
-  wire [2:0] ld_slot = head_slot[3*PORT_LD+:3];
-  wire [2:0] st_slot = head_slot[3*PORT_ST+:3];
-  wire [2:0] tile_slot = head_slot[3*PORT_TILE+:3];
-  wire [2:0] sx_slot = head_slot[3*PORT_SX+:3];
-  wire [2:0] ln_slot = head_slot[3*PORT_LN+:3];
-  wire [2:0] fence_slot = head_slot[3*PORT_FENCE+:3];
+  wire fence_fire;
+  wire fence_end;
+  wire [LEN_W-1:0] fence_index;
+  wire dispatch_idle;
 
   // array step
+  wire tile_valid;
+  wire tile_ready;
   wire [`SMN_SEQ_W-1:0] tile_rows;
   wire [SAW-1:0] tile_x_addr;
   wire [SAW-1:0] tile_y_addr;
@@ -384,50 +200,20 @@ module smn_cmdproc #(
   wire tile_gelu;
   wire tile_residual;
 
-  assign {tile_rows, tile_x_addr, tile_y_addr, tile_x_pitch, tile_y_pitch} = row_reg[tile_slot];
-  assign {tile_mode, tile_r_addr, tile_w_pitch, tile_k_chunks, tile_blocks, tile_k_total, tile_n_total,
-          tile_sub_blocks, tile_payload, tile_bias_offset, tile_factor, tile_shift, tile_res_shift,
-          tile_res_scale, tile_gelu, tile_residual} = gemm_reg[tile_slot];
-
-  wire [FENCE_W-1:0] fence_rec = fence_reg[fence_slot];
-
-  // The DMA serves load bursts ahead of weight bursts, so a LOAD waits until
-  // every older GEMM has its first sub-stage loaded. A LOAD that ran ahead
-  // would otherwise hold up the weights of the GEMM that runs first.
-  reg [7:0] gemm_count_reg;
-  reg [7:0] first_count_reg;
-  reg [7:0] need_reg[0:WINDOW-1];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      gemm_count_reg  <= 8'd0;
-      first_count_reg <= 8'd0;
-    end else begin
-      gemm_count_reg  <= gemm_count_reg + {7'd0, wt_push};
-      first_count_reg <= first_count_reg + {7'd0, first_loaded && run_reg};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (enter && (step_port == PORT_LD)) begin
-      need_reg[enter_slot] <= gemm_count_reg;
-    end
-  end
-
-  wire [7:0] ld_weights_gap = need_reg[ld_slot] - first_count_reg;
-  wire ld_weights_ok = (ld_weights_gap == 8'd0) || ld_weights_gap[7];
-
-  // a job-final event stops every port, except a DMA or row-step port whose
-  // command was already offered, which stays valid until taken or aborted
-  reg [3:0] offered_reg;
-  wire start_ok = run_reg && !abort;
-  wire fence_end = fence_rec[LEN_W];
-  wire [LEN_W-1:0] fence_index = fence_rec[LEN_W-1:0];
-
-  // a job whose program fetch failed waits at END for its abort, so a
-  // retry always finds the job still running
-  wire fence_fire = start_ok && !halted_reg && head_go[PORT_FENCE] && tile_idle
-                  && (!fence_end || (fetch_idle && !fetch_error && wtload_idle && halves_idle));
+  // tile sequencer
+  wire tc_release;
+  wire tc_half;
+  wire pass_start;
+  wire pass_start_bank;
+  wire pass_end;
+  wire pass_end_bank;
+  wire tile_done;
+  wire tile_idle;
+  wire [1:0] half_ready;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0;
+  wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1;
+  wire half_consume;
+  wire half_consume_half;
 
   // job control
   reg abort_seen_reg;
@@ -503,41 +289,6 @@ module smn_cmdproc #(
     end
   end
 
-  assign ld_valid   = start_ok && (!halted_reg || offered_reg[0]) && head_go[PORT_LD] && ld_weights_ok;
-  assign st_valid = start_ok && (!halted_reg || offered_reg[1]) && head_go[PORT_ST];
-  assign tile_valid = start_ok && !halted_reg && head_go[PORT_TILE];
-  assign sx_valid = start_ok && (!halted_reg || offered_reg[2]) && head_go[PORT_SX];
-  assign ln_valid = start_ok && (!halted_reg || offered_reg[3]) && head_go[PORT_LN];
-
-  wire ld_fire = ld_valid && ld_ready;
-  wire st_fire = st_valid && st_ready;
-  wire tile_fire = tile_valid && tile_ready;
-  wire sx_fire = sx_valid && sx_ready;
-  wire ln_fire = ln_valid && ln_ready;
-  assign port_start = {fence_fire, ln_fire, sx_fire, tile_fire, st_fire, ld_fire};
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      offered_reg <= 4'd0;
-    end else begin
-      offered_reg <= {
-        ln_valid && !ln_ready, sx_valid && !sx_ready, st_valid && !st_ready, ld_valid && !ld_ready
-      };
-    end
-  end
-
-  assign {ld_mem_addr, ld_spad_addr, ld_row_bytes, ld_rows, ld_mem_stride, ld_spad_stride} =
-      xfer_reg[ld_slot];
-  assign {st_mem_addr, st_spad_addr, st_row_bytes, st_rows, st_mem_stride, st_spad_stride} =
-      xfer_reg[st_slot];
-
-  // row steps
-  assign {sx_rows, sx_src_addr, sx_dst_addr, sx_src_pitch, sx_dst_pitch} = row_reg[sx_slot];
-  assign sx_keys = seq_len_reg;
-  assign {ln_rows, ln_src_addr, ln_dst_addr, ln_src_pitch, ln_dst_pitch} = row_reg[ln_slot];
-  assign {ln_shift, ln_gamma, ln_beta} = norm_reg[ln_slot];
-  assign ln_hidden = hidden_reg;
-
   smn_cmdproc_fetch u_fetch (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -565,165 +316,125 @@ module smn_cmdproc #(
       .fetch_idle  (fetch_idle)
   );
 
-  smn_cmdproc_decode #(
+  smn_cmdproc_dispatch #(
       .NUM_PE       (NUM_PE),
       .PE_MULTS     (PE_MULTS),
       .SPAD_DEPTH   (SPAD_DEPTH),
       .HAS_SOFTMAX  (HAS_SOFTMAX),
       .HAS_LAYERNORM(HAS_LAYERNORM)
-  ) u_decode (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .clear             (flush),
-      .seq_len           (seq_len_reg),
-      .hidden            (hidden_reg),
-      .heads             (heads_reg),
-      .instr_valid       (instr_valid),
-      .instr_ready       (instr_ready),
-      .instr_data        (instr_data),
-      .instr_index       (instr_index),
-      .instr_addr        (instr_addr),
-      .instr_end         (instr_end),
-      .end_seen          (end_seen),
-      .err_valid         (err_valid),
-      .err_code          (err_code),
-      .err_addr          (err_addr),
-      .step_valid        (step_valid),
-      .step_ready        (step_ready),
-      .step_kind         (step_kind),
-      .step_mode         (step_mode),
-      .step_index        (step_index),
-      .step_rd0_en       (step_rd0_en),
-      .step_rd0_lo       (step_rd0_lo),
-      .step_rd0_hi       (step_rd0_hi),
-      .step_rd1_en       (step_rd1_en),
-      .step_rd1_lo       (step_rd1_lo),
-      .step_rd1_hi       (step_rd1_hi),
-      .step_wr_en        (step_wr_en),
-      .step_wr_lo        (step_wr_lo),
-      .step_wr_hi        (step_wr_hi),
-      .step_mem_en       (step_mem_en),
-      .step_mem_write    (step_mem_write),
-      .step_mem_lo       (step_mem_lo),
-      .step_mem_hi       (step_mem_hi),
-      .step_mem_addr     (step_mem_addr),
-      .step_spad_addr    (step_spad_addr),
-      .step_row_bytes    (step_row_bytes),
-      .step_rows         (step_rows),
-      .step_mem_stride   (step_mem_stride),
-      .step_spad_stride  (step_spad_stride),
-      .step_x_addr       (step_x_addr),
-      .step_y_addr       (step_y_addr),
-      .step_r_addr       (step_r_addr),
-      .step_x_pitch      (step_x_pitch),
-      .step_y_pitch      (step_y_pitch),
-      .step_w_pitch      (step_w_pitch),
-      .step_k_chunks     (step_k_chunks),
-      .step_blocks       (step_blocks),
-      .step_k_total      (step_k_total),
-      .step_n_total      (step_n_total),
-      .step_sub_blocks   (step_sub_blocks),
-      .step_payload      (step_payload),
-      .step_bias_offset  (step_bias_offset),
-      .step_factor       (step_factor),
-      .step_shift        (step_shift),
-      .step_res_shift    (step_res_shift),
-      .step_res_scale    (step_res_scale),
-      .step_gelu         (step_gelu),
-      .step_residual     (step_residual),
-      .step_gamma        (step_gamma),
-      .step_beta         (step_beta),
-      .wt_push           (wt_push),
-      .wt_room           (wt_room),
-      .wt_push_addr      (wt_push_addr),
-      .wt_push_tag       (wt_push_tag),
-      .wt_push_blocks    (wt_push_blocks),
-      .wt_push_sub_blocks(wt_push_sub_blocks),
-      .wt_push_payload   (wt_push_payload),
-      .wt_push_sub_step  (wt_push_sub_step)
-  );
-
-  smn_cmdproc_wtload u_wtload (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (flush),
-      .push            (wt_push),
-      .room            (wt_room),
-      .push_addr       (wt_push_addr),
-      .push_tag        (wt_push_tag),
-      .push_blocks     (wt_push_blocks),
-      .push_sub_blocks (wt_push_sub_blocks),
-      .push_payload    (wt_push_payload),
-      .push_sub_step   (wt_push_sub_step),
-      .half_empty      (half_empty),
-      .wt_valid        (wt_valid),
-      .wt_ready        (wt_ready),
-      .wt_mem_addr     (wt_mem_addr),
-      .wt_spad_addr    (wt_spad_addr),
-      .wt_payload_bytes(wt_payload_bytes),
-      .wt_blocks       (wt_blocks),
-      .wt_tag          (wt_tag),
-      .wt_first_block  (wt_first_block),
-      .half_load       (half_load),
-      .half_load_half  (half_load_half),
-      .half_load_blocks(half_load_blocks),
-      .half_load_first (half_load_first),
-      .idle            (wtload_idle)
-  );
-
-  smn_scoreboard u_scoreboard (
+  ) u_dispatch (
       .clk              (clk),
       .rst_n            (rst_n),
-      .clear            (flush),
-      .enter            (enter),
-      .enter_port       (step_port),
-      .cand_rd0_en      (step_rd0_en),
-      .cand_rd0_lo      (step_rd0_lo),
-      .cand_rd0_hi      (step_rd0_hi),
-      .cand_rd1_en      (step_rd1_en),
-      .cand_rd1_lo      (step_rd1_lo),
-      .cand_rd1_hi      (step_rd1_hi),
-      .cand_wr_en       (step_wr_en),
-      .cand_wr_lo       (step_wr_lo),
-      .cand_wr_hi       (step_wr_hi),
-      .cand_mem_en      (step_mem_en),
-      .cand_mem_write   (step_mem_write),
-      .cand_mem_lo      (step_mem_lo),
-      .cand_mem_hi      (step_mem_hi),
-      .room             (sb_room),
-      .enter_slot       (enter_slot),
-      .empty            (sb_empty),
-      .start            (port_start),
-      .head_go          (head_go),
-      .head_slot        (head_slot),
-      .ld_done          (ld_done && run_reg),
-      .st_read_done     (st_read_done && run_reg),
-      .st_done          (st_done && run_reg),
+      .flush            (flush),
+      .cancel           (abort),
+      .run              (run_reg),
+      .halted           (halted_reg),
+      .seq_len          (seq_len_reg),
+      .hidden           (hidden_reg),
+      .heads            (heads_reg),
+      .instr_valid      (instr_valid),
+      .instr_ready      (instr_ready),
+      .instr_data       (instr_data),
+      .instr_index      (instr_index),
+      .instr_addr       (instr_addr),
+      .instr_end        (instr_end),
+      .end_seen         (end_seen),
+      .err_valid        (err_valid),
+      .err_code         (err_code),
+      .err_addr         (err_addr),
+      .fetch_idle       (fetch_idle),
+      .fetch_error      (fetch_error),
+      .fence_fire       (fence_fire),
+      .fence_end        (fence_end),
+      .fence_index      (fence_index),
+      .idle             (dispatch_idle),
+      .ld_valid         (ld_valid),
+      .ld_ready         (ld_ready),
+      .ld_mem_addr      (ld_mem_addr),
+      .ld_spad_addr     (ld_spad_addr),
+      .ld_row_bytes     (ld_row_bytes),
+      .ld_rows          (ld_rows),
+      .ld_mem_stride    (ld_mem_stride),
+      .ld_spad_stride   (ld_spad_stride),
+      .ld_done          (ld_done),
+      .st_valid         (st_valid),
+      .st_ready         (st_ready),
+      .st_mem_addr      (st_mem_addr),
+      .st_spad_addr     (st_spad_addr),
+      .st_row_bytes     (st_row_bytes),
+      .st_rows          (st_rows),
+      .st_mem_stride    (st_mem_stride),
+      .st_spad_stride   (st_spad_stride),
+      .st_read_done     (st_read_done),
+      .st_done          (st_done),
+      .wt_valid         (wt_valid),
+      .wt_ready         (wt_ready),
+      .wt_mem_addr      (wt_mem_addr),
+      .wt_spad_addr     (wt_spad_addr),
+      .wt_payload_bytes (wt_payload_bytes),
+      .wt_blocks        (wt_blocks),
+      .wt_tag           (wt_tag),
+      .wt_first_block   (wt_first_block),
+      .wt_block_ok      (wt_block_ok),
+      .sx_valid         (sx_valid),
+      .sx_ready         (sx_ready),
+      .sx_src_addr      (sx_src_addr),
+      .sx_dst_addr      (sx_dst_addr),
+      .sx_src_pitch     (sx_src_pitch),
+      .sx_dst_pitch     (sx_dst_pitch),
+      .sx_rows          (sx_rows),
+      .sx_keys          (sx_keys),
+      .sx_done          (sx_done),
+      .ln_valid         (ln_valid),
+      .ln_ready         (ln_ready),
+      .ln_src_addr      (ln_src_addr),
+      .ln_dst_addr      (ln_dst_addr),
+      .ln_src_pitch     (ln_src_pitch),
+      .ln_dst_pitch     (ln_dst_pitch),
+      .ln_rows          (ln_rows),
+      .ln_hidden        (ln_hidden),
+      .ln_gamma         (ln_gamma),
+      .ln_beta          (ln_beta),
+      .ln_shift         (ln_shift),
+      .ln_done          (ln_done),
+      .tile_valid       (tile_valid),
+      .tile_ready       (tile_ready),
+      .tile_mode        (tile_mode),
+      .tile_rows        (tile_rows),
+      .tile_x_addr      (tile_x_addr),
+      .tile_y_addr      (tile_y_addr),
+      .tile_r_addr      (tile_r_addr),
+      .tile_x_pitch     (tile_x_pitch),
+      .tile_y_pitch     (tile_y_pitch),
+      .tile_w_pitch     (tile_w_pitch),
+      .tile_k_chunks    (tile_k_chunks),
+      .tile_blocks      (tile_blocks),
+      .tile_k_total     (tile_k_total),
+      .tile_n_total     (tile_n_total),
+      .tile_sub_blocks  (tile_sub_blocks),
+      .tile_payload     (tile_payload),
+      .tile_bias_offset (tile_bias_offset),
+      .tile_factor      (tile_factor),
+      .tile_shift       (tile_shift),
+      .tile_res_shift   (tile_res_shift),
+      .tile_res_scale   (tile_res_scale),
+      .tile_gelu        (tile_gelu),
+      .tile_residual    (tile_residual),
       .tile_done        (tile_done),
-      .sx_done          (sx_done && run_reg),
-      .ln_done          (ln_done && run_reg),
-      .half_load        (half_load),
-      .half_load_half   (half_load_half),
-      .half_load_blocks (half_load_blocks),
-      .half_load_first  (half_load_first),
-      .wt_block_ok      (wt_block_ok && run_reg),
+      .tile_idle        (tile_idle),
+      .half_ready       (half_ready),
+      .half_ok0         (half_ok0),
+      .half_ok1         (half_ok1),
       .half_consume     (half_consume),
       .half_consume_half(half_consume_half),
       .tc_fire          (tc_valid && tc_ready),
       .tc_release       (tc_release),
       .tc_half          (tc_half),
-      .tc_loaded        (tc_loaded && run_reg),
-      .half_empty       (half_empty),
-      .half_ready       (half_ready),
-      .half_ok0         (half_ok0),
-      .half_ok1         (half_ok1),
-      .halves_idle      (halves_idle),
-      .first_loaded     (first_loaded),
+      .tc_loaded        (tc_loaded),
       .pass_start       (pass_start),
       .pass_start_bank  (pass_start_bank),
       .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank),
-      .bank_busy        (bank_busy)
+      .pass_end_bank    (pass_end_bank)
   );
 
   smn_tile_seq #(
@@ -823,8 +534,6 @@ module smn_cmdproc #(
   assign ev_addr = err_addr;
 
   assign job_end = job_end_reg;
-  assign idle     = !run_reg && !launch_reg && fetch_idle && tile_idle && wtload_idle && sb_empty
-                  && !ev_held_reg;
-
+  assign idle = !run_reg && !launch_reg && fetch_idle && tile_idle && dispatch_idle && !ev_held_reg;
 
 endmodule
