@@ -146,12 +146,10 @@ module smn_cmdproc_range #(
     end
   endfunction
 
-  // The memory end is the end of the first row plus the span of the rows
-  // after it, added low half first. One add of all three terms was the worst
-  // path between registers in the unit. These sums load in every cycle and
-  // are read only once their operands have settled (the span after the last
-  // product it takes, the end in the compare phase), so synthesis does not
-  // share their adders through a phase mux.
+  // These sums load in every cycle and are read only after their operands
+  // settle, so synthesis has no phase enable to share one adder through a mux.
+  // The memory end takes the low half first, because one three-term add was
+  // the unit's worst path between registers.
   always @(posedge clk) begin
     row_end_reg <= {1'd0, mem_first} + {20'd0, row_lines};
     span_reg <= {12'd0, prod_reg[3]} + ({12'd0, prod_reg[4]} << 16);
