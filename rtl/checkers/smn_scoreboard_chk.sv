@@ -1,38 +1,40 @@
+`include "smn_defs.vh"
+
 module smn_scoreboard_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        clear,
-    input logic        enter,
-    input logic [ 2:0] enter_port,
-    input logic        cand_rd0_en,
-    input logic [15:0] cand_rd0_lo,
-    input logic [15:0] cand_rd0_hi,
-    input logic        cand_rd1_en,
-    input logic [15:0] cand_rd1_lo,
-    input logic [15:0] cand_rd1_hi,
-    input logic        cand_wr_en,
-    input logic [15:0] cand_wr_lo,
-    input logic [15:0] cand_wr_hi,
-    input logic        cand_mem_en,
-    input logic        cand_mem_write,
-    input logic [35:0] cand_mem_lo,
-    input logic [35:0] cand_mem_hi,
-    input logic        room,
-    input logic [ 2:0] enter_slot,
-    input logic [ 5:0] start,
-    input logic [ 5:0] head_go,
-    input logic [17:0] head_slot,
-    input logic        ld_done,
-    input logic        st_read_done,
-    input logic        st_done,
-    input logic        tile_done,
-    input logic        sx_done,
-    input logic        ln_done,
-    input logic [ 7:0] range_hit,
-    input logic [ 7:0] done_hit,
-    input logic [ 7:0] wait_range    [8],
-    input logic [ 7:0] wait_done     [8],
-    input logic [ 7:0] blocked
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        clear,
+    input logic                        enter,
+    input logic [                 2:0] enter_port,
+    input logic                        cand_rd0_en,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_rd0_lo,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_rd0_hi,
+    input logic                        cand_rd1_en,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_rd1_lo,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_rd1_hi,
+    input logic                        cand_wr_en,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_wr_lo,
+    input logic [`SMN_SPAD_LINE_W-1:0] cand_wr_hi,
+    input logic                        cand_mem_en,
+    input logic                        cand_mem_write,
+    input logic [ `SMN_MEM_LINE_W-1:0] cand_mem_lo,
+    input logic [ `SMN_MEM_LINE_W-1:0] cand_mem_hi,
+    input logic                        room,
+    input logic [                 2:0] enter_slot,
+    input logic [                 5:0] start,
+    input logic [                 5:0] head_go,
+    input logic [                17:0] head_slot,
+    input logic                        ld_done,
+    input logic                        st_read_done,
+    input logic                        st_done,
+    input logic                        tile_done,
+    input logic                        sx_done,
+    input logic                        ln_done,
+    input logic [                 7:0] range_hit,
+    input logic [                 7:0] done_hit,
+    input logic [                 7:0] wait_range    [8],
+    input logic [                 7:0] wait_done     [8],
+    input logic [                 7:0] blocked
 );
 
   localparam ENTRIES = 8;
@@ -178,6 +180,10 @@ module smn_scoreboard_chk (
       end
     end
   end
+
+  // the entering step's port picks the order queue it joins
+  a_enter_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) enter |-> enter_port < 3'(PORTS));
 
   a_window_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n || clear) enter |-> !valid_reg[enter_slot]);
