@@ -42,7 +42,7 @@
 `define SMN_SPAD_MAX_DEPTH  2048
 `define SMN_PARAM_DEPTH     2048
 `define SMN_PARAM_WORD_MSB  13
-`define SMN_SPAD_RD_LAT     4
+`define SMN_SPAD_RD_LAT     5
 `define SMN_WEIGHT_GROUPS   2
 `define SMN_ACT_GROUP_FIRST 2
 

@@ -253,7 +253,7 @@ module smn_requant #(
   assign res_send = rqr_free && !table_want && res_want;
 
   assign reads_out = {2'b00, rqr_valid_reg} + read_sent_reg[0] + read_sent_reg[1] +
-                     read_sent_reg[2] + read_sent_reg[3];
+                     read_sent_reg[2] + read_sent_reg[3] + read_sent_reg[4];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -225,7 +225,7 @@ module smn_spad #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           NUM_PORTS*3-1:0] port_lane;
   wire [           NUM_PORTS*8-1:0] port_slots;
-  wire [           NUM_PORTS*2-1:0] port_inflight;
+  wire [           NUM_PORTS*3-1:0] port_inflight;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [          NUM_PORTS*11-1:0] port_row;
   wire [       NUM_PORTS*LANES-1:0] port_lanes;
@@ -322,7 +322,7 @@ module smn_spad #(
         wire [EVQ_COUNT_W:0] pending;
 
         assign pending = {1'b0, evq_count[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
-            {{(EVQ_COUNT_W - 1) {1'b0}}, port_inflight[port*2+:2]};
+            {{(EVQ_COUNT_W - 2) {1'b0}}, port_inflight[port*3+:3]};
         assign port_room[port] = (pending < EVQ_DEPTH - 1) && wack_room[port];
       end else begin : g_no_credit
         assign port_room[port] = wack_room[port];
@@ -380,9 +380,40 @@ module smn_spad #(
   assign dmaw_req_ready = port_grant[P_DMAW];
   assign erw_req_ready  = port_grant[P_ERW];
 
-  // write data is registered per port as it arrives and steered to the banks
-  // in the request stage, so only the narrow grant decode precedes the
-  // request register
+  // requests as accepted, one cycle ahead of the banks
+  reg [         NUM_PORTS-1:0] request_valid_reg;
+  reg [         NUM_PORTS-1:0] request_param_reg;
+  reg [   NUM_PORTS*BANKS-1:0] request_banks_reg;
+  reg [ NUM_PORTS*LANES*3-1:0] request_lane_op_reg;
+  reg [NUM_PORTS*LANES*11-1:0] request_lane_row_reg;
+  reg [      NUM_PORTS*11-1:0] request_row_reg;
+  reg                          request_scrub_reg;
+  reg                          request_scrub_fix_reg;
+  reg [       PARAM_ROW_W-1:0] request_scrub_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid_reg <= {NUM_PORTS{1'b0}};
+      request_param_reg <= {NUM_PORTS{1'b0}};
+      request_scrub_reg <= 1'b0;
+    end else begin
+      request_valid_reg <= port_grant & ~param_grant;
+      request_param_reg <= param_grant;
+      request_scrub_reg <= scrub_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    request_banks_reg     <= port_banks;
+    request_lane_op_reg   <= port_lane_op;
+    request_lane_row_reg  <= port_lane_row;
+    request_row_reg       <= port_row;
+    request_scrub_fix_reg <= scrub_fix;
+    request_scrub_row_reg <= scrub_row;
+  end
+
+  // write data is registered per port as it arrives, follows its request
+  // through the request register and is steered to the banks after it
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_wdata
       if (port == P_ERW) begin : g_zero
@@ -392,21 +423,26 @@ module smn_spad #(
         reg [  WIDE_W-1:0] wdata_reg;
         reg [WIDE_W/8-1:0] wstrb_reg;
         reg [         2:0] start_reg;
+        reg [  WIDE_W-1:0] wdata1_reg;
+        reg [WIDE_W/8-1:0] wstrb1_reg;
+        reg [         2:0] start1_reg;
 
+        // loaded in every cycle, so the grant does not drive the enables
         always @(posedge clk) begin
-          if (port_grant[port]) begin
-            wdata_reg <= port_wdata[port*WIDE_W+:WIDE_W];
-            wstrb_reg <= port_wstrb[port*WIDE_W/8+:WIDE_W/8];
-            start_reg <= port_lane[port*3+:3];
-          end
+          wdata_reg  <= port_wdata[port*WIDE_W+:WIDE_W];
+          wstrb_reg  <= port_wstrb[port*WIDE_W/8+:WIDE_W/8];
+          start_reg  <= port_lane[port*3+:3];
+          wdata1_reg <= wdata_reg;
+          wstrb1_reg <= wstrb_reg;
+          start1_reg <= start_reg;
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
           wire [2:0] slot;
 
-          assign slot = lane[2:0] - start_reg;
-          assign port_lane_wdata[(port*LANES+lane)*WORD_W+:WORD_W] = wdata_reg[slot*WORD_W+:WORD_W];
-          assign port_lane_wstrb[(port*LANES+lane)*8+:8] = wstrb_reg[slot*8+:8];
+          assign slot = lane[2:0] - start1_reg;
+          assign port_lane_wdata[(port*LANES+lane)*WORD_W+:WORD_W] = wdata1_reg[slot*WORD_W+:WORD_W];
+          assign port_lane_wstrb[(port*LANES+lane)*8+:8] = wstrb1_reg[slot*8+:8];
         end
       end else begin : g_read
         assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
@@ -450,9 +486,9 @@ module smn_spad #(
             row_next = sweep_row_reg;
           end else begin
             for (source = 0; source < NUM_PORTS; source = source + 1) begin
-              if (port_grant[source] && port_banks[source*BANKS+group*LANES+lane]) begin
-                op_next = op_next | port_lane_op[(source*LANES+lane)*3+:3];
-                row_next = row_next | port_lane_row[(source*LANES+lane)*11+:11];
+              if (request_valid_reg[source] && request_banks_reg[source*BANKS+group*LANES+lane]) begin
+                op_next = op_next | request_lane_op_reg[(source*LANES+lane)*3+:3];
+                row_next = row_next | request_lane_row_reg[(source*LANES+lane)*11+:11];
                 owner_next[source] = 1'b1;
               end
             end
@@ -530,14 +566,14 @@ module smn_spad #(
     if (sweep_active_reg) begin
       param_op_next  = OP_WRITE;
       param_row_next = sweep_row_reg;
-    end else if (scrub_grant) begin
-      param_op_next  = scrub_fix ? OP_FIX : OP_CHECK;
-      param_row_next = scrub_row;
+    end else if (request_scrub_reg) begin
+      param_op_next  = request_scrub_fix_reg ? OP_FIX : OP_CHECK;
+      param_row_next = request_scrub_row_reg;
     end else begin
       for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
-        if (param_grant[param_source]) begin
-          param_op_next = param_op_next | port_lane_op[(param_source*LANES)*3+:3];
-          param_row_next = param_row_next | port_row[param_source*11+:PARAM_ROW_W];
+        if (request_param_reg[param_source]) begin
+          param_op_next = param_op_next | request_lane_op_reg[(param_source*LANES)*3+:3];
+          param_row_next = param_row_next | request_row_reg[param_source*11+:PARAM_ROW_W];
           param_owner_next[param_source] = 1'b1;
         end
       end
@@ -648,7 +684,7 @@ module smn_spad #(
           .rsp_valid   (port_rsp_valid[port]),
           .rsp_data    (rsp_data),
           .rsp_poison  (port_rsp_poison[port]),
-          .inflight    (port_inflight[port*2+:2]),
+          .inflight    (port_inflight[port*3+:3]),
           .ev_push     (ev_push[port]),
           .ev_addr     (ev_push_addr[port*SAW+:SAW]),
           .ev_mask     (ev_push_mask[port*LANES+:LANES])
@@ -662,8 +698,8 @@ module smn_spad #(
     end
   endgenerate
 
-  assign port_inflight[P_DMAW*2+:2] = 2'd0;
-  assign port_inflight[P_ERW*2+:2] = 2'd0;
+  assign port_inflight[P_DMAW*3+:3] = 3'd0;
+  assign port_inflight[P_ERW*3+:3] = 3'd0;
 
   assign str_rsp_valid = port_rsp_valid[P_STR];
   assign str_rsp_data = port_rsp_data[P_STR*WIDE_W+:`SMN_AXI_DW];
@@ -685,8 +721,19 @@ module smn_spad #(
   assign dmar_rsp_poison = port_rsp_poison[P_DMAR];
 
   // events posted to the queues and taken from the output
-  wire [                SEQ_W-1:0] ev_posted;
-  wire [                SEQ_W-1:0] ev_taken;
+  wire    [SEQ_W-1:0] ev_posted;
+  wire    [SEQ_W-1:0] ev_taken;
+
+  // A write waits for the events pushed in its own cycle as well, because
+  // the ports post the events of their check stage one cycle late.
+  reg     [SEQ_W-1:0] ev_posted_next;
+  integer             pusher;
+  always @(*) begin
+    ev_posted_next = ev_posted;
+    for (pusher = 0; pusher < NUM_SRC; pusher = pusher + 1) begin
+      ev_posted_next = ev_posted_next + {{(SEQ_W - 1) {1'b0}}, ev_push[pusher]};
+    end
+  end
 
   // write acknowledgements; the rewrite port has no output for its own
   /* verilator lint_off UNUSEDSIGNAL */
@@ -706,7 +753,7 @@ module smn_spad #(
           .clk        (clk),
           .rst_n      (rst_n),
           .accept     (port_grant[WPORT] && port_write[WPORT]),
-          .posted     (ev_posted),
+          .posted     (ev_posted_next),
           .taken      (ev_taken),
           .wack       (wack[writer]),
           .outstanding(wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W])
@@ -765,7 +812,7 @@ module smn_spad #(
 
   // nothing queued, checked or waiting for its acknowledgement
   assign idle = !ev_valid && (evq_count == {NUM_SRC * EVQ_COUNT_W{1'b0}}) &&
-      (port_inflight == {NUM_PORTS * 2{1'b0}}) &&
+      (port_inflight == {NUM_PORTS * 3{1'b0}}) &&
       (wack_outstanding == {NUM_WACK * WACK_COUNT_W{1'b0}});
 
 endmodule

@@ -28,70 +28,89 @@ module smn_spad_grant #(
 
   localparam BANKS = GROUPS * LANES;
 
-  // follow-on reservations made in the previous cycle
+  // guesses made in the previous cycle for the request accepted now
   reg  [      NUM_PORTS-1:0] resv_valid_reg;
   reg  [      NUM_PORTS-1:0] resv_param_reg;
+  reg  [      NUM_PORTS-1:0] resv_merge_reg;
   reg  [    NUM_PORTS*3-1:0] resv_group_reg;
+  reg  [    NUM_PORTS*3-1:0] resv_start_reg;
   reg  [NUM_PORTS*LANES-1:0] resv_lanes_reg;
 
   // requests that waited in the previous cycle, held unchanged by their ports
   reg  [      NUM_PORTS-1:0] stay_reg;
   reg  [      NUM_PORTS-1:0] stay_param_reg;
   reg  [      NUM_PORTS-1:0] stay_param_merge_reg;
+  reg  [      NUM_PORTS-1:0] stay_merge_any_reg;
+  reg  [    NUM_PORTS*3-1:0] stay_group_reg;
+  reg  [    NUM_PORTS*3-1:0] stay_start_reg;
   reg  [NUM_PORTS*LANES-1:0] stay_lanes_reg;
   reg  [NUM_PORTS*BANKS-1:0] stay_banks_reg;
   reg  [NUM_PORTS*BANKS-1:0] stay_merge_reg;
+
+  // grants of the previous cycle, whose banks are in use in this cycle
+  reg  [      NUM_PORTS-1:0] granted_reg;
+  reg  [          BANKS-1:0] granted_merge_reg;
+  reg                        granted_param_merge_reg;
 
   // the last two requests each port was granted
   reg  [    NUM_PORTS*3-1:0] last_start_reg;
   reg  [    NUM_PORTS*3-1:0] last_group_reg;
   reg  [      NUM_PORTS-1:0] last_param_reg;
+  reg  [      NUM_PORTS-1:0] last_merge_reg;
   reg  [NUM_PORTS*LANES-1:0] last_lanes_reg;
   reg  [    NUM_PORTS*3-1:0] before_start_reg;
 
   wire [NUM_PORTS*BANKS-1:0] port_banks;
   wire [NUM_PORTS*BANKS-1:0] merge_banks;
   wire [NUM_PORTS*BANKS-1:0] resv_banks;
-  wire [NUM_PORTS*BANKS-1:0] resv_merge;
   wire [NUM_PORTS*BANKS-1:0] wait_banks;
+  wire [      NUM_PORTS-1:0] live;
   wire [      NUM_PORTS-1:0] fit;
   wire [      NUM_PORTS-1:0] hold;
   wire [      NUM_PORTS-1:0] param_hold;
   wire [      NUM_PORTS-1:0] exact_win;
   wire [      NUM_PORTS-1:0] param_exact_win;
-  wire [      NUM_PORTS-1:0] held;
   wire [      NUM_PORTS-1:0] param_held;
+  wire [      NUM_PORTS-1:0] served;
   wire [      NUM_PORTS-1:0] follow;
   wire [NUM_PORTS*LANES-1:0] follow_lanes;
   wire [    NUM_PORTS*3-1:0] follow_group;
+  wire [    NUM_PORTS*3-1:0] follow_start;
   wire [      NUM_PORTS-1:0] follow_param;
+  wire [      NUM_PORTS-1:0] follow_merge;
   wire [NUM_PORTS*BANKS-1:0] follow_banks;
   wire [      NUM_PORTS-1:0] follow_win;
   wire [      NUM_PORTS-1:0] param_follow_win;
   wire [          BANKS-1:0] reserved;
   wire                       param_reserved;
   wire [          BANKS-1:0] merge_busy;
-  reg  [          BANKS-1:0] busy_next_reg;
-  reg                        param_busy_next_reg;
   wire                       param_next;
-  reg                        param_busy_reg;
+  wire                       scrub_open;
 
-  // request decode by group, and the test against a follow-on reservation
+  // A guess assumed that its port was served in the cycle it was made. It
+  // is dropped when that port was not, so its banks go back to the waiting
+  // requests at once.
+  assign live = resv_valid_reg & granted_reg;
+
+  // request decode by group, and the test against the port's guess
   genvar port;
   genvar group;
   genvar other;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
       wire [LANES-1:0] lanes;
+      wire [LANES-1:0] merges;
       wire [LANES-1:0] carried;
 
       assign lanes = port_lanes[port*LANES+:LANES];
+      assign merges = port_merge[port*LANES+:LANES];
       assign carried = port_carry[port] ?
           lanes & ~({LANES{1'b1}} << port_start[port*3+:3]) : {LANES{1'b0}};
 
-      // a follow-on reservation lies in one group, so a carried request
-      // never fits one and waits for its own grant
-      assign fit[port] = resv_valid_reg[port] && (port_param[port] ? resv_param_reg[port] :
+      // a guess lies in one group, so a carried request never fits one, and
+      // a request merges only where its guess was counted as merging
+      assign fit[port] = live[port] && (resv_merge_reg[port] || (merges == {LANES{1'b0}})) &&
+          (port_param[port] ? resv_param_reg[port] :
           (!resv_param_reg[port] && !port_carry[port] &&
           (port_group[port*3+:3] == resv_group_reg[port*3+:3]) &&
           ((lanes & ~resv_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}})));
@@ -107,52 +126,49 @@ module smn_spad_grant #(
         assign port_banks[port*BANKS+group*LANES+:LANES] = ({LANES{home}} & lanes & ~carried) |
             ({LANES{next}} & carried);
         assign merge_banks[port*BANKS+group*LANES+:LANES] =
-            port_merge[port*LANES+:LANES] & port_banks[port*BANKS+group*LANES+:LANES];
+            merges & port_banks[port*BANKS+group*LANES+:LANES];
 
-        // Merged lanes of a follow-on grant are placed by the reservation
-        // rather than by the request, and counted whenever a reserved port
-        // asks. A request granted now lies inside its reservation, so this
-        // covers it and keeps the fit test out of the next reservations.
-        assign resv_home = resv_valid_reg[port] && !resv_param_reg[port] &&
+        assign resv_home = live[port] && !resv_param_reg[port] &&
             (resv_group_reg[port*3+:3] == group);
         assign resv_banks[port*BANKS+group*LANES+:LANES] = {LANES{resv_home}} &
             resv_lanes_reg[port*LANES+:LANES];
-        assign resv_merge[port*BANKS+group*LANES+:LANES] = {LANES{port_valid[port]}} &
-            port_merge[port*LANES+:LANES] & resv_banks[port*BANKS+group*LANES+:LANES];
       end
     end
   endgenerate
 
   integer source;
 
-  // A request that waited last cycle is granted now from the registered
-  // copy of its decode, oldest first, on banks that no read-modify-write
-  // holds and no follow-on reservation took, so only a request that arrives
-  // now needs the decode and the fit test.
+  // everything below the grant itself reads only registers, so the decode
+  // of a request that arrives now ends in the ready and the registers
   always @(posedge clk) begin
     if (!rst_n) begin
       stay_reg <= {NUM_PORTS{1'b0}};
+      granted_reg <= {NUM_PORTS{1'b0}};
     end else begin
       stay_reg <= port_valid & ~port_grant;
+      granted_reg <= port_grant;
     end
   end
 
   always @(posedge clk) begin
     stay_param_reg <= port_param;
+    stay_group_reg <= port_group;
+    stay_start_reg <= port_start;
     stay_lanes_reg <= port_lanes;
     stay_banks_reg <= port_banks;
     stay_merge_reg <= merge_banks;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
       stay_param_merge_reg[source] <= port_param[source] && port_merge[source*LANES];
+      stay_merge_any_reg[source]   <= |port_merge[source*LANES+:LANES];
     end
   end
 
-  assign hold = port_valid & stay_reg & port_room & ~stay_param_reg & {NUM_PORTS{open_now}};
-  assign param_hold = port_valid & stay_reg & port_room & stay_param_reg & {NUM_PORTS{open_now}};
+  // A withdrawn request may still win here. Its port is not granted, and
+  // its banks stay unused for one cycle.
+  assign hold = stay_reg & port_room & ~stay_param_reg & {NUM_PORTS{open_now}};
+  assign param_hold = stay_reg & port_room & stay_param_reg & {NUM_PORTS{open_now}};
 
   reg [BANKS-1:0] reserved_sum;
-  reg [BANKS-1:0] merge_sum;
-  reg param_merge_sum;
   always @(*) begin
     reserved_sum = {BANKS{1'b0}};
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
@@ -161,21 +177,11 @@ module smn_spad_grant #(
   end
 
   assign reserved = reserved_sum;
-  assign param_reserved = |(resv_valid_reg & resv_param_reg);
+  assign param_reserved = |(live & resv_param_reg);
 
-  // A read-modify-write holds its banks for the three cycles after its
-  // grant, and the banks report only the next two, so the report of the
-  // last cycle covers the third.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_next_reg       <= {BANKS{1'b0}};
-      param_busy_next_reg <= 1'b0;
-    end else begin
-      busy_next_reg       <= bank_busy_next;
-      param_busy_next_reg <= param_busy_next;
-    end
-  end
-
+  // A read-modify-write holds its banks for the three cycles after its own.
+  // The banks report the two cycles before this one, and the grants of the
+  // last cycle, which use their banks now, cover the third.
   smn_spad_arb #(
       .NUM_REQ(NUM_PORTS),
       .LANES  (BANKS)
@@ -184,7 +190,7 @@ module smn_spad_grant #(
       .rst_n    (rst_n),
       .req      (hold),
       .req_lanes(stay_banks_reg),
-      .busy     (bank_busy_next | busy_next_reg | reserved),
+      .busy     (bank_busy_next | granted_merge_reg | reserved),
       .grant    (exact_win)
   );
 
@@ -196,7 +202,7 @@ module smn_spad_grant #(
       .rst_n    (rst_n),
       .req      (param_hold),
       .req_lanes({NUM_PORTS{1'b1}}),
-      .busy     (param_busy_next || param_busy_next_reg || param_reserved),
+      .busy     (param_busy_next || granted_param_merge_reg || param_reserved),
       .grant    (param_exact_win)
   );
 
@@ -204,69 +210,102 @@ module smn_spad_grant #(
   assign param_grant = port_grant & port_param;
   assign port_eligible = port_valid & port_room & {NUM_PORTS{open_now}};
 
-  // the scrubber takes only cycles no port asks for or has reserved
-  assign scrub_grant = scrub_req && !param_busy_reg &&
-      ((port_valid & port_param) == {NUM_PORTS{1'b0}}) && !param_reserved;
+  // The scrubber takes only cycles that no port asks for or has a guess
+  // for. The guesses count a correction wherever one could be granted, so
+  // the requests that arrive now reach only the grant itself.
+  assign scrub_open = scrub_req && !param_busy_next && !granted_param_merge_reg && !param_reserved &&
+      (param_hold == {NUM_PORTS{1'b0}});
+  assign scrub_grant = scrub_open && ((port_valid & port_param) == {NUM_PORTS{1'b0}});
 
-  // banks that a read-modify-write granted now keeps busy next cycle
+  // banks that a read-modify-write granted now keeps busy; a guess that
+  // allowed merging counts as merging on all its banks
+  reg [BANKS-1:0] merge_sum;
+  reg param_merge_sum;
   always @(*) begin
     merge_sum = {BANKS{1'b0}};
-    param_merge_sum = scrub_grant && scrub_fix;
+    param_merge_sum = scrub_open && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      merge_sum = merge_sum | resv_merge[source*BANKS+:BANKS] |
+      merge_sum = merge_sum | ({BANKS{resv_merge_reg[source]}} & resv_banks[source*BANKS+:BANKS]) |
           ({BANKS{exact_win[source]}} & stay_merge_reg[source*BANKS+:BANKS]);
-      if ((port_valid[source] && resv_valid_reg[source] && resv_param_reg[source] &&
-          port_merge[source*LANES]) ||
+      if ((live[source] && resv_param_reg[source] && resv_merge_reg[source]) ||
           (param_exact_win[source] && stay_param_merge_reg[source])) begin
         param_merge_sum = 1'b1;
       end
     end
   end
 
-  assign merge_busy = bank_busy_next | merge_sum;
-  assign param_next = param_busy_next || param_merge_sum;
+  assign merge_busy = bank_busy_next | granted_merge_reg | merge_sum;
+  assign param_next = param_busy_next || granted_param_merge_reg || param_merge_sum;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      param_busy_reg <= 1'b0;
-    end else begin
-      param_busy_reg <= param_next;
+  reg [BANKS-1:0] merge_granted;
+  reg param_merge_granted;
+  always @(*) begin
+    merge_granted = {BANKS{1'b0}};
+    param_merge_granted = scrub_grant && scrub_fix;
+    for (source = 0; source < NUM_PORTS; source = source + 1) begin
+      merge_granted = merge_granted |
+          ({BANKS{port_grant[source]}} & merge_banks[source*BANKS+:BANKS]);
+      if (param_grant[source] && port_merge[source*LANES]) begin
+        param_merge_granted = 1'b1;
+      end
     end
   end
 
-  // follow-on reservations for the next cycle; a port served now asks for
-  // its next request, guessed from the lanes its last requests moved by
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      granted_merge_reg       <= {BANKS{1'b0}};
+      granted_param_merge_reg <= 1'b0;
+    end else begin
+      granted_merge_reg       <= merge_granted;
+      granted_param_merge_reg <= param_merge_granted;
+    end
+  end
+
+  // Guesses for the next cycle. A port that won a waiting grant or holds a
+  // live guess is taken to be served now, so the guess never waits for the
+  // decode or the fit test of the request that arrives.
+  assign served = exact_win | param_exact_win | live;
+
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
       wire             alternate;
-      wire [      2:0] start;
+      wire             current_param;
+      wire [      2:0] current_group;
+      wire [      2:0] current_start;
+      wire [LANES-1:0] current_lanes;
       wire [      2:0] reference;
-      wire [LANES-1:0] turned;
+      wire [      2:0] base;
+      wire [      2:0] step;
       wire [LANES-1:0] lanes;
+      wire [LANES-1:0] turned;
+
+      assign current_param = stay_reg[port] ? stay_param_reg[port] : resv_param_reg[port];
+      assign current_group = stay_reg[port] ? stay_group_reg[port*3+:3] : resv_group_reg[port*3+:3];
+      assign current_start = stay_reg[port] ? stay_start_reg[port*3+:3] : resv_start_reg[port*3+:3];
+      assign current_lanes = stay_reg[port] ? stay_lanes_reg[port*LANES+:LANES] :
+          resv_lanes_reg[port*LANES+:LANES];
 
       // a port that went to another group or store than its last request
       // is taken to alternate between two streams of the same stride, such
       // as the DMA's weight and load writes, so its next request is the
       // last one moved by that stride
-      assign alternate = (port_param[port] != last_param_reg[port]) ||
-          (!port_param[port] && (port_group[port*3+:3] != last_group_reg[port*3+:3]));
+      assign alternate = (current_param != last_param_reg[port]) ||
+          (!current_param && (current_group != last_group_reg[port*3+:3]));
 
-      // A request served now is the registered one that waited or lies
-      // inside its reservation, so the guess turns registered lanes and
-      // the decode stays out of it. A narrower request than its reservation
-      // leaves a wider guess.
-      assign lanes = alternate ? last_lanes_reg[port*LANES+:LANES] :
-          stay_reg[port] ? stay_lanes_reg[port*LANES+:LANES] : resv_lanes_reg[port*LANES+:LANES];
-
-      // the lanes are turned left by the start lane and back by the reference
-      // lane, which avoids a subtract between the address and the rotation
-      assign start = port_start[port*3+:3];
+      // the lanes are turned left by the start lane and back by the
+      // reference lane, which keeps a subtract off the lanes
+      assign lanes = alternate ? last_lanes_reg[port*LANES+:LANES] : current_lanes;
       assign reference = alternate ? before_start_reg[port*3+:3] : last_start_reg[port*3+:3];
-      assign turned = (lanes << start) | (lanes >> (4'd8 - {1'b0, start}));
+      assign base = alternate ? last_start_reg[port*3+:3] : current_start;
+      assign turned = (lanes << current_start) | (lanes >> (4'd8 - {1'b0, current_start}));
       assign follow_lanes[port*LANES+:LANES] = (turned >> reference) |
           (turned << (4'd8 - {1'b0, reference}));
-      assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : port_group[port*3+:3];
-      assign follow_param[port] = alternate ? last_param_reg[port] : port_param[port];
+      assign step = current_start - reference;
+      assign follow_start[port*3+:3] = base + step;
+      assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : current_group;
+      assign follow_param[port] = alternate ? last_param_reg[port] : current_param;
+      assign follow_merge[port] = (stay_reg[port] && !alternate) ? stay_merge_any_reg[port] :
+          last_merge_reg[port];
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         assign follow_banks[port*BANKS+group*LANES+:LANES] =
@@ -274,19 +313,13 @@ module smn_spad_grant #(
             follow_lanes[port*LANES+:LANES];
       end
 
-      // A request that arrives now may fit its reservation and leave, so
-      // a guess keeps off only its banks outside that reservation. On the
-      // banks inside, a request that does not fit waits one more cycle.
-      assign wait_banks[port*BANKS+:BANKS] = stay_reg[port] ?
-          {BANKS{hold[port] && !exact_win[port]}} & stay_banks_reg[port*BANKS+:BANKS] :
-          {BANKS{port_valid[port] && port_room[port]}} & port_banks[port*BANKS+:BANKS] &
-          ~resv_banks[port*BANKS+:BANKS];
+      assign wait_banks[port*BANKS+:BANKS] = {BANKS{hold[port] && !exact_win[port]}} &
+          stay_banks_reg[port*BANKS+:BANKS];
     end
   endgenerate
 
-  assign held = port_valid & ~port_grant & port_room & {NUM_PORTS{open_next}};
-  assign follow = port_grant & port_room & {NUM_PORTS{open_next}};
-  assign param_held = held & port_param;
+  assign follow = served & port_room & {NUM_PORTS{open_next}};
+  assign param_held = param_hold & ~param_exact_win;
 
   // a guess takes banks that stay free next cycle and that no waiting
   // request and no guess of a lower port wants
@@ -322,7 +355,7 @@ module smn_spad_grant #(
     end
   endgenerate
 
-  // reservation registers
+  // guess registers
   always @(posedge clk) begin
     if (!rst_n) begin
       resv_valid_reg <= {NUM_PORTS{1'b0}};
@@ -333,7 +366,9 @@ module smn_spad_grant #(
 
   always @(posedge clk) begin
     resv_param_reg <= follow_param;
+    resv_merge_reg <= follow_merge;
     resv_group_reg <= follow_group;
+    resv_start_reg <= follow_start;
     resv_lanes_reg <= follow_lanes;
   end
 
@@ -343,6 +378,7 @@ module smn_spad_grant #(
       last_start_reg   <= {NUM_PORTS * 3{1'b0}};
       last_group_reg   <= {NUM_PORTS * 3{1'b0}};
       last_param_reg   <= {NUM_PORTS{1'b0}};
+      last_merge_reg   <= {NUM_PORTS{1'b0}};
       last_lanes_reg   <= {NUM_PORTS * LANES{1'b0}};
       before_start_reg <= {NUM_PORTS * 3{1'b0}};
     end else begin
@@ -351,6 +387,7 @@ module smn_spad_grant #(
           last_start_reg[slot*3+:3] <= port_start[slot*3+:3];
           last_group_reg[slot*3+:3] <= port_group[slot*3+:3];
           last_param_reg[slot] <= port_param[slot];
+          last_merge_reg[slot] <= |port_merge[slot*LANES+:LANES];
           last_lanes_reg[slot*LANES+:LANES] <= port_lanes[slot*LANES+:LANES];
           before_start_reg[slot*3+:3] <= last_start_reg[slot*3+:3];
         end

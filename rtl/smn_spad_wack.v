@@ -14,9 +14,9 @@ module smn_spad_wack #(
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
 
-  // the write half of a read-modify-write reaches the macro four cycles
-  // after the handshake
-  localparam STAGES = 4;
+  // the read half of a read-modify-write posts its event five cycles
+  // after the handshake, when its write half reaches the macro
+  localparam STAGES = 5;
 
   reg  [ STAGES-1:0] stage_reg;
   reg  [  SEQ_W-1:0] entry_reg       [0:DEPTH-1];
@@ -24,7 +24,6 @@ module smn_spad_wack #(
   reg  [  PTR_W-1:0] rd_ptr_reg;
   reg  [COUNT_W-1:0] fill_reg;
   reg  [COUNT_W-1:0] outstanding_reg;
-  reg                wack_reg;
 
   wire               push;
   wire               pop;
@@ -56,7 +55,6 @@ module smn_spad_wack #(
       rd_ptr_reg      <= {PTR_W{1'b0}};
       fill_reg        <= {COUNT_W{1'b0}};
       outstanding_reg <= {COUNT_W{1'b0}};
-      wack_reg        <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -66,11 +64,12 @@ module smn_spad_wack #(
       end
       fill_reg <= fill_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
       outstanding_reg <= outstanding_reg + {{PTR_W{1'b0}}, accept} - {{PTR_W{1'b0}}, pop};
-      wack_reg <= pop;
     end
   end
 
-  assign wack = wack_reg;
+  // the pop itself is the acknowledgement, which keeps it six cycles after
+  // the handshake as the requesters count on
+  assign wack = pop;
   assign outstanding = outstanding_reg;
 
 endmodule

@@ -35,7 +35,7 @@ constexpr unsigned kEvWrSlverr = 0x26;
 constexpr unsigned kEvWrDecerr = 0x27;
 constexpr unsigned kEvTimeout = 0x40;
 constexpr uint32_t kParamBit = 1u << 20;
-constexpr unsigned kSpadLatency = 4;
+constexpr unsigned kSpadLatency = 5;
 constexpr unsigned kMaxOutstanding = 32;
 constexpr uint8_t kErrorMarker = 0xe5;
 

@@ -20,7 +20,7 @@ using Dut = Vsmn_layernorm;
 #define abort_port __SYM__abort
 
 constexpr int kChunk = 64;
-constexpr int kLatency = 4;
+constexpr int kLatency = 5;
 constexpr uint32_t kParamBit = 1u << 20;
 constexpr uint32_t kActBytes = 1u << 20;
 constexpr uint32_t kGroupBytes = 1u << 17;

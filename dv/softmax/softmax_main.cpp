@@ -24,7 +24,7 @@ namespace {
 
 using Dut = Vsmn_softmax;
 
-constexpr int kReadLatency = 4;
+constexpr int kReadLatency = 5;
 constexpr int kBeat = 32;
 constexpr int kMaxKeys = 512;
 constexpr int kTableWords = 32;

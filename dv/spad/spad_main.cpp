@@ -30,11 +30,11 @@ using spad_ref::Request;
 
 namespace {
 
-constexpr int kReadLatency = 4;
+constexpr int kReadLatency = 5;
 constexpr int kArbBound = 32;
 constexpr int kSweepCycles = 2048;
 constexpr uint64_t kEventDeadline = 200;
-constexpr uint64_t kQuietCycles = 7;
+constexpr uint64_t kQuietCycles = 8;
 const char* kPortName[kNumPorts] = {"str", "tld", "rqr", "rqw", "smx", "lnm", "dmar", "dmaw", "erw"};
 // a write is acknowledged within this many cycles of its handshake or of
 // the last event it waits for, whichever is later

@@ -206,45 +206,53 @@ module smn_spad_chk #(
   // every read that met a double-bit error is queued with exactly its bad words
   generate
     for (source = 0; source < NUM_SRC - 1; source = source + 1) begin : g_read_event
-      logic [      2:0] granted_reg;
-      logic [      2:0] param_reg;
-      logic [      8:0] lane_reg;
-      logic [BANKS-1:0] banks_reg   [3];
+      logic [      3:0] granted_reg;
+      logic [      3:0] param_reg;
+      logic [     11:0] lane_reg;
+      logic [BANKS-1:0] banks_reg   [4];
       logic [LANES-1:0] bad;
+      logic [LANES-1:0] bad_reg;
+      logic             found_reg;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           granted_reg <= '0;
         end else begin
-          granted_reg <= {granted_reg[1:0], port_grant[source] && !port_write[source]};
+          granted_reg <= {granted_reg[2:0], port_grant[source] && !port_write[source]};
         end
-        param_reg <= {param_reg[1:0], port_param[source]};
-        lane_reg <= {lane_reg[5:0], port_lane[source*3+:3]};
+        param_reg <= {param_reg[2:0], port_param[source]};
+        lane_reg <= {lane_reg[8:0], port_lane[source*3+:3]};
         banks_reg[0] <= port_banks[source*BANKS+:BANKS];
         banks_reg[1] <= banks_reg[0];
         banks_reg[2] <= banks_reg[1];
+        banks_reg[3] <= banks_reg[2];
       end
 
       // a lane of a carried window reads its bank in the next group
       always_comb begin
         logic [2:0] lane;
         for (int slot = 0; slot < LANES; slot++) begin
-          lane = lane_reg[8:6] + 3'(slot);
-          bad[slot] = param_reg[2] && (slot == 0) && param_double;
+          lane = lane_reg[11:9] + 3'(slot);
+          bad[slot] = param_reg[3] && (slot == 0) && param_double;
           for (int target = 0; target < GROUPS; target++) begin
-            bad[slot] |= banks_reg[2][target*LANES+int'(lane)] &&
+            bad[slot] |= banks_reg[3][target*LANES+int'(lane)] &&
                 bank_double[target*LANES+int'(lane)];
           end
         end
       end
 
+      // the event is posted in the cycle after the check stage
+      always_ff @(posedge clk) begin
+        found_reg <= rst_n && granted_reg[3] && (bad != '0);
+        bad_reg   <= bad;
+      end
+
       a_read_error_queued :
       assert property (@(posedge clk) disable iff (!rst_n)
-          granted_reg[2] && (bad != '0) |->
-          ev_push[source] && (ev_push_mask[source*LANES+:LANES] == bad));
+          found_reg |-> ev_push[source] && (ev_push_mask[source*LANES+:LANES] == bad_reg));
 
       c_read_errors_queued :
-      cover property (@(posedge clk) disable iff (!rst_n) granted_reg[2] && ($countones(bad) >= 2));
+      cover property (@(posedge clk) disable iff (!rst_n) granted_reg[3] && ($countones(bad) >= 2));
     end
   endgenerate
 
