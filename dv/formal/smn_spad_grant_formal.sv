@@ -103,8 +103,9 @@ module smn_spad_grant_formal #(
     end
   end
 
-  // a read-modify-write holds its bank for the three cycles after its
-  // grant, and the bank controller reports the next two of them
+  // A request uses its banks in the cycle after its grant, and a
+  // read-modify-write holds them for three more cycles. The bank
+  // controller reports those granted two and three cycles ago.
   logic [BANKS-1:0] merge1_reg;
   logic [BANKS-1:0] merge2_reg;
   logic [BANKS-1:0] merge3_reg;
@@ -145,8 +146,8 @@ module smn_spad_grant_formal #(
     end
   end
 
-  assign bank_busy_next  = merge1_reg | merge2_reg;
-  assign param_busy_next = param_merge1_reg || param_merge2_reg;
+  assign bank_busy_next  = merge2_reg | merge3_reg;
+  assign param_busy_next = param_merge2_reg || param_merge3_reg;
 
   // a waiting request is held unchanged until it is accepted, since a
   // requester withdraws one only when the engine aborts; without ROOM_KEPT
