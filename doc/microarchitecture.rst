@@ -73,8 +73,8 @@ its bytes return zero. The stream and the tile loader enable only the lanes
 that hold bytes of the rows and head slices of their step, so a double-bit
 error in a word that the step does not use raises no fault.
 
-Read data returns exactly four cycles after the handshake
-(``SMN_SPAD_RD_LAT``), so ``*_rsp_valid`` is the handshake delayed by four
+Read data returns exactly five cycles after the handshake
+(``SMN_SPAD_RD_LAT``), so ``*_rsp_valid`` is the handshake delayed by five
 cycles. ``*_rsp_poison`` is set when any lane of the response held a
 double-bit error. The scratchpad reports the error itself, so a requester only
 needs the flag where data could leave the block (the DMA).
@@ -101,20 +101,29 @@ with valid check bits, and stays high until the next engine reset.
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
-The scratchpad grants a request that waited in the previous cycle from a
-registered copy of its decode, and reserves banks one cycle ahead only for
-guesses. In each cycle it grants the waiting requests, oldest first, and
-reserves banks for the next cycle for the ports it serves in this cycle,
-guessing that the next request of such a port moves by as many lanes as its
-last one did. A request that arrives is accepted in the same cycle only when
-it fits the banks reserved for its port, so ``*_req_ready`` of a new request
-depends only on the port's own request and registers. Any other request
-waits at least one cycle, and a port that asks in every cycle with a steady
-stride in one group is served in every cycle. A guess lies in one group, so
-a request whose window wraps into the next group always waits a cycle and
-is then granted on the banks of both groups at once. A port without room
-(see the event queues below) gets no reservation, and its waiting request
-is not granted.
+Each port has a request register, which takes the accepted request with
+its decode, and the banks take their requests from these registers in the
+next cycle. A request that arrives is accepted in the same cycle only when it
+fits the banks guessed for its port in the previous cycle. Any other request
+waits at least one cycle and is then granted from a registered copy of its
+decode. The decode of a new request therefore reaches only ``*_req_ready``
+and registers, and ``*_req_ready`` of a new request depends only on the
+port's own request and registers.
+
+In each cycle the scratchpad grants the waiting requests, oldest first, and
+guesses the next request of every port that it serves in this cycle,
+assuming that the next request moves by as many lanes as the last one did.
+A guess reserves its banks for the next cycle. Guesses are made from
+registers alone, so a port that holds a guess is taken to be served by it.
+When the port was not served, the guess is dropped in the next cycle and
+its banks are free for the waiting requests. A port that asks in every cycle
+with a steady stride in one group is served in every cycle. A guess lies in
+one group, so a request whose window wraps into the next group always waits
+a cycle and is then granted on the banks of both groups at once. A guess
+counts as a read-modify-write on all its banks when the last request of its
+port merged lanes, and otherwise a request that merges does not fit it. A
+port without room (see the event queues below) gets no guess, and its
+waiting request is not granted.
 
 A waiting request joins the age order in the cycle after it arrives, behind
 every request already there. Requests that join in the same cycle are
@@ -122,21 +131,17 @@ ordered by port number. A waiting request is granted unless a
 read-modify-write holds one of its banks, a guess reserved one of them, or
 an older waiting request uses one of them. It leaves the order when it is
 granted. It also leaves when its port loses room, and then joins again at
-the back. A guess keeps off every bank of a waiting request. It also keeps
-off the banks of a request that arrives in this cycle, except those inside
-that port's reservation, since the new request may fit the reservation and
-leave. The banks of a read-modify-write granted on a reservation are taken
-from the reservation rather than from the request, so the next cycle's
-reservations do not wait for the fit test. A reserved port that asks with a
-request that does not fit therefore keeps the merged lanes of its
-reservation busy for one cycle.
+the back. A guess keeps off every bank of a waiting request. The guesses
+made in the cycle in which a request arrives do not see it, so they may take
+its banks in the cycle after.
 
 A request is eligible while it is valid, its port has room and the ports are
 open. Its bound of 32 cycles follows from the age order:
 
-- Every request that joins after it is younger, and from the cycle after its
-  arrival no guess reserves its banks, so only older requests and
-  read-modify-writes granted up to that cycle can hold them.
+- Every request that joins after it is younger, and from the second cycle
+  after its arrival no guess reserves its banks, so only older requests and
+  read-modify-writes granted up to the cycle after its arrival can hold
+  them.
 - In every cycle the oldest of it and the requests ahead of it is granted,
   unless a read-modify-write holds one of that request's banks.
 - A read-modify-write holds its banks for the three cycles after its grant.
@@ -162,8 +167,8 @@ only while its queue has room for an event of every request of that port
 still in the bank pipeline and of two more, and the scrubber issues a check
 only with room in its queue. An event is therefore never dropped, and a port
 whose events are not taken stalls. ``idle`` is high when no event is queued
-or presented, no request of a port is in the check stage or before it, and
-every write has been acknowledged. The scrubber's checks do not count,
+or presented, no request of a port is in the bank pipeline or about to post
+its event, and every write has been acknowledged. The scrubber's checks do not count,
 because the scrubber never stops, and its events are of class 1.
 
 Event ports
@@ -227,7 +232,8 @@ acknowledgement of its last write, so an event of the step always reaches the
 error manager before the step completes and BOUNDARY or END can pass.
 
 The scratchpad holds back every acknowledgement until the error manager has
-taken all events posted up to the write's check stage, from any port. The
+taken all events posted up to those of the write's check stage, from any
+port, which are posted in the cycle after it. The
 events of a unit's earlier reads are therefore taken before its last write
 is acknowledged, too. A write port has at most eight writes waiting for
 their acknowledgements and gets no reservation while it has seven. Without
