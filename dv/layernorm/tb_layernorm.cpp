@@ -633,6 +633,11 @@ void scenario_backtoback(Harness& h) {
       second.gamma = steps[0].gamma;
       second.beta = steps[0].beta;
     }
+    // the first step's regions may still end past the store for a wider second step
+    if (second.gamma + second.hidden > 16384 || second.beta + second.hidden > 16384) {
+      second.gamma = steps[1].gamma;
+      second.beta = steps[1].beta;
+    }
     uint64_t done_before = h.done_count();
     h.submit(steps[0]);
     int wait = 1 + static_cast<int>(h.rng().below(60));
