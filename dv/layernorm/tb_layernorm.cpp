@@ -20,7 +20,7 @@ using Dut = Vsmn_layernorm;
 #define abort_port __SYM__abort
 
 constexpr int kChunk = 64;
-constexpr int kLatency = 4;
+constexpr int kLatency = 5;
 constexpr uint32_t kParamBit = 1u << 20;
 constexpr uint32_t kActBytes = 1u << 20;
 constexpr uint32_t kGroupBytes = 1u << 17;
@@ -632,6 +632,11 @@ void scenario_backtoback(Harness& h) {
     if (second.gamma + second.hidden > 16384 || second.beta + second.hidden > 16384) {
       second.gamma = steps[0].gamma;
       second.beta = steps[0].beta;
+    }
+    // the first step's regions may still end past the store for a wider second step
+    if (second.gamma + second.hidden > 16384 || second.beta + second.hidden > 16384) {
+      second.gamma = steps[1].gamma;
+      second.beta = steps[1].beta;
     }
     uint64_t done_before = h.done_count();
     h.submit(steps[0]);
