@@ -689,7 +689,8 @@ module smn_spad #(
           .inflight    (port_inflight[port*3+:3]),
           .ev_push     (ev_push[port]),
           .ev_addr     (ev_push_addr[port*SAW+:SAW]),
-          .ev_mask     (ev_push_mask[port*LANES+:LANES])
+          .ev_mask     (ev_push_mask[port*LANES+:LANES]),
+          .ev_carry    (ev_push_carry[port])
       );
 
       if (DATA_W < WIDE_W) begin : g_narrow
@@ -775,20 +776,6 @@ module smn_spad #(
   assign smx_wack  = wack[1];
   assign lnm_wack  = wack[2];
   assign dmaw_wack = wack[3];
-
-  // a port pushes its event three cycles after the grant, so its carry is
-  // delayed to match
-  reg [NUM_SRC-2:0] ev_carry1_reg;
-  reg [NUM_SRC-2:0] ev_carry2_reg;
-  reg [NUM_SRC-2:0] ev_carry3_reg;
-
-  always @(posedge clk) begin
-    ev_carry1_reg <= port_carry[NUM_SRC-2:0];
-    ev_carry2_reg <= ev_carry1_reg;
-    ev_carry3_reg <= ev_carry2_reg;
-  end
-
-  assign ev_push_carry[NUM_SRC-2:0] = ev_carry3_reg;
 
   // events
   smn_spad_events #(

@@ -23,7 +23,8 @@ module smn_spad_port #(
     output wire [                                    2:0] inflight,
     output wire                                           ev_push,
     output wire [                       `SMN_SPAD_AW-1:0] ev_addr,
-    output wire [                    `SMN_SPAD_LANES-1:0] ev_mask
+    output wire [                    `SMN_SPAD_LANES-1:0] ev_mask,
+    output wire                                           ev_carry
 );
 
   localparam LANES = `SMN_SPAD_LANES;
@@ -42,6 +43,7 @@ module smn_spad_port #(
   reg                     ev_push_reg;
   reg  [`SMN_SPAD_AW-1:0] ev_addr_reg;
   reg  [       LANES-1:0] ev_mask_reg;
+  reg                     ev_carry_reg;
   reg  [`SMN_SPAD_AW-1:0] request_addr;
   wire                    any_double;
 
@@ -144,13 +146,15 @@ module smn_spad_port #(
   end
 
   always @(posedge clk) begin
-    ev_addr_reg <= request_addr;
-    ev_mask_reg <= slot_double;
+    ev_addr_reg  <= request_addr;
+    ev_mask_reg  <= slot_double;
+    ev_carry_reg <= carry_reg[3];
   end
 
   assign ev_push = ev_push_reg;
   assign ev_addr = ev_addr_reg;
   assign ev_mask = ev_mask_reg;
+  assign ev_carry = ev_carry_reg;
 
   // return register
   always @(posedge clk) begin
