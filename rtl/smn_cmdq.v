@@ -77,6 +77,7 @@ module smn_cmdq (
   localparam DW = `SMN_AXI_DW;
   localparam IDX_W = `SMN_RING_IDX_W;
   localparam SLOT_LSB = 6;
+  localparam REC_W = AW + 127;
   localparam MASK_BLOCKS = 8;
   localparam MASK_BLOCK_W = `SMN_MASK_W / MASK_BLOCKS;
   localparam [3:0] DESC_BEATS = 4'd1;
@@ -108,7 +109,7 @@ module smn_cmdq (
   reg                      record_fault_reg;
   reg  [              3:0] state_reg;
   reg  [        IDX_W-1:0] head_reg;
-  reg  [           AW-1:0] slot_addr_reg;
+  reg  [    AW-1:SLOT_LSB] slot_addr_reg;
   reg                      job_active_reg;
   reg                      fetch_err_reg;
   reg                      mask_beat_reg;
@@ -123,7 +124,7 @@ module smn_cmdq (
   reg  [              7:0] retire_retries_reg;
   reg  [  `SMN_UNIT_W-1:0] retire_unit_reg;
   reg  [  `SMN_CODE_W-1:0] retire_code_reg;
-  reg  [           DW-1:0] rec_data_reg;
+  reg  [        REC_W-1:0] rec_data_reg;
   reg                      retire_done_reg;
 
   // events
@@ -136,7 +137,8 @@ module smn_cmdq (
   wire [     SLOT_LSB-1:0] unused_base;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                     fetch_allowed;
-  wire [           AW-1:0] slot_addr;
+  wire [    AW-1:SLOT_LSB] slot_addr;
+  wire [           AW-1:0] desc_addr;
   wire [           AW-1:0] prog_addr;
   wire [           AW-1:0] mask_addr;
   wire [             31:0] desc_word          [0:7];
@@ -233,9 +235,8 @@ module smn_cmdq (
   // fetch is held from the write response until the engine reset
   assign fetch_allowed = cfg_enable && sweep_done && !engine_halted && !engine_resetting &&
       !record_fault_reg && (head_reg != ring_tail);
-  assign slot_addr = {
-    cfg_ring_base[AW-1:SLOT_LSB] + {{(AW - SLOT_LSB - IDX_W) {1'b0}}, head_reg}, {SLOT_LSB{1'b0}}
-  };
+  assign slot_addr = cfg_ring_base[AW-1:SLOT_LSB] + {{(AW - SLOT_LSB - IDX_W) {1'b0}}, head_reg};
+  assign desc_addr = {slot_addr_reg, `SMN_SLOT_DESC};
   assign head_wraps = (head_reg + {{(IDX_W - 1) {1'b0}}, 1'b1}) == cfg_ring_size;
   assign head_next = head_wraps ? {IDX_W{1'b0}} : head_reg + {{(IDX_W - 1) {1'b0}}, 1'b1};
 
@@ -306,7 +307,7 @@ module smn_cmdq (
           end else if (desc_bad) begin
             ev_valid_reg <= 1'b1;
             ev_code_reg  <= `SMN_EV_BAD_DESC;
-            ev_addr_reg  <= slot_addr_reg;
+            ev_addr_reg  <= desc_addr;
             state_reg    <= ST_HOLD;
           end else begin
             state_reg <= ST_MASK_REQ;
@@ -432,13 +433,11 @@ module smn_cmdq (
       retire_unit_reg <= retire_fault_unit;
       retire_code_reg <= retire_fault_code;
       rec_data_reg <= {
-        32'd0,
-        32'd0,
-        {{(64 - AW) {1'b0}}, retire_fault_addr},
+        retire_fault_addr,
         cycles_reg,
         sat_count_reg,
         desc_word[`SMN_DESC_TAG_WORD],
-        record_word0
+        record_word0[30:0]
       };
     end
     if (finish_now) begin
@@ -448,7 +447,7 @@ module smn_cmdq (
 
   assign ring_head = head_reg;
   assign fetch_req_valid = (state_reg == ST_DESC_REQ) || (state_reg == ST_MASK_REQ);
-  assign fetch_req_addr = (state_reg == ST_MASK_REQ) ? mask_addr : slot_addr_reg;
+  assign fetch_req_addr = (state_reg == ST_MASK_REQ) ? mask_addr : desc_addr;
   assign fetch_req_beats = (state_reg == ST_MASK_REQ) ? MASK_BEATS : DESC_BEATS;
 
   assign job_start = (state_reg == ST_START) && !abort;
@@ -470,8 +469,10 @@ module smn_cmdq (
   assign retire_done_fault_code = retire_code_reg;
 
   assign rec_valid = (state_reg == ST_REC_REQ);
-  assign rec_addr = {slot_addr_reg[AW-1:SLOT_LSB], `SMN_SLOT_RECORD};
-  assign rec_data = rec_data_reg;
+  assign rec_addr = {slot_addr_reg, `SMN_SLOT_RECORD};
+  assign rec_data = {
+    {(DW - REC_W - 1) {1'b0}}, rec_data_reg[REC_W-1:31], record_word0[31], rec_data_reg[30:0]
+  };
 
   // a held event keeps the drain and the engine reset waiting
   assign idle = ((state_reg == ST_IDLE) || (state_reg == ST_RUN) || (state_reg == ST_HOLD)) &&
