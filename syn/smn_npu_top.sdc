@@ -2,7 +2,8 @@
 
 set clock_period 2500
 set io_max_share 0.30
-set io_min_delay 0
+set io_min_in_delay 30
+set io_min_out_delay 0
 
 # clock
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -11,15 +12,25 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set data_inputs [all_inputs -no_clocks]
 set io_max_delay [expr {$clock_period * $io_max_share}]
 
+# tree reference of the minimum input delay
+# Inputs are launched at the clock arrival on one of the unit's own registers,
+# at each corner, since a virtual clock's latency is dropped once the tree is
+# built. The timer keeps one reference pin for both delays of a port and clock
+# edge, so the minimum is given against the falling edge, less half a period,
+# and the maximum keeps its ideal launch.
+set tree_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+set half_period [expr {$clock_period / 2.0}]
+
 # input delays
 # rst_n is a synchronous reset and reaches register data pins only, so it
 # is timed like any other input
 set_input_delay -max $io_max_delay -clock clk $data_inputs
-set_input_delay -min $io_min_delay -clock clk $data_inputs
+set_input_delay -min [expr {$io_min_in_delay - $half_period}] -clock clk -clock_fall \
+  -reference_pin $tree_pin -add_delay $data_inputs
 
 # output delays
 set_output_delay -max $io_max_delay -clock clk [all_outputs]
-set_output_delay -min $io_min_delay -clock clk [all_outputs]
+set_output_delay -min $io_min_out_delay -clock clk [all_outputs]
 
 # port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
