@@ -1,2 +1,0 @@
--f rtl/smn_requant.f
--GNUM_PE=8
