@@ -1,11 +1,9 @@
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
-# layout of one unit at a time, smallest first, with modules of the units
-# that are too large to lay out whole
-PNR_UNITS ?= smn_softmax_max smn_recip smn_cmdq smn_softmax_norm smn_scoreboard \
-	smn_layernorm_stats smn_regs smn_errmgr smn_spad_events smn_spad_grant smn_isqrt \
-	smn_array smn_softmax_exp smn_dma_wr smn_accum smn_requant smn_cmdproc
+# layout of one unit at a time, smallest first
+PNR_UNITS ?= smn_cmdq smn_regs smn_errmgr smn_accum smn_cmdproc smn_softmax smn_dma \
+	smn_requant smn_layernorm smn_array smn_spad
 PNR_CORES ?= 2
 PNR_CONFIG := syn/layout/config.mk
 PNR_EQ_BUDGET ?= 3600
@@ -47,23 +45,19 @@ pnr_summary = summary=$(2)/flow/reports/asap7/$(1)/base/6_summary.txt; \
 	  /slack/ && $$2 < 0 { exit 1 }' $$summary || { echo "pnr: $(1) misses"; status=1; }; \
 	[ $$status = 0 ]
 
-# pnr_eqcheck,unit,folder: the routed netlist against the RTL; eqcheck wants
-# its inputs one folder below the folder it runs in
-pnr_eqcheck = eq=$(2)/eq && rm -rf $$eq && mkdir -p $$eq/in && \
-	$(GATESYN) ref --top $(1) --ignore-assertions \
-	  $(foreach macro,$(MACROS),--blackbox $(macro)) \
-	  --findings $$eq/in/ref.found -o $$eq/in/ref.v -f $(2)/synth/unit.f $(MODEL_FILES) \
-	  > $$eq/ref.log 2>&1 \
-	|| { tail -n 20 $$eq/ref.log; echo "eqcheck: no reference of $(1)"; exit 1; }; \
-	cp $(2)/flow/results/asap7/$(1)/base/6_final.v $$eq/in/net.v && \
-	cp -r $(2)/synth/stages $$eq/in/stages && \
-	{ echo "input_paths:"; \
+# pnr_eqcheck,unit,folder: the routed netlist against the RTL, with free
+# registers and from reset, each in eq/<mode>; eqcheck wants its inputs one
+# folder below the folder it runs in
+PNR_EQ_RESET_CYCLES ?= 2
+PNR_EQ_MODES ?= replace reset
+pnr_eq_job = { echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(1)'"; \
 	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(EQ_LIBS)))]"; \
-	  echo "mode: replace"; \
+	  echo "mode: $(2)"; \
+	  $(if $(filter reset,$(2)),echo "reset: {rst_n: 0}"; echo "reset_cycles: $(PNR_EQ_RESET_CYCLES)";) \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
@@ -71,11 +65,23 @@ pnr_eqcheck = eq=$(2)/eq && rm -rf $$eq && mkdir -p $$eq/in && \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
 	  echo "threads: $(PNR_CORES)"; \
-	} > $$eq/job.yaml && \
+	}
+pnr_eq_mode = eq=$(2)/eq/$(3) && rm -rf $$eq && mkdir -p $$eq/in && \
+	$(GATESYN) ref --top $(1) --ignore-assertions \
+	  $(foreach macro,$(MACROS),--blackbox $(macro)) \
+	  --findings $$eq/in/ref.found -o $$eq/in/ref.v -f $(2)/synth/unit.f $(MODEL_FILES) \
+	  > $$eq/ref.log 2>&1 \
+	|| { tail -n 20 $$eq/ref.log; echo "eqcheck: no reference of $(1)"; exit 1; }; \
+	cp $(2)/flow/results/asap7/$(1)/base/6_final.v $$eq/in/net.v && \
+	cp -r $(2)/synth/stages $$eq/in/stages && \
+	$(call pnr_eq_job,$(1),$(3)) > $$eq/job.yaml && \
 	( cd $$eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ); code=$$?; \
-	tail -n 3 $$eq/eqcheck.log | sed 's/^/eqcheck: $(1) /'; \
-	if [ $$code = 0 ]; then echo "eqcheck: $(1) equal"; \
-	else echo "eqcheck: $(1) not proved, exit code $$code, see $$eq/eqcheck.log"; exit 1; fi
+	tail -n 3 $$eq/eqcheck.log | sed 's/^/eqcheck: $(1) $(3) /'; \
+	if [ $$code = 0 ]; then echo "eqcheck: $(1) equal in mode $(3)"; \
+	else echo "eqcheck: $(1) not proved in mode $(3), exit code $$code, see $$eq/eqcheck.log"; exit 1; fi
+pnr_eqcheck = status=0; \
+	$(foreach mode,$(PNR_EQ_MODES),( $(call pnr_eq_mode,$(1),$(2),$(mode)) ) || status=1;) \
+	[ $$status = 0 ]
 
 comma := ,
 space := $(subst ,, )
