@@ -43,7 +43,9 @@ module smn_accum #(
   localparam PSUM_W = NUM_PE * ACC_W;
   localparam RAM_W = NUM_PE * CELL_W;
   localparam COL_W = 8;
+  localparam COL_INDEX_W = $clog2(NUM_PE);
   localparam EV_ADDR_W = 1 + ROW_W + COL_W;
+  localparam EV_HELD_W = 1 + ROW_W + COL_INDEX_W;
 
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_FILLING = 2'd1;
@@ -51,14 +53,14 @@ module smn_accum #(
   localparam [1:0] ST_DRAINING = 2'd3;
 
   // lowest set bit of a column mask
-  function automatic [COL_W-1:0] first_column;
+  function automatic [COL_INDEX_W-1:0] first_column;
     input [NUM_PE-1:0] mask;
     integer c;
     begin
-      first_column = {COL_W{1'b0}};
+      first_column = {COL_INDEX_W{1'b0}};
       for (c = NUM_PE - 1; c >= 0; c = c - 1) begin
         if (mask[c]) begin
-          first_column = c[COL_W-1:0];
+          first_column = c[COL_INDEX_W-1:0];
         end
       end
     end
@@ -365,13 +367,13 @@ module smn_accum #(
   // counted on ev_dropped, which fails the attempt like a reported fault
   wire                 fill_fault = |fill_bad_reg;
   wire                 drain_fault = |drain_bad_reg;
-  wire [EV_ADDR_W-1:0] fill_addr = {add_bank_reg, add_row_reg, first_column(fill_bad_reg)};
-  wire [EV_ADDR_W-1:0] drain_addr = {out_bank_reg, out_row_reg, first_column(drain_bad_reg)};
+  wire [EV_HELD_W-1:0] fill_addr = {add_bank_reg, add_row_reg, first_column(fill_bad_reg)};
+  wire [EV_HELD_W-1:0] drain_addr = {out_bank_reg, out_row_reg, first_column(drain_bad_reg)};
 
   reg                  ev_valid_reg;
-  reg  [EV_ADDR_W-1:0] ev_addr_reg;
+  reg  [EV_HELD_W-1:0] ev_addr_reg;
   reg                  held_valid_reg;
-  reg  [EV_ADDR_W-1:0] held_addr_reg;
+  reg  [EV_HELD_W-1:0] held_addr_reg;
   reg  [          1:0] dropped_reg;
 
   wire                 ev_free = !ev_valid_reg || ev_ready;
@@ -417,7 +419,13 @@ module smn_accum #(
   assign ev_valid = rst_n && ev_valid_reg;
   assign ev_code = `SMN_EV_PSUM_PARITY;
   assign ev_unit = `SMN_UNIT_ACCUM;
-  assign ev_addr = {{(`SMN_AXI_AW - EV_ADDR_W) {1'b0}}, ev_addr_reg};
+  // the column field keeps its 8 bits, of which the index of a column uses the low ones
+  assign ev_addr = {
+    {(`SMN_AXI_AW - EV_ADDR_W) {1'b0}},
+    ev_addr_reg[EV_HELD_W-1:COL_INDEX_W],
+    {(COL_W - COL_INDEX_W) {1'b0}},
+    ev_addr_reg[COL_INDEX_W-1:0]
+  };
   assign ev_dropped = dropped_reg;
 
   assign idle = !sweep_active_reg && !in_valid_reg && !hold_valid_reg && !add_valid_reg && !wb_valid_reg &&
