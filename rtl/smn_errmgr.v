@@ -70,7 +70,7 @@ module smn_errmgr #(
   localparam SOURCES = NUM_EV + 1;
   localparam WATCHDOG_SOURCE = NUM_EV;
   localparam ENTRY_W = CODE_W + UNIT_W + AW;
-  localparam BODY_W = SOURCES * ENTRY_W + 1 + 8 + TAG_W;
+  localparam BODY_W = NUM_EV * ENTRY_W + 1 + 8 + TAG_W;
   localparam LOG_DEPTH = 4;
   localparam LOG_PTR_W = 2;
   localparam SAW = `SMN_SPAD_AW;
@@ -465,8 +465,10 @@ module smn_errmgr #(
   end
 
   // log queue: one bundle per cycle with events, emitted lowest source first
+  // The watchdog's entry is a constant, so the queue holds the units' entries
+  // alone and the watchdog's entry is added back when a bundle is read.
   assign in_body = {
-    in_entry,
+    in_entry[NUM_EV*ENTRY_W-1:0],
     !job_running,
     job_in_progress ? attempt_number : 8'd0,
     job_in_progress ? job_tag : {TAG_W{1'b0}}
@@ -477,7 +479,9 @@ module smn_errmgr #(
       !flog_valid_reg && !watchdog_held_reg;
   assign pick_valid = cur_any ? cur_valid_reg : in_loggable;
   assign pick_body = cur_any ? cur_body_reg : in_body;
-  assign pick_entries = pick_body[BODY_W-1-:SOURCES*ENTRY_W];
+  assign pick_entries = {
+    in_entry[WATCHDOG_SOURCE*ENTRY_W+:ENTRY_W], pick_body[BODY_W-1-:NUM_EV*ENTRY_W]
+  };
   assign remaining = pick_valid & ~pick_onehot;
   assign queue_pop = cur_any && (remaining == {SOURCES{1'b0}}) &&
       (queue_count_reg != {(LOG_PTR_W + 1) {1'b0}});
