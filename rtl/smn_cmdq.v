@@ -77,7 +77,7 @@ module smn_cmdq (
   localparam DW = `SMN_AXI_DW;
   localparam IDX_W = `SMN_RING_IDX_W;
   localparam SLOT_LSB = 6;
-  localparam REC_W = AW + 127;
+  localparam REC_W = AW + 104;
   localparam MASK_BLOCKS = 8;
   localparam MASK_BLOCK_W = `SMN_MASK_W / MASK_BLOCKS;
   localparam [3:0] DESC_BEATS = 4'd1;
@@ -155,7 +155,6 @@ module smn_cmdq (
   reg  [  MASK_BLOCKS-1:0] mask_any_next;
   wire                     finish_now;
   wire [`SMN_STATUS_W-1:0] finish_status;
-  wire [             31:0] record_word0;
 
   genvar w;
   generate
@@ -417,14 +416,6 @@ module smn_cmdq (
   end
 
   // retirement and completion record
-  assign record_word0 = {
-    1'b1,
-    retire_fault_code[6:4],
-    retire_fault_unit,
-    retire_fault_code,
-    retire_attempts - 8'd1,
-    retire_status
-  };
 
   always @(posedge clk) begin
     if (retire_valid) begin
@@ -433,11 +424,7 @@ module smn_cmdq (
       retire_unit_reg <= retire_fault_unit;
       retire_code_reg <= retire_fault_code;
       rec_data_reg <= {
-        retire_fault_addr,
-        cycles_reg,
-        sat_count_reg,
-        desc_word[`SMN_DESC_TAG_WORD],
-        record_word0[30:0]
+        retire_fault_addr, cycles_reg, sat_count_reg, desc_word[`SMN_DESC_TAG_WORD], retire_status
       };
     end
     if (finish_now) begin
@@ -471,7 +458,14 @@ module smn_cmdq (
   assign rec_valid = (state_reg == ST_REC_REQ);
   assign rec_addr = {slot_addr_reg, `SMN_SLOT_RECORD};
   assign rec_data = {
-    {(DW - REC_W - 1) {1'b0}}, rec_data_reg[REC_W-1:31], record_word0[31], rec_data_reg[30:0]
+    {(DW - REC_W - 24) {1'b0}},
+    rec_data_reg[REC_W-1:`SMN_STATUS_W],
+    1'b1,
+    retire_code_reg[6:4],
+    retire_unit_reg,
+    retire_code_reg,
+    retire_retries_reg,
+    rec_data_reg[`SMN_STATUS_W-1:0]
   };
 
   // a held event keeps the drain and the engine reset waiting
