@@ -334,12 +334,16 @@ module smn_softmax (
 
   // write acknowledgements of an aborted step still arrive and are counted
   // down, so the counter is cleared by reset alone
+  // both sums are formed ahead of the handshake, because the port's ready
+  // arrives late in the cycle
+  wire [WACK_W-1:0] wack_kept = wack_count_reg - {{(WACK_W - 1) {1'b0}}, smx_wack};
+  wire [WACK_W-1:0] wack_added = wack_count_reg + {{(WACK_W - 1) {1'b0}}, !smx_wack};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wack_count_reg <= {WACK_W{1'b0}};
     end else begin
-      wack_count_reg <= wack_count_reg + {{(WACK_W - 1) {1'b0}}, write_fire} -
-                        {{(WACK_W - 1) {1'b0}}, smx_wack};
+      wack_count_reg <= write_fire ? wack_added : wack_kept;
     end
   end
 
