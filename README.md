@@ -88,14 +88,14 @@ are not left to the end.
 | `make test` | every unit and top-level test on Verilator with assertions, from random initial state; the `SIM` setting given in `tools/README.rst` runs them on the project's simulator, and `COVERAGE=1` builds them with line and branch coverage, the sweep builds of the top level excepted |
 | `make elab` | synthesis lint of every shipped build, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | the committed one-line RTL faults of each unit whose tests pass, each against the test that must catch it |
-| `make formal` | formal proofs of the DMA queue, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the verification plan under Formal properties; a proof that fails, errors or runs out of time fails the target |
+| `make formal` | formal proofs of the FIFO, the scratchpad's arbiter, grants and event queues, the error manager's log and write gate and the step window at small sizes, listed in the verification plan under Formal properties; a proof that fails, errors or runs out of time fails the target |
 | `make formal-sim` | the same properties as concurrent assertions in the project's simulator, on a random testbench of each formal harness |
 | `make coverage` | merges the data that `make COVERAGE=1 test` wrote and reports line and branch coverage of the shipped RTL by unit, with the cover points of the [verification plan](doc/verification.rst); it starts no test, so `make COVERAGE=1 lint test elab coverage` runs each test once, and it fails below 90% lines or branches, on a missed cover point or on missing data |
 | `make synth` | synthesis of the default build at the slow corner (not in CI) |
 | `make formal-m26` | proof that mutant m26 leaves the scoreboard's outputs unchanged (not in CI) |
-| `make gls` | one top-level test (`top_d256_gemm_boundary`) on the synthesized netlist of the smallest build, through the same harness and model, passed by its own PASS line (not in CI) |
+| `make gls` | one top-level test (`top_gemm_boundary`) on the synthesized netlist of the default build, through the same harness and model, passed by its own PASS line and its GEMM check; `GLS_BUILD=pe8_m8_d256` takes the smallest build and `top_d256_gemm_boundary` (not in CI) |
 | `make gls-x` | the same netlist started with every register, net and RAM word unknown, reset, and checked for known handshake and interrupt outputs in the first cycle after reset (not in CI) |
-| `make pnr` | synthesis, layout at the slow and fast corners and equivalence check of each unit that `syn/README.rst` names, or of one with `UNIT=<module>` (not in CI) |
+| `make pnr` | synthesis, layout at the slow and fast corners and equivalence checks of every unit of the default build at its shipped size, or of one with `UNIT=<module>` (not in CI) |
 
 The tool-specific commands are in [tools/](tools/README.rst). The shipped
 builds are listed in `rtl/build_*.f`.
@@ -109,76 +109,94 @@ match, building and running the test again otherwise. Where ccache is
 installed, the model builds and the mutants share one compiler cache in
 `build/ccache`.
 
-`.ci/run` on a clean clone of the landed tree, package installation
-included, took these times. The two runs shared the machine, each limited
-to its own cores.
+`.ci/run` on a clean clone of this tree, package installation included,
+took 31 minutes 19 seconds on eight cores, on a machine that was running a
+layout and a long simulation beside it. Its CPU time was not measured, and
+it was not run on two cores. On the tree before, it took 48 minutes 2
+seconds on two cores (91 CPU minutes) and 18 minutes 59 seconds on six
+(103 CPU minutes), the two runs sharing the machine.
 
-| cores | wall time | CPU time |
-|---|---|---|
-| 2 | 48 minutes 2 seconds | 91 minutes |
-| 6 | 18 minutes 59 seconds | 103 minutes |
-
-Before the changes above, a run on eight cores took 34 minutes and 189 CPU
-minutes.
-
-`make formal` proves or checks nine jobs. The event-queue proof takes about
-seven minutes on one core and the grant check under changing room about
-four, the others two minutes or less, and `make formal-sim` takes about
-five seconds.
+`make formal` proves or checks nine jobs. In the eight-core run above, on
+a machine shared with other work, the grant check under changing room took
+845 s and the event-queue proof 580 s of wall time, the grant proof 234 s
+and the others 85 s or less, and `make formal-sim` takes about five
+seconds. Those two jobs have a wall-clock limit of 1,800 s and the others
+600 s.
 
 ## Measured results
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,917) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 90.1% (49,152 of 54,574) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,405 (61,893 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 60,040 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,610 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,934) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 90.1% (49,152 of 54,542) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,423 (61,870 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 60,085 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,614 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
-| array busy in the projection and feed-forward GEMMs of the whole target layer | 95.5% of GEMM cycles (49,152 of 51,492) | at least 85% | `make test`, test `top_layer_target` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 95.4% of GEMM cycles (49,152 of 51,530) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
-| fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, drained in 71 to 109 cycles | within 2,000 cycles | `make test`, test `top_slverr_read` |
-| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 133, 11, 6 and 4 cycles to the log entry, port quiet 14, 85, 130 and 47 cycles after it; 64 more double-bit errors logged within 368 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
+| fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 94 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
+| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 253, 9, 7 and 4 cycles to the log entry, port quiet 11, 0, 92 and 58 cycles after it; 64 more double-bit errors logged within 329 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,117,491 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 696 s of simulation | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,119,034 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 958 s of simulation on a shared machine | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
-| layer-norm unit alone at the slow corner, 2.5 ns | +34 ps by the layout estimate, -56 ps with ideal unbuffered nets (from `rst_n`), +7 ps from a register (lane products), square root +68 ps, 169,662 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +35 ps by the layout estimate, -124 ps with ideal unbuffered nets (from the error manager's rewrite index through a scratchpad request into the grant's reservation registers), -73 ps from `rst_n` into the DMA's store burst registers, -13 ps in the softmax product, layer-norm square root met | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 866,420 cells (170,593 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| cells and macros of the smallest build (`pe8_m8_d256`), the netlist of the gate-level runs | 577,725 cells (118,781 registers), 130 `fakeram7_2048x39`, 42 `fakeregfile_64x64` | | `make synth SYNTH_BUILD=pe8_m8_d256` |
-| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_d256_gemm_boundary`, 3 GEMMs equal to the model, 12,413 cycles as on the RTL, 98 s to build and 29 s to run | the test's PASS line | `make gls` |
+| layer-norm unit alone at the slow corner, 2.5 ns | +7 ps by the layout estimate, +73 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product among the 200 worst endpoints), 174,181 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
+| default build at the slow corner, 2.5 ns | +22 ps by the layout estimate; with ideal unbuffered nets -73 ps between registers (the register file's `fault_lost_reg` from `fault_count_reg`) and -56 ps (the DMA's store burst address from its stride), the scratchpad +153 ps, the softmax unit +229 ps, the layer-norm unit +50 ps, every other unit positive, and -87 ps from `rst_n` | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 875,733 cells (175,356 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 289 s to build and 31 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
-| layout of eight units and nine modules of the larger units, each alone (the array at 8 PEs of 8 multipliers, the requantizer at 8 lanes) at WC and BC, 2.5 ns | every net routed, no router violation, worst setup +177 ps (`smn_dma_wr`, WC), worst hold +10.3 ps (`smn_softmax_max`, BC), every routed netlist equal to its RTL | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (791 of 797) and 99.1% of branch points (1,427 of 1,440) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| the smallest build's netlist (`pe8_m8_d256`, 577,725 cells, synthesized from the RTL before the scratchpad's request registers), the whole-layer test | `PASS top_d256_layer_random`, 1,482,114 cycles as on the RTL, 77 s to build and 4,549 s to run | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack, worst setup +258.5 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad routed with no violation but misses setup by 743.7 ps (WC) and 4.0 ps (BC) from port to port on the RTL before its request registers, and stops in global routing on congestion with them; ten routed netlists equal to their RTL with free registers, four from reset | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (795 of 801) and 99.0% of branch points (1,391 of 1,405) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
 (`make pnr`). `syn/README.rst` names the units, their sizes and their
 figures. The gate-level test and the start from unknown state run on the
-netlist of the smallest build only, as `tools/README.rst` describes.
+netlist of the default build, and `GLS_BUILD` selects another, as
+`tools/README.rst` describes.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- `top_fault_accounting_rows` expects every planted word of a 64-byte block
-  of a SOFTMAX row to be logged, while the event rules only require the
-  words of requests granted before the abort. It passes because the softmax
-  unit now issues the two 32-byte reads of a block in consecutive cycles.
-  When the unit issued one read every six cycles, the abort raised by a
-  fault in the first read withdrew the second ungranted, so two of four
-  words were logged. A trace of every scratchpad read of that run showed no
-  event lost.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,610
+- Synthesis of the default build meets the clock by the layout estimate
+  (+22 ps) but two paths between registers miss with ideal unbuffered nets:
+  the register file's lost-fault count (`fault_lost_reg` from
+  `fault_count_reg`, -73 ps, through the subtract and compare of the full
+  log) and the DMA's store burst address (`u_st_burst.mem_reg` from
+  `mem_stride_reg`, -56 ps, through the 40-bit row add). The first met by
+  194 ps in the run before, and the second missed by 17 to 18 ps in the
+  last three runs. Paths from `rst_n` miss by up to 87 ps, on a net that
+  layout buffers. These figures move by up to about 150 ps between runs on
+  unchanged RTL. The scratchpad's request path, which missed by 124 ps in
+  the full build and 427 ps alone, now meets (+153 ps in the full build,
+  +90 ps alone) with a request register at each port.
+- With ideal unbuffered nets and both 750 ps port budgets, the ready
+  outputs of the scratchpad alone miss by 29 to 102 ps over three runs
+  (`make synth-unit UNIT=smn_spad`), port to port. In the full build the
+  round trips from the requesters through the ready meet (the softmax
+  unit's acknowledgement count +229 ps, the requantizer +14 ps).
+- A scratchpad port keeps its guess of the next cycle's banks only while
+  its event queue holds at most one event, since five stages of reads are
+  now in flight ahead of the queue (three before). A port whose events are
+  not taken therefore stalls sooner. No test measures the rate under a
+  backlog of events.
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,614
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
   AV before it, since both write columns of the same O rows and the step
   window holds back a write after write between two array steps as well.
+- The array idled for two cycles at the start of every 64-row tile command,
+  because the scratchpad refused the stream's first two requests of a
+  command whose lane stride differed from that of the request before (1,531
+  of the 1,557 idle cycles of `top_perf_layer`, about 125 cycles in the
+  attention of the target layer). The guesses are now made from registers,
+  and this was not traced again.
 - The last bank of each GEMM, QK or AV drains in 155 cycles from its last
   row to the pass completion, against about 135 in the plan. The bank is
   released 135 cycles after its last row, and the last row then takes 20
@@ -187,135 +205,98 @@ not yet built.
   while its last rows were still on their way to the RAM broke the contract
   that `requant_pe8` and `requant_parity` rely on, and a bypass of the
   requantizer's output added a path from the scratchpad's ready.
-- `.ci/run` takes 48 minutes on two cores and 19 on six, above the aim of
-  half an hour on two cores. Most of the CPU time goes to the compiles of the
-  five top-level builds and the longest top-level tests, and the
-  event-queue proof alone takes about seven minutes on one core.
-- One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
-  `make formal-m26` proves it equivalent by k-induction, for the scoreboard
-  alone with the ranges that the decode gives stated as assumptions. The
-  decode itself is not part of the proof.
-- Synthesis of the default build meets the clock by the layout estimate
-  (+35 ps) but misses by up to 124 ps with ideal unbuffered nets. The worst
-  endpoints are the scratchpad's reservation registers (-124 ps from the
-  error manager's rewrite index, -28 ps from the DMA's load buffer, -14 ps
-  from the array tile loader), reached through a scratchpad request and the
-  follow-on guess. Two attempts were made on this path: the waiting
-  requests are now granted from registered decodes (-267 ps before), and
-  the reservation was re-pipelined in an earlier change. Next come the DMA's
-  store burst registers and `sat_total_reg` of the registers from `rst_n`
-  (-73 ps and less, a net that layout buffers), the softmax product (-13 ps,
-  from the exponent bits through the multiplier's recoding) and a layer-norm
-  lane (-1 ps). The layer-norm square root, whose stages now take two cycles
-  each, meets. The command processor's range check met in this run (+74 ps)
-  but missed by 79 ps in an earlier run on other RTL. A copy of the
-  reciprocal per pair of softmax lanes and an earlier add of the row lines in
-  the range check did not gain and were taken out. These figures move by up
-  to about 150 ps between runs on unchanged RTL. Hold is not timed before
-  layout.
-- With ideal unbuffered nets, synthesis of the scratchpad alone misses by
-  up to 427 ps under the 750 ps input budget, from a request address
-  through the lane decode of a new request and the clash test of the
-  follow-on guesses into the reservation registers
-  (`u_grant.resv_valid_reg`), and the ready outputs miss by up to 138 ps.
-  About 1,450 ps of that path after the input delay pass in the unbuffered
-  fan-out of the address bits and in the decode, before the grant logic, so
-  the unit figure did not improve with the registered decodes although the
-  full build did. The
-  same run on the grant before that change (round-robin in each group)
-  missed by 377 ps into a bank arbiter's
-  pointer and 369 ps into the reservation registers. The layout estimate
-  meets with 13 ps to spare. Between registers the unit misses by 95 ps,
-  from a bank's check bits into an event queue entry (`make synth-unit
-  UNIT=smn_spad` on the landed RTL), a path that the full build meets.
-- The grant bound with the room of every port changing from cycle to cycle
-  is checked for 40 cycles from reset (`formal_spad_grant_room`), not
-  proved, since k-induction at depth 16 did not close on it. With room held
-  high it is proved by k-induction (`formal_spad_grant`). The derived worst
-  wait of 22 cycles assumes that only the requantizer's writes, the softmax
-  unit and the layer-norm unit issue read-modify-writes, and no check holds
-  the design to that. The simulation checker checks 32 cycles.
+- `.ci/run` took 48 minutes on two cores on the tree before this change,
+  above the aim of half an hour, and has not been measured on two cores
+  since. Most of the CPU time goes to the compiles of the five top-level
+  builds and the longest top-level tests. The event-queue proof now has a
+  smaller harness (311 s of CPU time against 394 s, run side by side), but
+  the grant check under changing room takes about 650 s of CPU time with
+  the request registers, against about 240 s before.
+- The grant check under changing room (`formal_spad_grant_room`) is a
+  bounded check of 40 cycles from reset, not a proof, since k-induction at
+  depth 16 did not close on it. With the request registers it takes about
+  650 s on one core, so it and the event-queue proof have a wall-clock
+  limit of 1,800 s against 600 s for the other jobs. With room held high the grant is proved by k-induction
+  (`formal_spad_grant`). The proof limits count wall-clock time, so a
+  heavily loaded machine can fail a proof that passes otherwise, as seen
+  for this check and the event-queue proof at a load of about 30.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
   explains.
-- The array idles for two cycles at the start of every 64-row tile command,
-  because the scratchpad refuses the stream's first two requests of the
-  command, whose lane stride differs from that of the request before. In a
-  trace of `top_perf_layer` this accounts for 1,531 of the 1,557 idle cycles
-  between the first and the last of its 768 commands, and it costs about 125
-  cycles in the attention of the target layer.
-- The assertion `held_until_taken` of `smn_npu_top_chk` failed in
-  `top_queue_full_slverr`, the one test that fills the error manager's queue,
-  although the scratchpad's `ev_valid` and `ev_code` were unchanged from the
-  cycle with `ev_ready` low to the next. The same property written on the
-  port slice held in the same run, so Verilator had taken a stale past value
-  of the checker's local wire. The assertion now samples the port slice and
-  the test passes. Two other properties of that checker take `$past` of
-  its local wires (`abort_has_cause` and `end_leaves_no_event`) and have
-  not been rewritten. A search of the other checkers found no `$past` or
-  `$stable` of a wire declared in the checker itself.
+- One mutant, m26, survives and is waived in `dv/mutants/waived.txt`.
+  `make formal-m26` proves it equivalent by k-induction, for the scoreboard
+  alone with the ranges that the decode gives stated as assumptions. The
+  decode itself is not part of the proof.
+- The split of the command processor (dispatch and range check now in
+  modules of their own) and of the DMA read path (response side) was not
+  proved equivalent to the RTL before it. A formal attempt on the command
+  processor did not finish. The unit tests give the same cycle counts
+  before and after, and synthesis of the command processor gave the same
+  figures before and after its split.
 - `top_psum_drop_phases` reaches a drop only when a drain read of one bank
   and an accumulate read of the other find parity errors in the same cycle,
   since the abort stops the reads within a few cycles of the first fault.
   It moves the start of the planted rows by one row per job and fails if
-  none of its four jobs drops a fault. On the landed RTL the second job
-  drops one. A read reports one `PSUM_PARITY` fault however many of its
-  elements mismatch. The specification leaves open whether each bad element
-  is a fault of its own and which column a read with several reports, and
-  `top_psum_dropped` accepts either.
+  none of its four jobs drops a fault. `top_psum_dropped` checks the rule
+  of one `PSUM_PARITY` fault per read at its lowest column, and drops
+  nothing.
 - Line coverage counts blocks and case items only. Continuous assignments
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- Layout has been run on eight units, each alone (`make pnr`), two at
-  reduced sizes, and not on the block. The scratchpad (157,986 cells, and
-  still 166,737 at a depth of 256), the layer-norm unit (157,468), the DMA
-  (66,770) and the softmax unit (53,405) are past 40,000 cells and have no
-  size parameter that brings them under it. Nine of their modules have been
-  laid out alone, but not the rest of them (`smn_layernorm_norm` with its
-  lanes, `smn_dma_rd`, the scratchpad banks and ports, and each unit's own
-  module), since that needs a layout module by module with the modules
-  below kept as blocks. The array is laid out at 8 PEs of 8 multipliers and
-  the requantizer at 8 lanes, so the wiring of the default build's 32 lanes
-  is not measured.
-- Each unit is laid out with the 750 ps port budgets and a minimum port
-  delay of 0, against a clock tree of about 200 ps. Inputs that reach
-  registers directly therefore take many hold buffers (the accumulator
-  grows from 26,242 cells after synthesis to about 55,000 after layout).
-  In the block these inputs come from registers on the same tree, where
-  far fewer hold buffers are expected, but no layout of the block has
-  shown it. The macro models exist at one corner only and are used
-  at both.
-- The equivalence check of each routed netlist matches registers freely and
-  lets the RTL power up in any state. A check from reset alone fails on
-  `smn_cmdq`, because synthesis ties bits of registers without a reset that
-  are only ever loaded with zero (the low bits of `slot_addr_reg`), while
-  the RTL may hold any value there after reset. `tools/README.rst` gives
-  the details.
-- The gate-level runs use the netlist of the smallest build only, with cell
-  models that carry no timing, so they check the netlist's logic but not its
-  delays or hold. The default build has not been simulated at gate level.
-- `make gls` runs one GEMM test, and it starts from the harness's random
-  register values, not from unknown state. Of the other tests of the
-  smallest build, 14 passed on the netlist, and the 13 that were compared
-  with the RTL took as many cycles there. The three whole-layer tests
-  (`top_d256_layer_random`, `top_d256_layer_spill` and
-  `top_d256_layer_spill_chunk12`) were not run on it. The start from unknown state is checked with idle inputs only
+- The scratchpad misses setup after layout by 743.7 ps at WC and 4.0 ps at
+  BC (`make pnr UNIT=smn_spad`), from port `rqw_req_wstrb` to port
+  `rqw_req_ready`. That path holds both 750 ps port budgets, which leave
+  1,000 ps for logic in a unit that its 130 macros spread over about 1 mm,
+  and its cells grow from 174,957 to 267,959 in layout. This run was on the
+  RTL before the request registers. A second run on the RTL with them
+  stopped in global routing with congestion above what the router accepts
+  (up to 156% of the tracks near one edge of the macro field, 4,928 nets
+  across an edge of 4,389 tracks), after 32 minutes.
+- The other ten units were laid out on the RTL before the scratchpad's
+  request registers, the splits of the command processor and the DMA read
+  path and the new softmax and layer-norm products (`syn/README.rst` names
+  the commit of each), and have not been laid out again on this tree.
+  The hold buffers of the units alone now follow from minimum input delays
+  launched from the unit's own clock tree, and the accumulator takes 991
+  (35,329 cells after layout, 54,823 before).
+- The routed netlist of the layer-norm unit was not proved equal to its RTL:
+  the check with free registers gave no answer in 1,200 s nor in 2,188 s
+  on four threads. From reset, four units are proved equal (command queue,
+  register file, error manager, accumulator). The command processor, the
+  DMA and the scratchpad differ at an event output, because synthesis ties
+  register bits without a reset that the RTL only ever loads with a
+  constant, and the softmax, requantizer and array checks give no answer,
+  because synthesis merges registers without a reset that always hold equal
+  values. Among them are the array's activation copies (`fan_act_reg` and
+  each element's `act_reg`, 9,808 bits), which synthesis merges, so the
+  fan-out copies that the RTL intends are not in the netlist. The
+  remaining registers of both kinds are named by unit in `syn/README.rst`
+  and have not been reduced to the bits that change.
+- The gate-level runs use cell models that carry no timing, so they check
+  the netlist's logic but not its delays or hold. `make gls` runs one GEMM
+  test on the default build, from the harness's random register values,
+  not from unknown state. On the smallest build's netlist 16 tests have
+  passed, the whole layer `top_d256_layer_random` among them (synthesized
+  from the RTL before the scratchpad's request registers), and
+  `top_d256_layer_spill` and `top_d256_layer_spill_chunk12` have not been
+  run. The start from unknown state is checked with idle inputs only
   (3,000 cycles and two register reads), so an unknown value that a job
   could draw from a register without reset is not looked for.
 - The specification gives no minimum length for `rst_n`. The netlist leaves
   reset with known control outputs after one cycle and after eight, which
   the top-level harness holds.
-- Synthesis of the smallest build turns 5,589 register bits into constants,
+- Synthesis of the default build turns 9,090 register bits into constants,
   taking each register that no reset sets to start at its constant value.
   Those bits are known from the start in the gate-level runs although the
-  RTL starts them unknown.
-- Synthesis warns that the reads of `op_a_reg` and `op_b_reg` in the command
-  processor's range check and of `tail_reg` in the scoreboard can index
-  past the end of their arrays. RTL simulation gives an unknown value there
-  and the netlist any value, so the two can differ if such an index is
-  reached. Whether it can be reached has not been checked.
+  RTL starts them unknown. The command queue, the error manager and the
+  accumulator no longer hold such bits, so their routed netlists are
+  proved equal from reset.
 - The bound checkers are not compiled into the gate-level runs, because the
-  RTL scopes they bind to are not in the netlist.
-- The whole block has not been laid out, so a release is not possible.
+  RTL scopes they bind to are not in the netlist. The scratchpad read trace
+  of the fault-accounting tests comes from the top-level checker, so those
+  tests cannot run on a netlist.
+- The release flow (`make pnr` of every unit, `make gls`, `make gls-x` and
+  `make layer-max` on one tree, with `.ci/run` on a clean clone of it) has
+  not been run on this tree as a whole, so the block is not released.
