@@ -238,7 +238,7 @@ module smn_requant #(
   reg [SAW-1:0] rqr_addr_reg;
   reg rqr_table_reg;
   reg [RD_LAT-1:0] read_table_reg;
-  wire [2:0] reads_out;
+  reg  [2:0] reads_out;
   wire [2:0] res_held;
 
   wire rqr_fire = rqr_req_valid && rqr_req_ready;
@@ -251,8 +251,14 @@ module smn_requant #(
   wire table_send = rqr_free && table_want;
   assign res_send = rqr_free && !table_want && res_want;
 
-  assign reads_out = {2'b00, rqr_valid_reg} + read_sent_reg[0] + read_sent_reg[1] +
-                     read_sent_reg[2] + read_sent_reg[3] + read_sent_reg[4];
+  // reads issued and not yet answered, over every stage of the read latency
+  integer stage;
+  always @(*) begin
+    reads_out = {2'b00, rqr_valid_reg};
+    for (stage = 0; stage < RD_LAT; stage = stage + 1) begin
+      reads_out = reads_out + {2'b00, read_sent_reg[stage]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
