@@ -532,12 +532,14 @@ module smn_dma_rd (
   // write count at its last beat and is done once the acknowledgements reach
   // it, also when that beat was not written. With at most eight writes
   // waiting, an end is never 16 ahead or behind.
+  wire [ACK_W-1:0] write_count_next = write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake};
+
   always @(posedge clk) begin
     if (!eng_rst_n) begin
       write_count_reg <= {ACK_W{1'b0}};
       ack_count_reg   <= {ACK_W{1'b0}};
     end else begin
-      write_count_reg <= write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake};
+      write_count_reg <= write_count_next;
       ack_count_reg   <= ack_count_reg + {{(ACK_W - 1) {1'b0}}, spw_wack};
     end
   end
@@ -553,7 +555,7 @@ module smn_dma_rd (
       .flush    (abort),
       .in_valid (end_push),
       .in_ready (end_ready),
-      .in_data  (write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake}),
+      .in_data  (write_count_next),
       .out_valid(end_valid),
       .out_ready(end_reached),
       .out_data (end_target),
