@@ -66,6 +66,15 @@ pnr_eq_job = { echo "input_paths:"; \
 	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
 	  echo "threads: $(PNR_CORES)"; \
 	}
+# pnr_eq_boxes,stages,boxes: the stages instantiate the macros but do not
+# define them, and eqcheck leaves out a ladder with an undefined module, so
+# every stage takes the black boxes of the reference
+pnr_eq_boxes = find $(1) -type f \( -name '*.v' -o -name '*.v.gz' \) | while read -r stage; do \
+	  case $$stage in \
+	    *.gz) { gzip -dc $$stage && cat $(2); } | gzip > $$stage.boxed && mv $$stage.boxed $$stage ;; \
+	    *) cat $(2) >> $$stage ;; \
+	  esac || exit 1; \
+	done
 pnr_eq_mode = eq=$(2)/eq/$(3) && rm -rf $$eq && mkdir -p $$eq/in && \
 	$(GATESYN) ref --top $(1) --ignore-assertions \
 	  $(foreach macro,$(MACROS),--blackbox $(macro)) \
@@ -74,6 +83,7 @@ pnr_eq_mode = eq=$(2)/eq/$(3) && rm -rf $$eq && mkdir -p $$eq/in && \
 	|| { tail -n 20 $$eq/ref.log; echo "eqcheck: no reference of $(1)"; exit 1; }; \
 	cp $(2)/flow/results/asap7/$(1)/base/6_final.v $$eq/in/net.v && \
 	cp -r $(2)/synth/stages $$eq/in/stages && \
+	$(call pnr_eq_boxes,$$eq/in/stages,$$eq/in/ref.v.boxes) && \
 	$(call pnr_eq_job,$(1),$(3)) > $$eq/job.yaml && \
 	( cd $$eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ); code=$$?; \
 	tail -n 3 $$eq/eqcheck.log | sed 's/^/eqcheck: $(1) $(3) /'; \
