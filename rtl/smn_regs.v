@@ -406,11 +406,14 @@ module smn_regs (
   end
 
   // fault log, full once LOG_DEPTH faults are unacknowledged
-  reg  [31:0] fault_ack_reg;
-  reg  [31:0] fault_lost_reg;
-  reg  [31:0] fault_dropped_reg;
-  wire [31:0] log_unacked;
-  wire        log_full;
+  localparam HIGH_W = 32 - LOG_AW;
+
+  reg  [      31:0] fault_ack_reg;
+  reg  [      31:0] fault_lost_reg;
+  reg  [      31:0] fault_dropped_reg;
+  reg  [HIGH_W-1:0] count_high_prev_reg;
+  wire              low_ahead;
+  wire              log_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -420,21 +423,30 @@ module smn_regs (
     end
   end
 
+  // FAULT_COUNT is less than LOG_DEPTH above FAULT_ACK where their upper bits
+  // are equal and the count's low bits are not below, or where the count's
+  // upper bits are one higher and its low bits are below. count_high_prev_reg
+  // holds the upper bits less one, which keeps a subtract out of this test.
   assign log_slot = fault_count_reg[LOG_AW-1:0];
-  assign log_unacked = fault_count_reg - fault_ack_reg;
-  assign log_full = (log_unacked >= LOG_DEPTH);
+  assign low_ahead = (fault_count_reg[LOG_AW-1:0] >= fault_ack_reg[LOG_AW-1:0]);
+  assign log_full = low_ahead ? (fault_count_reg[31:LOG_AW] != fault_ack_reg[31:LOG_AW]) :
+      (count_high_prev_reg != fault_ack_reg[31:LOG_AW]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fault_count_reg   <= 32'd0;
-      fault_lost_reg    <= 32'd0;
-      fault_dropped_reg <= 32'd0;
-      log_valid_reg     <= {LOG_DEPTH{1'b0}};
+      fault_count_reg     <= 32'd0;
+      count_high_prev_reg <= {HIGH_W{1'b1}};
+      fault_lost_reg      <= 32'd0;
+      fault_dropped_reg   <= 32'd0;
+      log_valid_reg       <= {LOG_DEPTH{1'b0}};
     end else begin
       fault_dropped_reg <= fault_dropped_reg + {{(32 - `SMN_EV_DROP_W) {1'b0}}, fault_dropped_inc};
       if (flog_valid) begin
         fault_count_reg         <= fault_count_reg + 32'd1;
         log_valid_reg[log_slot] <= 1'b1;
+        if (log_slot == {LOG_AW{1'b1}}) begin
+          count_high_prev_reg <= fault_count_reg[31:LOG_AW];
+        end
         if (log_full) begin
           fault_lost_reg <= fault_lost_reg + 32'd1;
         end

@@ -28,6 +28,7 @@ module smn_regs_chk (
     input wire [               31:0] fault_count_reg,
     input wire [               31:0] fault_ack_reg,
     input wire [               31:0] fault_lost_reg,
+    input wire [               27:0] count_high_prev_reg,
     input wire [               31:0] fault_dropped_reg,
     input wire [                3:0] fault_dropped_inc
 );
@@ -85,6 +86,9 @@ module smn_regs_chk (
   ) - $past(
       fault_ack_reg
   )) >= 32'd16});
+  count_high_prev_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_high_prev_reg == fault_count_reg[31:4] - 28'd1);
   lost_only_with_log :
   assert property (@(posedge clk) disable iff (!rst_n) !flog_valid |=> $stable(fault_lost_reg));
   dropped_counted :
@@ -107,33 +111,34 @@ module smn_regs_chk (
 endmodule
 
 bind smn_regs smn_regs_chk u_regs_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_axil_awvalid   (s_axil_awvalid),
-    .s_axil_awready   (s_axil_awready),
-    .s_axil_wready    (s_axil_wready),
-    .s_axil_bvalid    (s_axil_bvalid),
-    .s_axil_bready    (s_axil_bready),
-    .s_axil_bresp     (s_axil_bresp),
-    .s_axil_arvalid   (s_axil_arvalid),
-    .s_axil_arready   (s_axil_arready),
-    .s_axil_rvalid    (s_axil_rvalid),
-    .s_axil_rready    (s_axil_rready),
-    .s_axil_rresp     (s_axil_rresp),
-    .s_axil_rdata     (s_axil_rdata),
-    .cfg_enable       (cfg_enable),
-    .job_active       (job_active),
-    .ring_reset       (ring_reset),
-    .ring_tail        (ring_tail),
-    .cfg_ring_size    (cfg_ring_size),
-    .irq_status_reg   (irq_status_reg),
-    .irq_enable_reg   (irq_enable_reg),
-    .irq_done         (irq_done),
-    .irq_fault        (irq_fault),
-    .flog_valid       (flog_valid),
-    .fault_count_reg  (fault_count_reg),
-    .fault_ack_reg    (fault_ack_reg),
-    .fault_lost_reg   (fault_lost_reg),
-    .fault_dropped_reg(fault_dropped_reg),
-    .fault_dropped_inc(fault_dropped_inc)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .s_axil_rresp       (s_axil_rresp),
+    .s_axil_rdata       (s_axil_rdata),
+    .cfg_enable         (cfg_enable),
+    .job_active         (job_active),
+    .ring_reset         (ring_reset),
+    .ring_tail          (ring_tail),
+    .cfg_ring_size      (cfg_ring_size),
+    .irq_status_reg     (irq_status_reg),
+    .irq_enable_reg     (irq_enable_reg),
+    .irq_done           (irq_done),
+    .irq_fault          (irq_fault),
+    .flog_valid         (flog_valid),
+    .fault_count_reg    (fault_count_reg),
+    .fault_ack_reg      (fault_ack_reg),
+    .fault_lost_reg     (fault_lost_reg),
+    .count_high_prev_reg(count_high_prev_reg),
+    .fault_dropped_reg  (fault_dropped_reg),
+    .fault_dropped_inc  (fault_dropped_inc)
 );
