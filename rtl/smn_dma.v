@@ -124,7 +124,10 @@ module smn_dma (
   localparam CW = `SMN_CODE_W;
   localparam NUM_SLOTS = 5;
   localparam EV_DEPTH = 4;
-  localparam EV_W = CW + AW;
+  // the DMA's codes (0x22 to 0x27 and 0x40) leave bits 7, 4 and 3 clear, and
+  // only the other five are queued
+  localparam QUEUE_CODE_W = 5;
+  localparam EV_W = QUEUE_CODE_W + AW;
   localparam OPEN_W = 6;
   localparam [OPEN_W-1:0] OPEN_MAX = {OPEN_W{1'b1}};
 
@@ -157,7 +160,10 @@ module smn_dma (
   wire    [NUM_SLOTS*CW-1:0] slot_code;
   wire    [NUM_SLOTS*AW-1:0] slot_addr;
   reg     [   NUM_SLOTS-1:0] slot_ack;
+  // bits 7, 4 and 3 observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg     [          CW-1:0] pick_code;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [          AW-1:0] pick_addr;
   wire                       ev_queue_ready;
   wire                       ev_queue_valid;
@@ -336,7 +342,7 @@ module smn_dma (
       .flush    (1'b0),
       .in_valid (slot_ack != {NUM_SLOTS{1'b0}}),
       .in_ready (ev_queue_ready),
-      .in_data  ({pick_code, pick_addr}),
+      .in_data  ({pick_code[6:5], pick_code[2:0], pick_addr}),
       .out_valid(ev_queue_valid),
       .out_ready(ev_ready),
       .out_data (ev_queue_data),
@@ -390,7 +396,7 @@ module smn_dma (
   assign st_done = st_release;
 
   assign ev_valid = ev_queue_valid;
-  assign ev_code = ev_queue_data[AW+:CW];
+  assign ev_code = {1'b0, ev_queue_data[AW+3+:2], 2'b00, ev_queue_data[AW+:3]};
   assign ev_unit = `SMN_UNIT_DMA;
   assign ev_addr = ev_queue_data[AW-1:0];
 

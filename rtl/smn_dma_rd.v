@@ -94,6 +94,8 @@ module smn_dma_rd (
   localparam FETCH_DEPTH = 8;
   localparam LOAD_DEPTH = 32;
   localparam WEIGHT_DEPTH = 32;
+  // the read IDs leave the top bit clear, so it is not registered
+  localparam AR_ID_W = 2;
   localparam AR_INFO_W = 1 + 1 + SAW + 4;
   localparam LD_CMD_W = AW + SAW + 16 + 16 + 32 + SAW;
   localparam LD_CMD_DEPTH = 4;
@@ -143,7 +145,8 @@ module smn_dma_rd (
 
   // address channel
   reg                  ar_valid_reg;
-  reg  [      IDW-1:0] ar_id_reg;
+  reg  [  AR_ID_W-1:0] ar_id_reg;
+  wire [      IDW-1:0] ar_id;
   reg  [       AW-1:0] ar_addr_reg;
   reg  [AR_INFO_W-1:0] ar_info_reg;
   reg                  ar_cancel_reg;
@@ -157,7 +160,9 @@ module smn_dma_rd (
   wire [          3:0] grant;
   reg  [          1:0] shared_pick;
   wire [          1:0] pick;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [      IDW-1:0] pick_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [       AW-1:0] pick_addr;
   reg  [AR_INFO_W-1:0] pick_info;
   wire [          2:0] queue_room;
@@ -315,11 +320,11 @@ module smn_dma_rd (
 
   // address arbitration
   assign queue_room[Q_FETCH] = ({1'b0, fetch_count} +
-      {4'd0, ar_valid_reg && (ar_id_reg == `SMN_ID_FETCH)}) < FETCH_DEPTH;
+      {4'd0, ar_valid_reg && (ar_id == `SMN_ID_FETCH)}) < FETCH_DEPTH;
   assign queue_room[Q_LOAD] = (load_count +
-      {5'd0, ar_valid_reg && (ar_id_reg == `SMN_ID_ACT_LOAD)}) < LOAD_DEPTH;
+      {5'd0, ar_valid_reg && (ar_id == `SMN_ID_ACT_LOAD)}) < LOAD_DEPTH;
   assign queue_room[Q_WEIGHT] = (weight_count +
-      {5'd0, ar_valid_reg && (ar_id_reg == `SMN_ID_WEIGHT)}) < WEIGHT_DEPTH;
+      {5'd0, ar_valid_reg && (ar_id == `SMN_ID_WEIGHT)}) < WEIGHT_DEPTH;
 
   assign ar_handshake = ar_valid_reg && m_axi_arready;
   assign ar_room = (!ar_valid_reg || m_axi_arready) && (total_reg < MAX_OUT) && eng_rst_n;
@@ -396,14 +401,15 @@ module smn_dma_rd (
 
   always @(posedge clk) begin
     if (ar_load) begin
-      ar_id_reg   <= pick_id;
+      ar_id_reg   <= pick_id[AR_ID_W-1:0];
       ar_addr_reg <= pick_addr;
       ar_info_reg <= pick_info;
     end
   end
 
   assign m_axi_arvalid = ar_valid_reg && rst_n;
-  assign m_axi_arid = ar_id_reg;
+  assign ar_id = {{(IDW - AR_ID_W) {1'b0}}, ar_id_reg};
+  assign m_axi_arid = ar_id;
   assign m_axi_araddr = ar_addr_reg;
   assign m_axi_arlen = {4'd0, ar_info_reg[3:0] - 4'd1};
 
@@ -427,7 +433,7 @@ module smn_dma_rd (
       .cfg_axi_timeout(cfg_axi_timeout),
       .abort          (abort),
       .issue          (ar_handshake),
-      .issue_id       (ar_id_reg),
+      .issue_id       (ar_id),
       .issue_addr     (ar_addr_reg),
       .issue_info     (ar_info_reg),
       .issue_cancel   (ar_cancel_reg),

@@ -58,7 +58,6 @@ module smn_dma_rd_rsp (
   localparam SAW = `SMN_SPAD_AW;
   localparam DW = `SMN_AXI_DW;
   localparam IDW = `SMN_AXI_IDW;
-  localparam CW = `SMN_CODE_W;
 
   // read queues: fetch, activation load, weight
   localparam Q_FETCH = 0;
@@ -142,7 +141,7 @@ module smn_dma_rd_rsp (
 
   // events
   reg                      err_valid_reg;
-  reg  [           CW-1:0] err_code_reg;
+  reg                      err_decerr_reg;
   reg  [           AW-1:0] err_addr_reg;
   reg                      tmo_valid_reg;
   reg  [           AW-1:0] tmo_addr_reg;
@@ -338,8 +337,8 @@ module smn_dma_rd_rsp (
 
   always @(posedge clk) begin
     if (r_pop && r_event) begin
-      err_code_reg <= r_resp[0] ? `SMN_EV_RD_DECERR : `SMN_EV_RD_SLVERR;
-      err_addr_reg <= r_head_addr;
+      err_decerr_reg <= r_resp[0];
+      err_addr_reg   <= r_head_addr;
     end
   end
 
@@ -423,7 +422,7 @@ module smn_dma_rd_rsp (
   end
 
   assign ev_pending = {tmo_valid_reg, err_valid_reg};
-  assign ev_codes = {`SMN_EV_AXI_TIMEOUT, err_code_reg};
+  assign ev_codes = {`SMN_EV_AXI_TIMEOUT, err_decerr_reg ? `SMN_EV_RD_DECERR : `SMN_EV_RD_SLVERR};
   assign ev_addrs = {tmo_addr_reg, err_addr_reg};
 
   // activation load beats

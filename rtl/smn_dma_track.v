@@ -51,7 +51,11 @@ module smn_dma_track #(
   reg               age_valid_reg;
   reg  [ PTR_W-1:0] age_index_reg;
   reg  [      31:0] age_reg;
+  // each tracker keeps its own limit beside its age compare rather than
+  // sharing one register across both halves of the unit
+  (* keep *)
   reg  [      31:0] limit_reg;
+  (* keep *)
   reg               enable_reg;
 
   wire [ PTR_W-1:0] live_index;

@@ -46,89 +46,89 @@ module smn_dma_weight (
   localparam [3:0] VERDICT_ROOM = 4'd4;
 
   // command parameters for the data side
-  wire                   cmdq_in_valid;
-  wire                   cmdq_in_ready;
-  wire                   cmdq_valid;
-  wire                   cmdq_pop;
-  wire [      CMD_W-1:0] cmdq_data;
-  wire [         AW-1:0] cur_mem_addr;
-  wire [        SAW-1:0] cur_spad_addr;
-  wire [    PBEAT_W-1:0] cur_pbeats;
-  wire [            7:0] cur_blocks;
-  wire [           15:0] cur_tag;
-  wire [           15:0] cur_first_block;
+  wire                 cmdq_in_valid;
+  wire                 cmdq_in_ready;
+  wire                 cmdq_valid;
+  wire                 cmdq_pop;
+  wire [    CMD_W-1:0] cmdq_data;
+  wire [       AW-1:0] cur_mem_addr;
+  wire [      SAW-1:0] cur_spad_addr;
+  wire [  PBEAT_W-1:0] cur_pbeats;
+  wire [          7:0] cur_blocks;
+  wire [         15:0] cur_tag;
+  wire [         15:0] cur_first_block;
 
-  wire                   gen_cmd_valid;
-  wire                   gen_cmd_ready;
-  wire [           21:0] block_bytes;
+  wire                 gen_cmd_valid;
+  wire                 gen_cmd_ready;
+  wire [         21:0] block_bytes;
 
   // sequencer
-  reg  [    PBEAT_W-1:0] position_reg;
-  reg  [            7:0] block_reg;
-  reg  [         AW-1:0] block_addr_reg;
-  reg  [        SAW-1:0] spad_reg;
-  reg  [           31:0] expect_crc_reg;
-  reg                    header_bad_reg;
-  reg                    block_bad_reg;
+  reg  [  PBEAT_W-1:0] position_reg;
+  reg  [          7:0] block_reg;
+  reg  [       AW-1:0] block_addr_reg;
+  reg  [      SAW-1:0] spad_reg;
+  reg  [         31:0] expect_crc_reg;
+  reg                  header_bad_reg;
+  reg                  block_bad_reg;
 
-  wire                   take_beat;
-  wire                   is_header;
-  wire                   is_last;
-  wire [         AW-1:0] block_addr;
-  wire [        SAW-1:0] beat_spad;
-  wire                   header_bad;
-  wire [           31:0] header_length;
-  wire [           31:0] header_tag;
+  wire                 take_beat;
+  wire                 is_header;
+  wire                 is_last;
+  wire [       AW-1:0] block_addr;
+  wire [      SAW-1:0] beat_spad;
+  wire                 header_bad;
+  wire [         31:0] header_length;
+  wire [         31:0] header_tag;
 
   // verdict
-  reg                    pend_header_bad_reg;
-  reg                    pend_block_bad_reg;
-  reg                    pend_last_block_reg;
-  reg  [           31:0] pend_crc_reg;
-  reg  [         AW-1:0] pend_addr_reg;
+  reg                  pend_header_bad_reg;
+  reg                  pend_block_bad_reg;
+  reg                  pend_last_block_reg;
+  reg  [         31:0] pend_crc_reg;
+  reg  [       AW-1:0] pend_addr_reg;
 
-  wire                   crc_valid;
-  wire                   crc_last;
-  wire [           31:0] crc_value;
-  wire                   verdict_push;
-  wire [  VERDICT_W-1:0] verdict_in;
-  wire                   verdict_valid;
-  wire                   verdict_pop;
-  wire [  VERDICT_W-1:0] verdict_out;
-  wire [            3:0] verdict_count;
-  wire                   verdict_ok;
-  wire                   verdict_event;
-  wire                   verdict_tag;
-  wire                   verdict_last;
+  wire                 crc_valid;
+  wire                 crc_last;
+  wire [         31:0] crc_value;
+  wire                 verdict_push;
+  wire [VERDICT_W-1:0] verdict_in;
+  wire                 verdict_valid;
+  wire                 verdict_pop;
+  wire [VERDICT_W-1:0] verdict_out;
+  wire [          3:0] verdict_count;
+  wire                 verdict_ok;
+  wire                 verdict_event;
+  wire                 verdict_tag;
+  wire                 verdict_last;
 
-  reg  [            3:0] landed_reg;
-  reg  [            3:0] checks_reg;
+  reg  [          3:0] landed_reg;
+  reg  [          3:0] checks_reg;
 
   // write buffer
-  wire                   buf_in_valid;
-  wire                   buf_in_ready;
-  wire [      BUF_W-1:0] buf_in_data;
-  wire                   buf_valid;
-  wire                   buf_pop;
-  wire [      BUF_W-1:0] buf_data;
-  wire                   buf_we;
-  wire                   buf_block_end;
+  wire                 buf_in_valid;
+  wire                 buf_in_ready;
+  wire [    BUF_W-1:0] buf_in_data;
+  wire                 buf_valid;
+  wire                 buf_pop;
+  wire [    BUF_W-1:0] buf_data;
+  wire                 buf_we;
+  wire                 buf_block_end;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            2:0] buf_count;
+  wire [          2:0] buf_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // outputs kept for other users of the shared blocks
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            1:0] unused_cmdq_count;
-  wire [        SAW-1:0] unused_burst_spad;
-  wire                   unused_burst_last;
-  wire                   unused_burst_busy;
-  wire                   unused_verdict_ready;
+  wire [          1:0] unused_cmdq_count;
+  wire [      SAW-1:0] unused_burst_spad;
+  wire                 unused_burst_last;
+  wire                 unused_burst_busy;
+  wire                 unused_verdict_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                    ev_valid_reg;
-  reg  [`SMN_CODE_W-1:0] ev_code_reg;
-  reg  [         AW-1:0] ev_addr_reg;
+  reg                  ev_valid_reg;
+  reg                  ev_tag_reg;
+  reg  [       AW-1:0] ev_addr_reg;
 
   // command intake
   assign cmd_ready = cmdq_in_ready && gen_cmd_ready && !abort;
@@ -162,7 +162,8 @@ module smn_dma_weight (
   assign {cur_mem_addr, cur_spad_addr, cur_pbeats, cur_blocks, cur_tag, cur_first_block} = cmdq_data;
 
   smn_dma_burst #(
-      .ROW_W(22)
+      .ROW_W (22),
+      .PACKED(1)
   ) u_burst (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -173,7 +174,7 @@ module smn_dma_weight (
       .cmd_spad_addr  ({SAW{1'b0}}),
       .cmd_row_bytes  (block_bytes),
       .cmd_rows       ({8'd0, cmd_blocks}),
-      .cmd_mem_stride ({10'd0, block_bytes}),
+      .cmd_mem_stride (32'd0),
       .cmd_spad_stride({SAW{1'b0}}),
       .burst_valid    (burst_valid),
       .burst_ready    (burst_ready),
@@ -314,13 +315,13 @@ module smn_dma_weight (
 
   always @(posedge clk) begin
     if (verdict_pop && verdict_event) begin
-      ev_code_reg <= verdict_tag ? `SMN_EV_TAG_MISMATCH : `SMN_EV_CRC_MISMATCH;
+      ev_tag_reg  <= verdict_tag;
       ev_addr_reg <= verdict_out[AW-1:0];
     end
   end
 
   assign ev_valid = ev_valid_reg;
-  assign ev_code = ev_code_reg;
+  assign ev_code = ev_tag_reg ? `SMN_EV_TAG_MISMATCH : `SMN_EV_CRC_MISMATCH;
   assign ev_addr = ev_addr_reg;
 
   // payload beats on their way to the scratchpad

@@ -65,7 +65,6 @@ module smn_dma_wr (
   localparam SAW = `SMN_SPAD_AW;
   localparam DW = `SMN_AXI_DW;
   localparam IDW = `SMN_AXI_IDW;
-  localparam CW = `SMN_CODE_W;
   localparam LAT = `SMN_SPAD_RD_LAT;
   localparam [5:0] MAX_OUT = `SMN_MAX_OUTSTANDING;
 
@@ -219,7 +218,7 @@ module smn_dma_wr (
   wire                b_error;
 
   reg                 bev_valid_reg;
-  reg  [      CW-1:0] bev_code_reg;
+  reg                 bev_decerr_reg;
   reg  [      AW-1:0] bev_addr_reg;
   reg                 tmo_valid_reg;
   reg  [      AW-1:0] tmo_addr_reg;
@@ -640,8 +639,8 @@ module smn_dma_wr (
 
   always @(posedge clk) begin
     if (q_pop[Q_STORE] && !q_head_orphan[Q_STORE] && b_error) begin
-      bev_code_reg <= m_axi_bresp[0] ? `SMN_EV_WR_DECERR : `SMN_EV_WR_SLVERR;
-      bev_addr_reg <= store_head_addr;
+      bev_decerr_reg <= m_axi_bresp[0];
+      bev_addr_reg   <= store_head_addr;
     end
   end
 
@@ -683,7 +682,7 @@ module smn_dma_wr (
   end
 
   assign ev_pending = {tmo_valid_reg, bev_valid_reg};
-  assign ev_codes = {`SMN_EV_AXI_TIMEOUT, bev_code_reg};
+  assign ev_codes = {`SMN_EV_AXI_TIMEOUT, bev_decerr_reg ? `SMN_EV_WR_DECERR : `SMN_EV_WR_SLVERR};
   assign ev_addrs = {tmo_addr_reg, bev_addr_reg};
 
   assign idle = !st_cmd_valid && !gen_busy && !pend_valid && !reader_active_reg && (latency_reg == {LAT{1'b0}}) &&

@@ -88,6 +88,8 @@ module smn_dma_chk (
     input wire                    ev_valid,
     input wire                    ev_ready,
     input wire [ `SMN_CODE_W-1:0] ev_code,
+    input wire [ `SMN_CODE_W-1:0] pick_code,
+    input wire [             4:0] slot_ack,
     input wire [ `SMN_AXI_AW-1:0] ev_addr,
     input wire [             5:0] ld_open_reg,
     input wire [             5:0] st_open_reg,
@@ -336,6 +338,10 @@ module smn_dma_chk (
   ) && $stable(
       ev_addr
   ));
+  a_ev_code_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_ack != 5'd0 |-> (pick_code >= `SMN_EV_CRC_MISMATCH && pick_code <= `SMN_EV_WR_DECERR) ||
+      pick_code == `SMN_EV_AXI_TIMEOUT);
   a_idle_no_event :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !ev_valid && slot_pending == 5'd0);
 
@@ -423,6 +429,8 @@ bind smn_dma smn_dma_chk u_dma_chk (
     .ev_valid        (ev_valid),
     .ev_ready        (ev_ready),
     .ev_code         (ev_code),
+    .pick_code       (pick_code),
+    .slot_ack        (slot_ack),
     .ev_addr         (ev_addr),
     .ld_open_reg     (ld_open_reg),
     .st_open_reg     (st_open_reg),
