@@ -128,7 +128,6 @@ module smn_cmdproc #(
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam LEN_W = `SMN_PROG_LEN_W;
-  localparam PAY_W = `SMN_PAYLOAD_W;
 
   // the softmax unit takes the mask from the command queue, and the feed-forward
   // width is carried by each GEMM
@@ -192,8 +191,7 @@ module smn_cmdproc #(
   wire [`SMN_TOTAL_W-1:0] tile_k_total;
   wire [`SMN_TOTAL_W-1:0] tile_n_total;
   wire [`SMN_SUB_BLOCKS_W-1:0] tile_sub_blocks;
-  wire [PAY_W-1:0] tile_payload;
-  wire [PAY_W-1:0] tile_bias_offset;
+  wire [`SMN_K_LINES_W-1:0] tile_k_lines;
   wire [`SMN_FACTOR_W-1:0] tile_factor;
   wire [`SMN_SHIFT_W-1:0] tile_res_shift;
   wire [`SMN_RES_SCALE_W-1:0] tile_res_scale;
@@ -412,8 +410,7 @@ module smn_cmdproc #(
       .tile_k_total     (tile_k_total),
       .tile_n_total     (tile_n_total),
       .tile_sub_blocks  (tile_sub_blocks),
-      .tile_payload     (tile_payload),
-      .tile_bias_offset (tile_bias_offset),
+      .tile_k_lines     (tile_k_lines),
       .tile_factor      (tile_factor),
       .tile_shift       (tile_shift),
       .tile_res_shift   (tile_res_shift),
@@ -459,8 +456,7 @@ module smn_cmdproc #(
       .step_k_total     (tile_k_total),
       .step_n_total     (tile_n_total),
       .step_sub_blocks  (tile_sub_blocks),
-      .step_payload     (tile_payload),
-      .step_bias_offset (tile_bias_offset),
+      .step_k_lines     (tile_k_lines),
       .step_factor      (tile_factor),
       .step_shift       (tile_shift),
       .step_res_shift   (tile_res_shift),

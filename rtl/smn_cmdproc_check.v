@@ -23,20 +23,17 @@ module smn_cmdproc_check #(
     output wire [    `SMN_CHUNK_W-1:0] blocks,
     output wire [    `SMN_TOTAL_W-1:0] k_total,
     output wire [    `SMN_TOTAL_W-1:0] n_total,
-    output wire [  `SMN_PAYLOAD_W-1:0] payload,
-    output wire [  `SMN_PAYLOAD_W-1:0] bias_offset,
-    output wire [ `SMN_SUB_STEP_W-1:0] sub_step,
+    output wire [  `SMN_K_LINES_W-1:0] k_lines,
+    output wire [`SMN_SUB_LINES_W-1:0] sub_lines,
     output wire [`SMN_SPAD_LINE_W-1:0] rd0_lo,
     output wire [`SMN_SPAD_LINE_W-1:0] rd0_hi,
     output wire [`SMN_SPAD_LINE_W-1:0] rd1_lo,
     output wire [`SMN_SPAD_LINE_W-1:0] rd1_hi,
     output wire [`SMN_SPAD_LINE_W-1:0] wr_lo,
     output wire [`SMN_SPAD_LINE_W-1:0] wr_hi,
-    output wire [ `SMN_MEM_LINE_W-1:0] mem_lo,
+    output wire [   `SMN_MEM_LO_W-1:0] mem_lo,
     output wire [ `SMN_MEM_LINE_W-1:0] mem_hi
 );
-
-  localparam PAY_W = `SMN_PAYLOAD_W;
 
   localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
   localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
@@ -48,9 +45,6 @@ module smn_cmdproc_check #(
   localparam [`SMN_KIND_W-1:0] KIND_AV = 4'd7;
   localparam [`SMN_KIND_W-1:0] KIND_SOFTMAX = 4'd8;
   localparam [`SMN_KIND_W-1:0] KIND_LAYERNORM = 4'd9;
-
-  localparam integer BIAS_BYTES_INT = 4 * NUM_PE;
-  localparam [PAY_W-1:0] BIAS_BYTES = BIAS_BYTES_INT[PAY_W-1:0];
 
   localparam PE_SHIFT = $clog2(NUM_PE);
   localparam MULT_SHIFT = $clog2(PE_MULTS);
@@ -101,8 +95,8 @@ module smn_cmdproc_check #(
   wire [9:0] rows_field = word[`SMN_INSTR_ROWS_WORD][9:0];
   wire bad_rows = (word[`SMN_INSTR_ROWS_WORD][31:10] != 22'd0) || (rows_field > seq_len);
   wire [9:0] step_rows = (rows_field == 10'd0) ? seq_len : rows_field;
-  wire [15:0] step_minus = {6'd0, step_rows - 10'd1};
-  wire [15:0] seq_minus = {6'd0, seq_len - 10'd1};
+  wire [9:0] step_minus = step_rows - 10'd1;
+  wire [9:0] seq_minus = seq_len - 10'd1;
   wire [15:0] seq_bytes = {6'd0, seq_len};
   wire [15:0] hidden_bytes = {5'd0, hidden};
 
@@ -177,7 +171,7 @@ module smn_cmdproc_check #(
   // derived sizes
   wire [`SMN_CHUNK_W-1:0] gemm_blocks = dim_n[PE_SHIFT+9:PE_SHIFT];
   wire [11:0] payload_lines = ({4'd0, dim_k[12:5]} << TILE_LINE_SHIFT) + BIAS_LINES[11:0];
-  wire [15:0] stride_lines = {4'd0, payload_lines} + 16'd1;
+  wire [11:0] stride_lines = payload_lines + 12'd1;
   wire [`SMN_SUB_BLOCKS_W-1:0] sub_eff =
       ({2'd0, sub_blocks} < gemm_blocks) ? sub_blocks : gemm_blocks[7:0];
   // chunk and tile counts round up, so the low bits are dropped
@@ -192,7 +186,6 @@ module smn_cmdproc_check #(
   reg [`SMN_KIND_W-1:0] kind_next;
   reg bad_next;
   reg nofit_next;
-  reg unbuilt_next;
   reg [`SMN_ROWS_W-1:0] rows_next;
   reg [`SMN_CHUNK_W-1:0] k_chunks_next;
   reg [`SMN_CHUNK_W-1:0] blocks_next;
@@ -201,14 +194,16 @@ module smn_cmdproc_check #(
   reg [`SMN_ROW_BYTES_W-1:0] a_bytes_next;
   reg [`SMN_ROW_BYTES_W-1:0] b_bytes_next;
   reg [`SMN_ROW_BYTES_W-1:0] c_bytes_next;
-  reg [95:0] op_a_next;
-  reg [95:0] op_b_next;
+  // Each operand slot is as wide as the largest value it takes. Operand a
+  // holds slots 5 to 0 in 10, 10, 16, 10, 10 and 16 bits, and b holds slots
+  // 4 to 0 in 12, 16, 11, 11 and 16 bits.
+  reg [71:0] op_a_next;
+  reg [65:0] op_b_next;
 
   always @(*) begin
     kind_next     = KIND_BOUNDARY;
     bad_next      = 1'b1;
     nofit_next    = 1'b0;
-    unbuilt_next  = 1'b0;
     rows_next     = {6'd0, step_rows};
     k_chunks_next = dim_k[MULT_SHIFT+9:MULT_SHIFT];
     blocks_next   = gemm_blocks;
@@ -217,15 +212,15 @@ module smn_cmdproc_check #(
     a_bytes_next  = 16'd0;
     b_bytes_next  = 16'd0;
     c_bytes_next  = 16'd0;
-    op_a_next     = 96'd0;
-    op_b_next     = 96'd0;
+    op_a_next     = 72'd0;
+    op_b_next     = 66'd0;
     if (is_load || is_store) begin
       kind_next    = is_load ? KIND_LOAD : KIND_STORE;
       bad_next     = bad_transfer;
       rows_next    = xfer_rows;
       a_bytes_next = row_bytes;
-      op_a_next    = {16'd0, xfer_minus, xfer_minus, 16'd0, 16'd0, xfer_minus};
-      op_b_next    = {16'd0, {5'd0, word[5][31:21]}, word[5][20:5], 16'd0, 16'd0, word[6][20:5]};
+      op_a_next    = {10'd0, xfer_minus[9:0], xfer_minus, 10'd0, 10'd0, xfer_minus};
+      op_b_next    = {{1'd0, word[5][31:21]}, word[5][20:5], 11'd0, 11'd0, word[6][20:5]};
     end else if (is_param) begin
       kind_next = KIND_PARAM;
       bad_next  = bad_param;
@@ -238,15 +233,10 @@ module smn_cmdproc_check #(
       b_bytes_next = dim_n;
       c_bytes_next = dim_n;
       op_a_next = {
-        {6'd0, gemm_blocks}, {8'd0, sub_blocks}, {8'd0, sub_eff}, step_minus, step_minus, step_minus
+        gemm_blocks, {2'd0, sub_blocks}, {8'd0, sub_eff}, step_minus, step_minus, {6'd0, step_minus}
       };
       op_b_next = {
-        stride_lines,
-        stride_lines,
-        {4'd0, payload_lines},
-        {5'd0, pitch_hi[15:5]},
-        {5'd0, pitch_hi[15:5]},
-        {5'd0, pitch_lo[15:5]}
+        stride_lines, {4'd0, payload_lines}, pitch_hi[15:5], pitch_hi[15:5], {5'd0, pitch_lo[15:5]}
       };
     end else if (is_qk || is_av) begin
       kind_next = is_qk ? KIND_QK : KIND_AV;
@@ -258,23 +248,21 @@ module smn_cmdproc_check #(
       a_bytes_next = is_qk ? head : seq_bytes;
       b_bytes_next = head;
       c_bytes_next = is_qk ? seq_bytes : head;
-      op_a_next = {16'd0, 16'd0, head, step_minus, seq_minus, step_minus};
+      op_a_next = {10'd0, 10'd0, head, step_minus, seq_minus, {6'd0, step_minus}};
       op_b_next = {
-        16'd0,
-        16'd0,
+        12'd0,
         {11'd0, heads},
-        {5'd0, pitch_hi[15:5]},
-        {5'd0, is_qk ? pitch_lo[15:5] : pitch_hi[15:5]},
+        pitch_hi[15:5],
+        is_qk ? pitch_lo[15:5] : pitch_hi[15:5],
         {5'd0, pitch_lo[15:5]}
       };
     end else if (is_softmax || is_layernorm) begin
       kind_next    = is_softmax ? KIND_SOFTMAX : KIND_LAYERNORM;
       bad_next     = is_softmax ? bad_softmax : bad_layernorm;
-      unbuilt_next = is_softmax ? (HAS_SOFTMAX == 0) : (HAS_LAYERNORM == 0);
       a_bytes_next = is_softmax ? seq_bytes : hidden_bytes;
       c_bytes_next = a_bytes_next;
-      op_a_next    = {16'd0, 16'd0, 16'd0, step_minus, 16'd0, step_minus};
-      op_b_next    = {16'd0, 16'd0, 16'd0, {5'd0, pitch_hi[15:5]}, 16'd0, {5'd0, pitch_lo[15:5]}};
+      op_a_next    = {10'd0, 10'd0, 16'd0, step_minus, 10'd0, {6'd0, step_minus}};
+      op_b_next    = {12'd0, 16'd0, pitch_hi[15:5], 11'd0, {5'd0, pitch_lo[15:5]}};
     end else if (is_boundary || is_end) begin
       kind_next = is_end ? KIND_END : KIND_BOUNDARY;
       bad_next  = bad_barrier;
@@ -286,7 +274,6 @@ module smn_cmdproc_check #(
   reg [`SMN_KIND_W-1:0] kind_reg;
   reg bad_reg;
   reg nofit_reg;
-  reg unbuilt_reg;
   reg gelu_reg;
   reg residual_reg;
   reg [`SMN_ROWS_W-1:0] rows_reg;
@@ -294,42 +281,60 @@ module smn_cmdproc_check #(
   reg [`SMN_CHUNK_W-1:0] blocks_reg;
   reg [`SMN_TOTAL_W-1:0] k_total_reg;
   reg [`SMN_TOTAL_W-1:0] n_total_reg;
-  reg [11:0] payload_lines_reg;
-  reg [15:0] row_lines_reg;
+  reg [`SMN_K_LINES_W-1:0] k_lines_reg;
+  reg [10:0] row_lines_reg;
   reg [34:0] mem_first_reg;
   reg [`SMN_ROW_BYTES_W-1:0] a_bytes_reg;
   reg [`SMN_ROW_BYTES_W-1:0] b_bytes_reg;
   reg [`SMN_ROW_BYTES_W-1:0] c_bytes_reg;
-  reg [95:0] op_a_reg;
-  reg [95:0] op_b_reg;
+  reg [71:0] op_a_reg;
+  reg [65:0] op_b_reg;
 
   always @(posedge clk) begin
     if (fields) begin
-      kind_reg          <= kind_next;
-      bad_reg           <= bad_next;
-      nofit_reg         <= nofit_next;
-      unbuilt_reg       <= unbuilt_next;
-      gelu_reg          <= gelu_flag;
-      residual_reg      <= residual_flag;
-      rows_reg          <= rows_next;
-      k_chunks_reg      <= k_chunks_next;
-      blocks_reg        <= blocks_next;
-      k_total_reg       <= k_total_next;
-      n_total_reg       <= n_total_next;
-      payload_lines_reg <= payload_lines;
-      row_lines_reg     <= {5'd0, row_bytes[15:5]};
-      mem_first_reg     <= {word[2][7:0], word[1][31:5]};
-      a_bytes_reg       <= a_bytes_next;
-      b_bytes_reg       <= b_bytes_next;
-      c_bytes_reg       <= c_bytes_next;
-      op_a_reg          <= op_a_next;
-      op_b_reg          <= op_b_next;
+      kind_reg      <= kind_next;
+      bad_reg       <= bad_next;
+      nofit_reg     <= nofit_next;
+      gelu_reg      <= gelu_flag;
+      residual_reg  <= residual_flag;
+      rows_reg      <= rows_next;
+      k_chunks_reg  <= k_chunks_next;
+      blocks_reg    <= blocks_next;
+      k_total_reg   <= k_total_next;
+      n_total_reg   <= n_total_next;
+      k_lines_reg   <= dim_k[12:5];
+      row_lines_reg <= row_bytes[15:5];
+      mem_first_reg <= {word[2][7:0], word[1][31:5]};
+      a_bytes_reg   <= a_bytes_next;
+      b_bytes_reg   <= b_bytes_next;
+      c_bytes_reg   <= c_bytes_next;
+      op_a_reg      <= op_a_next;
+      op_b_reg      <= op_b_next;
     end
   end
 
-  // range check
-  wire [19:0] sub_lines;
+  // The range check takes six slots of 16 bits. A transfer's row count is the
+  // only value of slot 4 of a above 10 bits, and it fills slot 0 too. Slot 5
+  // of b takes the stride of slot 4, because a is zero in slot 5 for every
+  // step but a GEMM, whose two strides are the same.
+  wire [95:0] op_a = {
+    {6'd0, op_a_reg[71:62]},
+    {op_a_reg[15:10], op_a_reg[61:52]},
+    op_a_reg[51:36],
+    {6'd0, op_a_reg[35:26]},
+    {6'd0, op_a_reg[25:16]},
+    op_a_reg[15:0]
+  };
+  wire [95:0] op_b = {
+    {4'd0, op_b_reg[65:54]},
+    {4'd0, op_b_reg[65:54]},
+    op_b_reg[53:38],
+    {5'd0, op_b_reg[37:27]},
+    {5'd0, op_b_reg[26:16]},
+    op_b_reg[15:0]
+  };
 
+  // range check
   smn_cmdproc_range #(
       .SPAD_DEPTH(SPAD_DEPTH)
   ) u_range (
@@ -343,8 +348,8 @@ module smn_cmdproc_check #(
       .gelu       (gelu_reg),
       .residual   (residual_reg),
       .hidden     (hidden),
-      .op_a       (op_a_reg),
-      .op_b       (op_b_reg),
+      .op_a       (op_a),
+      .op_b       (op_b),
       .a_bytes    (a_bytes_reg),
       .b_bytes    (b_bytes_reg),
       .c_bytes    (c_bytes_reg),
@@ -369,18 +374,16 @@ module smn_cmdproc_check #(
       .mem_hi     (mem_hi)
   );
 
-  wire [PAY_W-1:0] payload_bytes = {4'd0, payload_lines_reg, 5'd0};
+  assign unbuilt = ((kind_reg == KIND_SOFTMAX) && (HAS_SOFTMAX == 0))
+                 || ((kind_reg == KIND_LAYERNORM) && (HAS_LAYERNORM == 0));
 
-  assign kind        = kind_reg;
-  assign unbuilt     = unbuilt_reg;
-  assign rows        = rows_reg;
-  assign k_chunks    = k_chunks_reg;
-  assign blocks      = blocks_reg;
-  assign k_total     = k_total_reg;
-  assign n_total     = n_total_reg;
-  assign payload     = payload_bytes;
-  assign bias_offset = payload_bytes - BIAS_BYTES;
-  assign sub_step    = {sub_lines, 5'd0};
-  assign mem_lo      = {1'b0, mem_first_reg};
+  assign kind = kind_reg;
+  assign rows = rows_reg;
+  assign k_chunks = k_chunks_reg;
+  assign blocks = blocks_reg;
+  assign k_total = k_total_reg;
+  assign n_total = n_total_reg;
+  assign k_lines = k_lines_reg;
+  assign mem_lo = mem_first_reg;
 
 endmodule

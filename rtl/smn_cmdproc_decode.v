@@ -39,7 +39,7 @@ module smn_cmdproc_decode #(
     output wire [ `SMN_SPAD_LINE_W-1:0] step_wr_hi,
     output wire                         step_mem_en,
     output wire                         step_mem_write,
-    output wire [  `SMN_MEM_LINE_W-1:0] step_mem_lo,
+    output wire [    `SMN_MEM_LO_W-1:0] step_mem_lo,
     output wire [  `SMN_MEM_LINE_W-1:0] step_mem_hi,
     output wire [      `SMN_AXI_AW-1:0] step_mem_addr,
     output wire [     `SMN_SPAD_AW-1:0] step_spad_addr,
@@ -58,8 +58,7 @@ module smn_cmdproc_decode #(
     output wire [     `SMN_TOTAL_W-1:0] step_k_total,
     output wire [     `SMN_TOTAL_W-1:0] step_n_total,
     output wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks,
-    output wire [   `SMN_PAYLOAD_W-1:0] step_payload,
-    output wire [   `SMN_PAYLOAD_W-1:0] step_bias_offset,
+    output wire [   `SMN_K_LINES_W-1:0] step_k_lines,
     output wire [    `SMN_FACTOR_W-1:0] step_factor,
     output wire [     `SMN_SHIFT_W-1:0] step_shift,
     output wire [     `SMN_SHIFT_W-1:0] step_res_shift,
@@ -74,13 +73,12 @@ module smn_cmdproc_decode #(
     output wire [    `SMN_WT_TAG_W-1:0] wt_push_tag,
     output wire [     `SMN_CHUNK_W-1:0] wt_push_blocks,
     output wire [`SMN_SUB_BLOCKS_W-1:0] wt_push_sub_blocks,
-    output wire [   `SMN_PAYLOAD_W-1:0] wt_push_payload,
-    output wire [  `SMN_SUB_STEP_W-1:0] wt_push_sub_step
+    output wire [   `SMN_K_LINES_W-1:0] wt_push_k_lines,
+    output wire [ `SMN_SUB_LINES_W-1:0] wt_push_sub_lines
 );
 
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
-  localparam PAY_W = `SMN_PAYLOAD_W;
 
   localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
   localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
@@ -95,6 +93,10 @@ module smn_cmdproc_decode #(
   localparam ST_IDLE = 2'd0;
   localparam ST_CHECK = 2'd1;
   localparam ST_HALT = 2'd2;
+
+  localparam [1:0] REJECT_BAD = 2'd0;
+  localparam [1:0] REJECT_UNBUILT = 2'd1;
+  localparam [1:0] REJECT_NOFIT = 2'd2;
 
   // instruction words
   wire [31:0] word[0:15];
@@ -118,16 +120,15 @@ module smn_cmdproc_decode #(
   wire [`SMN_CHUNK_W-1:0] blocks;
   wire [`SMN_TOTAL_W-1:0] k_total;
   wire [`SMN_TOTAL_W-1:0] n_total;
-  wire [PAY_W-1:0] payload;
-  wire [PAY_W-1:0] bias_offset;
-  wire [`SMN_SUB_STEP_W-1:0] sub_step;
+  wire [`SMN_K_LINES_W-1:0] k_lines;
+  wire [`SMN_SUB_LINES_W-1:0] sub_lines;
   wire [`SMN_SPAD_LINE_W-1:0] rd0_lo;
   wire [`SMN_SPAD_LINE_W-1:0] rd0_hi;
   wire [`SMN_SPAD_LINE_W-1:0] rd1_lo;
   wire [`SMN_SPAD_LINE_W-1:0] rd1_hi;
   wire [`SMN_SPAD_LINE_W-1:0] wr_lo;
   wire [`SMN_SPAD_LINE_W-1:0] wr_hi;
-  wire [`SMN_MEM_LINE_W-1:0] mem_lo;
+  wire [`SMN_MEM_LO_W-1:0] mem_lo;
   wire [`SMN_MEM_LINE_W-1:0] mem_hi;
 
   smn_cmdproc_check #(
@@ -137,38 +138,37 @@ module smn_cmdproc_decode #(
       .HAS_SOFTMAX  (HAS_SOFTMAX),
       .HAS_LAYERNORM(HAS_LAYERNORM)
   ) u_check (
-      .clk        (clk),
-      .run        (state_reg == ST_CHECK),
-      .instr_data (instr_data),
-      .seq_len    (seq_len),
-      .hidden     (hidden),
-      .heads      (heads),
-      .done       (check_done),
-      .kind       (kind),
-      .bad        (bad),
-      .unbuilt    (unbuilt),
-      .nofit      (nofit),
-      .rows       (rows),
-      .k_chunks   (k_chunks),
-      .blocks     (blocks),
-      .k_total    (k_total),
-      .n_total    (n_total),
-      .payload    (payload),
-      .bias_offset(bias_offset),
-      .sub_step   (sub_step),
-      .rd0_lo     (rd0_lo),
-      .rd0_hi     (rd0_hi),
-      .rd1_lo     (rd1_lo),
-      .rd1_hi     (rd1_hi),
-      .wr_lo      (wr_lo),
-      .wr_hi      (wr_hi),
-      .mem_lo     (mem_lo),
-      .mem_hi     (mem_hi)
+      .clk       (clk),
+      .run       (state_reg == ST_CHECK),
+      .instr_data(instr_data),
+      .seq_len   (seq_len),
+      .hidden    (hidden),
+      .heads     (heads),
+      .done      (check_done),
+      .kind      (kind),
+      .bad       (bad),
+      .unbuilt   (unbuilt),
+      .nofit     (nofit),
+      .rows      (rows),
+      .k_chunks  (k_chunks),
+      .blocks    (blocks),
+      .k_total   (k_total),
+      .n_total   (n_total),
+      .k_lines   (k_lines),
+      .sub_lines (sub_lines),
+      .rd0_lo    (rd0_lo),
+      .rd0_hi    (rd0_hi),
+      .rd1_lo    (rd1_lo),
+      .rd1_hi    (rd1_hi),
+      .wr_lo     (wr_lo),
+      .wr_hi     (wr_hi),
+      .mem_lo    (mem_lo),
+      .mem_hi    (mem_hi)
   );
 
   // control
   reg err_valid_reg;
-  reg [`SMN_CODE_W-1:0] err_code_reg;
+  reg [1:0] err_reason_reg;
   reg [AW-1:0] err_addr_reg;
   reg instr_ready_reg;
   reg end_seen_reg;
@@ -189,11 +189,9 @@ module smn_cmdproc_decode #(
   reg [`SMN_SPAD_LINE_W-1:0] slot_wr_hi_reg;
   reg slot_mem_en_reg;
   reg slot_mem_write_reg;
-  reg [`SMN_MEM_LINE_W-1:0] slot_mem_lo_reg;
+  reg [`SMN_MEM_LO_W-1:0] slot_mem_lo_reg;
   reg [`SMN_MEM_LINE_W-1:0] slot_mem_hi_reg;
   reg [AW-1:0] slot_mem_addr_reg;
-  reg [SAW-1:0] slot_spad_addr_reg;
-  reg [`SMN_ROW_BYTES_W-1:0] slot_row_bytes_reg;
   reg [`SMN_ROWS_W-1:0] slot_rows_reg;
   reg [`SMN_STRIDE_W-1:0] slot_mem_stride_reg;
   reg [SAW-1:0] slot_spad_stride_reg;
@@ -208,31 +206,24 @@ module smn_cmdproc_decode #(
   reg [`SMN_TOTAL_W-1:0] slot_k_total_reg;
   reg [`SMN_TOTAL_W-1:0] slot_n_total_reg;
   reg [`SMN_SUB_BLOCKS_W-1:0] slot_sub_blocks_reg;
-  reg [PAY_W-1:0] slot_payload_reg;
-  reg [PAY_W-1:0] slot_bias_offset_reg;
+  reg [`SMN_K_LINES_W-1:0] slot_k_lines_reg;
   reg [`SMN_FACTOR_W-1:0] slot_factor_reg;
   reg [`SMN_SHIFT_W-1:0] slot_shift_reg;
   reg [`SMN_SHIFT_W-1:0] slot_res_shift_reg;
   reg [`SMN_RES_SCALE_W-1:0] slot_res_scale_reg;
   reg slot_gelu_reg;
   reg slot_residual_reg;
-  reg [`SMN_PARAM_AW-1:0] slot_gamma_reg;
   reg [`SMN_PARAM_AW-1:0] slot_beta_reg;
 
-  // weight record
+  // weight record, the rest of it is read from the slot, which holds still
+  // in the cycle of the push
   reg wt_push_reg;
-  reg [AW-1:0] wt_addr_reg;
   reg [`SMN_WT_TAG_W-1:0] wt_tag_reg;
-  reg [`SMN_CHUNK_W-1:0] wt_blocks_reg;
-  reg [`SMN_SUB_BLOCKS_W-1:0] wt_sub_blocks_reg;
-  reg [PAY_W-1:0] wt_payload_reg;
-  reg [`SMN_SUB_STEP_W-1:0] wt_sub_step_reg;
+  reg [`SMN_SUB_LINES_W-1:0] wt_sub_lines_reg;
 
   wire rejected = bad || unbuilt || nofit;
   wire emit_go = check_done && !rejected && !slot_valid_reg && ((kind != KIND_GEMM) || wt_room);
-  wire [`SMN_CODE_W-1:0] reject_code = bad ?
-  `SMN_EV_BAD_INSTR
-  : unbuilt ? `SMN_EV_NOT_BUILT : `SMN_EV_NO_FIT;
+  wire [1:0] reject_reason = bad ? REJECT_BAD : unbuilt ? REJECT_UNBUILT : REJECT_NOFIT;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -252,18 +243,18 @@ module smn_cmdproc_decode #(
             state_reg <= ST_CHECK;
           end else if (instr_end) begin
             // the program ran out without an END
-            err_valid_reg <= 1'b1;
-            err_code_reg  <= `SMN_EV_BAD_INSTR;
-            err_addr_reg  <= instr_addr;
-            state_reg     <= ST_HALT;
+            err_valid_reg  <= 1'b1;
+            err_reason_reg <= REJECT_BAD;
+            err_addr_reg   <= instr_addr;
+            state_reg      <= ST_HALT;
           end
         end
         ST_CHECK: begin
           if (check_done && rejected) begin
-            err_valid_reg <= 1'b1;
-            err_code_reg  <= reject_code;
-            err_addr_reg  <= instr_addr;
-            state_reg     <= ST_HALT;
+            err_valid_reg  <= 1'b1;
+            err_reason_reg <= reject_reason;
+            err_addr_reg   <= instr_addr;
+            state_reg      <= ST_HALT;
           end else if (emit_go) begin
             instr_ready_reg <= 1'b1;
             wt_push_reg     <= kind == KIND_GEMM;
@@ -306,11 +297,9 @@ module smn_cmdproc_decode #(
       slot_mem_lo_reg <= mem_lo;
       slot_mem_hi_reg <= mem_hi;
       slot_mem_addr_reg <= {word[2][7:0], word[1]};
-      slot_row_bytes_reg <= word[4][15:0];
       slot_rows_reg <= rows;
       slot_mem_stride_reg <= word[5];
       slot_spad_stride_reg <= word[6][SAW-1:0];
-      slot_spad_addr_reg <= word[3][SAW-1:0];
       slot_rd0_en_reg <= 1'b0;
       slot_rd1_en_reg <= 1'b0;
       slot_wr_en_reg <= 1'b0;
@@ -327,7 +316,6 @@ module smn_cmdproc_decode #(
           slot_mem_write_reg <= 1'b1;
         end
         KIND_PARAM: begin
-          slot_spad_addr_reg   <= {1'b1, 6'd0, word[3][13:0]};
           slot_mem_stride_reg  <= 32'd0;
           slot_spad_stride_reg <= {SAW{1'b0}};
           slot_wr_en_reg       <= 1'b1;
@@ -346,40 +334,49 @@ module smn_cmdproc_decode #(
         default: begin
         end
       endcase
-      slot_x_addr_reg      <= word[3][SAW-1:0];
-      slot_y_addr_reg      <= word[4][SAW-1:0];
-      slot_r_addr_reg      <= word[5][SAW-1:0];
-      slot_x_pitch_reg     <= word[7][15:0];
-      slot_y_pitch_reg     <= word[7][31:16];
-      slot_w_pitch_reg     <= (kind == KIND_QK) ? word[7][15:0] : word[7][31:16];
-      slot_k_chunks_reg    <= k_chunks;
-      slot_blocks_reg      <= blocks;
-      slot_k_total_reg     <= k_total;
-      slot_n_total_reg     <= n_total;
-      slot_sub_blocks_reg  <= word[10][7:0];
-      slot_payload_reg     <= payload;
-      slot_bias_offset_reg <= bias_offset;
-      slot_factor_reg      <= word[8];
-      slot_shift_reg       <= word[9][5:0];
-      slot_res_shift_reg   <= word[9][13:8];
-      slot_res_scale_reg   <= word[9][23:16];
-      slot_gelu_reg        <= word[0][8+`SMN_FLAG_GELU] && (kind == KIND_GEMM);
-      slot_residual_reg    <= word[0][8+`SMN_FLAG_RESIDUAL] && (kind == KIND_GEMM);
-      slot_gamma_reg       <= word[5][13:0];
-      slot_beta_reg        <= word[6][13:0];
-      wt_addr_reg          <= {word[2][7:0], word[1]};
-      wt_tag_reg           <= word[2][31:16];
-      wt_blocks_reg        <= blocks;
-      wt_sub_blocks_reg    <= word[10][7:0];
-      wt_payload_reg       <= payload;
-      wt_sub_step_reg      <= sub_step;
+      slot_x_addr_reg     <= word[3][SAW-1:0];
+      slot_y_addr_reg     <= word[4][SAW-1:0];
+      slot_r_addr_reg     <= word[5][SAW-1:0];
+      slot_x_pitch_reg    <= word[7][15:0];
+      slot_y_pitch_reg    <= word[7][31:16];
+      slot_w_pitch_reg    <= (kind == KIND_QK) ? word[7][15:0] : word[7][31:16];
+      slot_k_chunks_reg   <= k_chunks;
+      slot_blocks_reg     <= blocks;
+      slot_k_total_reg    <= k_total;
+      slot_n_total_reg    <= n_total;
+      slot_sub_blocks_reg <= word[10][7:0];
+      slot_k_lines_reg    <= k_lines;
+      slot_factor_reg     <= word[8];
+      slot_shift_reg      <= word[9][5:0];
+      slot_res_shift_reg  <= word[9][13:8];
+      slot_res_scale_reg  <= word[9][23:16];
+      slot_gelu_reg       <= word[0][8+`SMN_FLAG_GELU] && (kind == KIND_GEMM);
+      slot_residual_reg   <= word[0][8+`SMN_FLAG_RESIDUAL] && (kind == KIND_GEMM);
+      slot_beta_reg       <= word[6][13:0];
+      wt_tag_reg          <= word[2][31:16];
+      wt_sub_lines_reg    <= sub_lines;
     end
   end
+
+  // The rejection is registered as its reason, since the code bits that the
+  // reasons share would never change.
+  reg [`SMN_CODE_W-1:0] reject_code;
+  always @(*) begin
+    case (err_reason_reg)
+      REJECT_UNBUILT: reject_code = `SMN_EV_NOT_BUILT;
+      REJECT_NOFIT: reject_code = `SMN_EV_NO_FIT;
+      default: reject_code = `SMN_EV_BAD_INSTR;
+    endcase
+  end
+
+  // fields that share their instruction word with another slot field
+  wire [SAW-1:0] slot_spad_addr = (slot_kind_reg == KIND_PARAM) ? {1'b1, 6'd0, slot_x_addr_reg[13:0]}
+                                                                : slot_x_addr_reg;
 
   assign instr_ready        = instr_ready_reg;
   assign end_seen           = end_seen_reg;
   assign err_valid          = err_valid_reg;
-  assign err_code           = err_code_reg;
+  assign err_code           = reject_code;
   assign err_addr           = err_addr_reg;
 
   assign step_valid         = slot_valid_reg;
@@ -400,8 +397,8 @@ module smn_cmdproc_decode #(
   assign step_mem_lo        = slot_mem_lo_reg;
   assign step_mem_hi        = slot_mem_hi_reg;
   assign step_mem_addr      = slot_mem_addr_reg;
-  assign step_spad_addr     = slot_spad_addr_reg;
-  assign step_row_bytes     = slot_row_bytes_reg;
+  assign step_spad_addr     = slot_spad_addr;
+  assign step_row_bytes     = slot_y_addr_reg[`SMN_ROW_BYTES_W-1:0];
   assign step_rows          = slot_rows_reg;
   assign step_mem_stride    = slot_mem_stride_reg;
   assign step_spad_stride   = slot_spad_stride_reg;
@@ -416,23 +413,22 @@ module smn_cmdproc_decode #(
   assign step_k_total       = slot_k_total_reg;
   assign step_n_total       = slot_n_total_reg;
   assign step_sub_blocks    = slot_sub_blocks_reg;
-  assign step_payload       = slot_payload_reg;
-  assign step_bias_offset   = slot_bias_offset_reg;
+  assign step_k_lines       = slot_k_lines_reg;
   assign step_factor        = slot_factor_reg;
   assign step_shift         = slot_shift_reg;
   assign step_res_shift     = slot_res_shift_reg;
   assign step_res_scale     = slot_res_scale_reg;
   assign step_gelu          = slot_gelu_reg;
   assign step_residual      = slot_residual_reg;
-  assign step_gamma         = slot_gamma_reg;
+  assign step_gamma         = slot_r_addr_reg[`SMN_PARAM_AW-1:0];
   assign step_beta          = slot_beta_reg;
 
   assign wt_push            = wt_push_reg;
-  assign wt_push_addr       = wt_addr_reg;
+  assign wt_push_addr       = slot_mem_addr_reg;
   assign wt_push_tag        = wt_tag_reg;
-  assign wt_push_blocks     = wt_blocks_reg;
-  assign wt_push_sub_blocks = wt_sub_blocks_reg;
-  assign wt_push_payload    = wt_payload_reg;
-  assign wt_push_sub_step   = wt_sub_step_reg;
+  assign wt_push_blocks     = slot_blocks_reg;
+  assign wt_push_sub_blocks = slot_sub_blocks_reg;
+  assign wt_push_k_lines    = slot_k_lines_reg;
+  assign wt_push_sub_lines  = wt_sub_lines_reg;
 
 endmodule

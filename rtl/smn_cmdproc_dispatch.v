@@ -96,8 +96,7 @@ module smn_cmdproc_dispatch #(
     output wire [     `SMN_TOTAL_W-1:0] tile_k_total,
     output wire [     `SMN_TOTAL_W-1:0] tile_n_total,
     output wire [`SMN_SUB_BLOCKS_W-1:0] tile_sub_blocks,
-    output wire [   `SMN_PAYLOAD_W-1:0] tile_payload,
-    output wire [   `SMN_PAYLOAD_W-1:0] tile_bias_offset,
+    output wire [   `SMN_K_LINES_W-1:0] tile_k_lines,
     output wire [    `SMN_FACTOR_W-1:0] tile_factor,
     output wire [     `SMN_SHIFT_W-1:0] tile_shift,
     output wire [     `SMN_SHIFT_W-1:0] tile_res_shift,
@@ -124,7 +123,6 @@ module smn_cmdproc_dispatch #(
   localparam AW = `SMN_AXI_AW;
   localparam SAW = `SMN_SPAD_AW;
   localparam LEN_W = `SMN_PROG_LEN_W;
-  localparam PAY_W = `SMN_PAYLOAD_W;
 
   localparam [`SMN_KIND_W-1:0] KIND_LOAD = 4'd0;
   localparam [`SMN_KIND_W-1:0] KIND_STORE = 4'd1;
@@ -163,7 +161,7 @@ module smn_cmdproc_dispatch #(
   wire [`SMN_SPAD_LINE_W-1:0] step_wr_hi;
   wire step_mem_en;
   wire step_mem_write;
-  wire [`SMN_MEM_LINE_W-1:0] step_mem_lo;
+  wire [`SMN_MEM_LO_W-1:0] step_mem_lo;
   wire [`SMN_MEM_LINE_W-1:0] step_mem_hi;
   wire [AW-1:0] step_mem_addr;
   wire [SAW-1:0] step_spad_addr;
@@ -182,8 +180,7 @@ module smn_cmdproc_dispatch #(
   wire [`SMN_TOTAL_W-1:0] step_k_total;
   wire [`SMN_TOTAL_W-1:0] step_n_total;
   wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks;
-  wire [PAY_W-1:0] step_payload;
-  wire [PAY_W-1:0] step_bias_offset;
+  wire [`SMN_K_LINES_W-1:0] step_k_lines;
   wire [`SMN_FACTOR_W-1:0] step_factor;
   wire [`SMN_SHIFT_W-1:0] step_shift;
   wire [`SMN_SHIFT_W-1:0] step_res_shift;
@@ -200,8 +197,8 @@ module smn_cmdproc_dispatch #(
   wire [`SMN_WT_TAG_W-1:0] wt_push_tag;
   wire [`SMN_CHUNK_W-1:0] wt_push_blocks;
   wire [`SMN_SUB_BLOCKS_W-1:0] wt_push_sub_blocks;
-  wire [PAY_W-1:0] wt_push_payload;
-  wire [`SMN_SUB_STEP_W-1:0] wt_push_sub_step;
+  wire [`SMN_K_LINES_W-1:0] wt_push_k_lines;
+  wire [`SMN_SUB_LINES_W-1:0] wt_push_sub_lines;
   wire wtload_idle;
 
   // window
@@ -242,7 +239,7 @@ module smn_cmdproc_dispatch #(
   localparam ROW_W = `SMN_SEQ_W + 2 * SAW + 2 * `SMN_PITCH_W;
   localparam LOOP_W = `SMN_MODE_W + SAW + `SMN_PITCH_W + 2 * `SMN_CHUNK_W + 2 * `SMN_TOTAL_W;
   localparam QUANT_W = `SMN_FACTOR_W + 2 * `SMN_SHIFT_W + `SMN_RES_SCALE_W + 1 + 1;
-  localparam GEMM_W = LOOP_W + `SMN_SUB_BLOCKS_W + 2 * PAY_W + QUANT_W;
+  localparam GEMM_W = LOOP_W + `SMN_SUB_BLOCKS_W + `SMN_K_LINES_W + QUANT_W;
   localparam NORM_W = `SMN_LN_SHIFT_W + 2 * `SMN_PARAM_AW;
   localparam FENCE_W = LEN_W + 1;
 
@@ -276,8 +273,7 @@ module smn_cmdproc_dispatch #(
         step_k_total,
         step_n_total,
         step_sub_blocks,
-        step_payload,
-        step_bias_offset,
+        step_k_lines,
         step_factor,
         step_shift,
         step_res_shift,
@@ -304,8 +300,8 @@ module smn_cmdproc_dispatch #(
   // array step
   assign {tile_rows, tile_x_addr, tile_y_addr, tile_x_pitch, tile_y_pitch} = row_reg[tile_slot];
   assign {tile_mode, tile_r_addr, tile_w_pitch, tile_k_chunks, tile_blocks, tile_k_total, tile_n_total,
-          tile_sub_blocks, tile_payload, tile_bias_offset, tile_factor, tile_shift, tile_res_shift,
-          tile_res_scale, tile_gelu, tile_residual} = gemm_reg[tile_slot];
+          tile_sub_blocks, tile_k_lines, tile_factor, tile_shift, tile_res_shift, tile_res_scale,
+          tile_gelu, tile_residual} = gemm_reg[tile_slot];
 
   wire [FENCE_W-1:0] fence_rec = fence_reg[fence_slot];
 
@@ -441,8 +437,7 @@ module smn_cmdproc_dispatch #(
       .step_k_total      (step_k_total),
       .step_n_total      (step_n_total),
       .step_sub_blocks   (step_sub_blocks),
-      .step_payload      (step_payload),
-      .step_bias_offset  (step_bias_offset),
+      .step_k_lines      (step_k_lines),
       .step_factor       (step_factor),
       .step_shift        (step_shift),
       .step_res_shift    (step_res_shift),
@@ -457,11 +452,13 @@ module smn_cmdproc_dispatch #(
       .wt_push_tag       (wt_push_tag),
       .wt_push_blocks    (wt_push_blocks),
       .wt_push_sub_blocks(wt_push_sub_blocks),
-      .wt_push_payload   (wt_push_payload),
-      .wt_push_sub_step  (wt_push_sub_step)
+      .wt_push_k_lines   (wt_push_k_lines),
+      .wt_push_sub_lines (wt_push_sub_lines)
   );
 
-  smn_cmdproc_wtload u_wtload (
+  smn_cmdproc_wtload #(
+      .NUM_PE(NUM_PE)
+  ) u_wtload (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (flush),
@@ -471,8 +468,8 @@ module smn_cmdproc_dispatch #(
       .push_tag        (wt_push_tag),
       .push_blocks     (wt_push_blocks),
       .push_sub_blocks (wt_push_sub_blocks),
-      .push_payload    (wt_push_payload),
-      .push_sub_step   (wt_push_sub_step),
+      .push_k_lines    (wt_push_k_lines),
+      .push_sub_lines  (wt_push_sub_lines),
       .half_empty      (half_empty),
       .wt_valid        (wt_valid),
       .wt_ready        (wt_ready),

@@ -18,7 +18,7 @@ module smn_cmdproc_range #(
     input  wire [`SMN_ROW_BYTES_W-1:0] a_bytes,
     input  wire [`SMN_ROW_BYTES_W-1:0] b_bytes,
     input  wire [`SMN_ROW_BYTES_W-1:0] c_bytes,
-    input  wire [                15:0] row_lines,
+    input  wire [                10:0] row_lines,
     input  wire [                34:0] mem_first,
     input  wire [    `SMN_SPAD_AW-1:0] a_addr,
     input  wire [    `SMN_SPAD_AW-1:0] b_addr,
@@ -29,7 +29,7 @@ module smn_cmdproc_range #(
     input  wire                        same_pitch,
     output wire                        bad,
     output wire                        nofit,
-    output wire [                19:0] sub_lines,
+    output wire [`SMN_SUB_LINES_W-1:0] sub_lines,
     output wire [`SMN_SPAD_LINE_W-1:0] rd0_lo,
     output wire [`SMN_SPAD_LINE_W-1:0] rd0_hi,
     output wire [`SMN_SPAD_LINE_W-1:0] rd1_lo,
@@ -120,7 +120,7 @@ module smn_cmdproc_range #(
   reg [                43:0] span_reg;
   reg [                23:0] mem_low_reg;
   reg [                11:0] param_end_reg;
-  reg [                45:0] mem_end_reg;
+  reg [                44:0] mem_end_reg;
   reg [                35:0] wt_end_reg;
   reg [                19:6] a_last_reg;
   reg [                19:6] b_last_reg;
@@ -151,11 +151,11 @@ module smn_cmdproc_range #(
   // The memory end takes the low half first, because one three-term add was
   // the unit's worst path between registers.
   always @(posedge clk) begin
-    row_end_reg <= {1'd0, mem_first} + {20'd0, row_lines};
+    row_end_reg <= {1'd0, mem_first} + {25'd0, row_lines};
     span_reg <= {12'd0, prod_reg[3]} + ({12'd0, prod_reg[4]} << 16);
     mem_low_reg <= {1'd0, row_end_reg[22:0]} + {1'd0, span_reg[22:0]};
     mem_end_reg <= {
-      {10'd0, row_end_reg[35:23]} + {2'd0, span_reg[43:23]} + {22'd0, mem_low_reg[23]},
+      {9'd0, row_end_reg[35:23]} + {1'd0, span_reg[43:23]} + {21'd0, mem_low_reg[23]},
       mem_low_reg[22:0]
     };
     wt_end_reg <= {1'd0, mem_first} + {4'd0, prod_reg[5]};
@@ -166,7 +166,7 @@ module smn_cmdproc_range #(
       a_end_reg     <= tensor_end(a_addr, prod_reg[0], a_bytes);
       b_end_reg     <= tensor_end(b_addr, prod_reg[1], b_bytes);
       c_end_reg     <= tensor_end(c_addr, prod_reg[2], c_bytes);
-      param_end_reg <= {3'd0, param_addr} + row_lines[11:0];
+      param_end_reg <= {3'd0, param_addr} + {1'd0, row_lines};
     end
     if (phase_reg == PH_SUM_B) begin
       a_last_reg <= last_row(a_end_reg[19:0]);
@@ -220,7 +220,7 @@ module smn_cmdproc_range #(
   wire bc_overlap = overlap(b_addr, b_end_reg, c_addr, c_end_reg);
   wire in_place = (a_addr == c_addr) && same_pitch;
   wire head_bad = prod_reg[3] != {21'd0, hidden};
-  wire mem_bad = mem_end_reg > {10'd0, MEM_LINES};
+  wire mem_bad = mem_end_reg > {9'd0, MEM_LINES};
 
   // gamma and beta of a layer norm
   wire [14:0] gamma_end = {1'b0, gamma} + {4'd0, hidden};
@@ -320,7 +320,7 @@ module smn_cmdproc_range #(
   assign done      = run && (phase_reg == PH_DONE);
   assign bad       = verdict_bad_reg;
   assign nofit     = verdict_nofit_reg;
-  assign sub_lines = prod_reg[4][19:0];
+  assign sub_lines = prod_reg[4][`SMN_SUB_LINES_W-1:0];
   assign rd0_lo    = rd0_lo_reg;
   assign rd0_hi    = rd0_hi_reg;
   assign rd1_lo    = rd1_lo_reg;

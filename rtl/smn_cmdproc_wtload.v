@@ -1,6 +1,8 @@
 `include "smn_defs.vh"
 
-module smn_cmdproc_wtload (
+module smn_cmdproc_wtload #(
+    parameter NUM_PE = 32
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         clear,
@@ -10,8 +12,8 @@ module smn_cmdproc_wtload (
     input  wire [    `SMN_WT_TAG_W-1:0] push_tag,
     input  wire [     `SMN_CHUNK_W-1:0] push_blocks,
     input  wire [`SMN_SUB_BLOCKS_W-1:0] push_sub_blocks,
-    input  wire [   `SMN_PAYLOAD_W-1:0] push_payload,
-    input  wire [  `SMN_SUB_STEP_W-1:0] push_sub_step,
+    input  wire [   `SMN_K_LINES_W-1:0] push_k_lines,
+    input  wire [ `SMN_SUB_LINES_W-1:0] push_sub_lines,
     input  wire [                  1:0] half_empty,
     output wire                         wt_valid,
     input  wire                         wt_ready,
@@ -34,8 +36,16 @@ module smn_cmdproc_wtload (
   localparam DEPTH = 8;
   localparam PTR_W = 3;
   localparam SUB_W = `SMN_SUB_BLOCKS_W;
-  localparam REC_W = AW + `SMN_WT_TAG_W + `SMN_CHUNK_W + SUB_W + PAY_W + `SMN_SUB_STEP_W;
+  localparam K_W = `SMN_K_LINES_W;
+  localparam LINES_W = `SMN_SUB_LINES_W;
+  localparam REC_W = AW + `SMN_WT_TAG_W + `SMN_CHUNK_W + SUB_W + K_W + LINES_W;
   localparam [SAW-1:0] HALF1_BASE = 21'h20000;
+
+  // a block holds K x NUM_PE weights of four bits and a bias of four bytes
+  // for each of its NUM_PE columns
+  localparam PE_SHIFT = $clog2(NUM_PE);
+  localparam integer BIAS_BYTES_INT = 4 * NUM_PE;
+  localparam [PAY_W-1:0] BIAS_BYTES = BIAS_BYTES_INT[PAY_W-1:0];
 
   // queued gemm records
   reg [REC_W-1:0] queue_reg[0:DEPTH-1];
@@ -50,8 +60,8 @@ module smn_cmdproc_wtload (
   reg [`SMN_CHUNK_W-1:0] first_reg;
   reg [`SMN_CHUNK_W-1:0] left_reg;
   reg [SUB_W-1:0] sub_reg;
-  reg [PAY_W-1:0] payload_reg;
-  reg [`SMN_SUB_STEP_W-1:0] step_reg;
+  reg [K_W-1:0] k_lines_reg;
+  reg [LINES_W-1:0] step_lines_reg;
   reg [SUB_W-1:0] this_reg;
   reg half_reg;
 
@@ -64,15 +74,15 @@ module smn_cmdproc_wtload (
   wire [`SMN_WT_TAG_W-1:0] head_tag;
   wire [`SMN_CHUNK_W-1:0] head_blocks;
   wire [SUB_W-1:0] head_sub;
-  wire [PAY_W-1:0] head_payload;
-  wire [`SMN_SUB_STEP_W-1:0] head_step;
+  wire [K_W-1:0] head_k_lines;
+  wire [LINES_W-1:0] head_step_lines;
 
-  assign {head_addr, head_tag, head_blocks, head_sub, head_payload, head_step} = head_rec;
+  assign {head_addr, head_tag, head_blocks, head_sub, head_k_lines, head_step_lines} = head_rec;
 
   always @(posedge clk) begin
     if (push) begin
       queue_reg[queue_tail_reg] <= {
-        push_addr, push_tag, push_blocks, push_sub_blocks, push_payload, push_sub_step
+        push_addr, push_tag, push_blocks, push_sub_blocks, push_k_lines, push_sub_lines
       };
     end
   end
@@ -94,18 +104,18 @@ module smn_cmdproc_wtload (
       queue_count_reg <= queue_count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
 
       if (pop) begin
-        active_reg  <= 1'b1;
-        addr_reg    <= head_addr;
-        tag_reg     <= head_tag;
-        first_reg   <= 10'd0;
-        left_reg    <= head_blocks;
-        sub_reg     <= head_sub;
-        payload_reg <= head_payload;
-        step_reg    <= head_step;
-        this_reg    <= ({2'd0, head_sub} < head_blocks) ? head_sub : head_blocks[7:0];
+        active_reg     <= 1'b1;
+        addr_reg       <= head_addr;
+        tag_reg        <= head_tag;
+        first_reg      <= 10'd0;
+        left_reg       <= head_blocks;
+        sub_reg        <= head_sub;
+        k_lines_reg    <= head_k_lines;
+        step_lines_reg <= head_step_lines;
+        this_reg       <= ({2'd0, head_sub} < head_blocks) ? head_sub : head_blocks[7:0];
       end else if (fire) begin
         half_reg  <= !half_reg;
-        addr_reg  <= addr_reg + {{(AW - 25) {1'b0}}, step_reg};
+        addr_reg  <= addr_reg + {{(AW - LINES_W - 5) {1'b0}}, step_lines_reg, 5'd0};
         first_reg <= first_reg + {2'd0, this_reg};
         left_reg  <= left_next;
         this_reg  <= ({2'd0, sub_reg} < left_next) ? sub_reg : left_next[7:0];
@@ -120,7 +130,7 @@ module smn_cmdproc_wtload (
   assign wt_valid         = active_reg && half_empty[half_reg];
   assign wt_mem_addr      = addr_reg;
   assign wt_spad_addr     = half_reg ? HALF1_BASE : {SAW{1'b0}};
-  assign wt_payload_bytes = payload_reg;
+  assign wt_payload_bytes = ({{(PAY_W - K_W) {1'b0}}, k_lines_reg} << (PE_SHIFT + 4)) + BIAS_BYTES;
   assign wt_blocks        = this_reg;
   assign wt_tag           = tag_reg;
   assign wt_first_block   = {6'd0, first_reg};

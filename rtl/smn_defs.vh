@@ -123,7 +123,8 @@
 `define SMN_TOTAL_W         11
 `define SMN_SUB_BLOCKS_W    8
 `define SMN_PAYLOAD_W       (`SMN_DIM_W + 5)
-`define SMN_SUB_STEP_W      25
+`define SMN_K_LINES_W       8
+`define SMN_SUB_LINES_W     20
 `define SMN_WT_TAG_W        16
 `define SMN_FACTOR_W        32
 `define SMN_SHIFT_W         6
@@ -131,8 +132,10 @@
 `define SMN_PARAM_AW        14
 `define SMN_LANE_COUNT_W    6
 
-// scoreboard ranges in 32-byte lines
+// scoreboard ranges in 32-byte lines, whose memory ends reach one past the
+// last line address
 `define SMN_SPAD_LINE_W     16
+`define SMN_MEM_LO_W        35
 `define SMN_MEM_LINE_W      36
 
 // gemm flags

@@ -17,7 +17,7 @@ module smn_scoreboard (
     input  wire [ `SMN_SPAD_LINE_W-1:0] cand_wr_hi,
     input  wire                         cand_mem_en,
     input  wire                         cand_mem_write,
-    input  wire [  `SMN_MEM_LINE_W-1:0] cand_mem_lo,
+    input  wire [    `SMN_MEM_LO_W-1:0] cand_mem_lo,
     input  wire [  `SMN_MEM_LINE_W-1:0] cand_mem_hi,
     output wire                         room,
     output wire [                  2:0] enter_slot,
@@ -86,7 +86,7 @@ module smn_scoreboard (
   reg [`SMN_SPAD_LINE_W-1:0] rd1_hi_reg    [      0:ENTRIES-1];
   reg [`SMN_SPAD_LINE_W-1:0] wr_lo_reg     [      0:ENTRIES-1];
   reg [`SMN_SPAD_LINE_W-1:0] wr_hi_reg     [      0:ENTRIES-1];
-  reg [ `SMN_MEM_LINE_W-1:0] mem_lo_reg    [      0:ENTRIES-1];
+  reg [   `SMN_MEM_LO_W-1:0] mem_lo_reg    [      0:ENTRIES-1];
   reg [ `SMN_MEM_LINE_W-1:0] mem_hi_reg    [      0:ENTRIES-1];
 
   // older entries each entry waits for: while their scratchpad ranges are
@@ -113,12 +113,12 @@ module smn_scoreboard (
   endfunction
 
   function automatic mem_overlap;
-    input [`SMN_MEM_LINE_W-1:0] a_lo;
+    input [`SMN_MEM_LO_W-1:0] a_lo;
     input [`SMN_MEM_LINE_W-1:0] a_hi;
-    input [`SMN_MEM_LINE_W-1:0] b_lo;
+    input [`SMN_MEM_LO_W-1:0] b_lo;
     input [`SMN_MEM_LINE_W-1:0] b_hi;
     begin
-      mem_overlap = (a_lo < b_hi) && (b_lo < a_hi);
+      mem_overlap = ({1'b0, a_lo} < b_hi) && ({1'b0, b_lo} < a_hi);
     end
   endfunction
 

@@ -17,7 +17,7 @@ module m26_miter (
     input wire [ `SMN_SPAD_LINE_W-1:0] cand_wr_hi,
     input wire                         cand_mem_en,
     input wire                         cand_mem_write,
-    input wire [  `SMN_MEM_LINE_W-1:0] cand_mem_lo,
+    input wire [    `SMN_MEM_LO_W-1:0] cand_mem_lo,
     input wire [  `SMN_MEM_LINE_W-1:0] cand_mem_hi,
     input wire [                  5:0] start,
     input wire                         ld_done,

@@ -47,7 +47,7 @@ module smn_scoreboard_formal (
       .cand_wr_hi       ({13'd0, cand_wr_hi}),
       .cand_mem_en      (cand_en[3]),
       .cand_mem_write   (cand_en[4]),
-      .cand_mem_lo      ({33'd0, cand_mem_lo}),
+      .cand_mem_lo      ({32'd0, cand_mem_lo}),
       .cand_mem_hi      ({33'd0, cand_mem_hi}),
       .room             (room),
       .enter_slot       (enter_slot),

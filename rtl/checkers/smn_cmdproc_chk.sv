@@ -512,7 +512,7 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .wr_hi         (u_dispatch.step_wr_hi),
     .mem_en        (u_dispatch.step_mem_en),
     .mem_write     (u_dispatch.step_mem_write),
-    .mem_lo        (u_dispatch.step_mem_lo),
+    .mem_lo        ({1'b0, u_dispatch.step_mem_lo}),
     .mem_hi        (u_dispatch.step_mem_hi),
     .port_start    (u_dispatch.port_start),
     .head_slot     (u_dispatch.head_slot),

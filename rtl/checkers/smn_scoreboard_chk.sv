@@ -254,7 +254,7 @@ bind smn_scoreboard smn_scoreboard_chk u_scoreboard_chk (
     .cand_wr_hi    (cand_wr_hi),
     .cand_mem_en   (cand_mem_en),
     .cand_mem_write(cand_mem_write),
-    .cand_mem_lo   (cand_mem_lo),
+    .cand_mem_lo   ({1'b0, cand_mem_lo}),
     .cand_mem_hi   (cand_mem_hi),
     .room          (room),
     .enter_slot    (enter_slot),
