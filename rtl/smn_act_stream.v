@@ -11,12 +11,13 @@ module smn_act_stream #(
     // verilator lint_on SYMRSVDWORD
     output wire                     idle,
     input  wire                     start,
-    input  wire [  `SMN_MODE_W-1:0] start_mode,
     input  wire [ `SMN_SPAD_AW-1:2] start_x_addr,
     input  wire [             15:2] start_x_pitch,
-    input  wire [`SMN_PSUM_ROW_W:0] start_rows,
-    input  wire [`SMN_PSUM_ROW_W:0] start_rows_valid,
-    input  wire [              5:0] start_k_valid,
+    // held by the array from the start of the command
+    input  wire [  `SMN_MODE_W-1:0] wait_mode,
+    input  wire [`SMN_PSUM_ROW_W:0] wait_rows,
+    input  wire [`SMN_PSUM_ROW_W:0] wait_rows_valid,
+    input  wire [              5:0] wait_k_valid,
     output wire                     head_ready,
     input  wire                     pop,
     output wire [   PE_MULTS*8-1:0] head_act,
@@ -48,12 +49,8 @@ module smn_act_stream #(
 
   // command waiting for the fetch side
   reg                          wait_valid_reg;
-  reg  [      `SMN_MODE_W-1:0] wait_mode_reg;
   reg  [              SAW-1:2] wait_addr_reg;
   reg  [                 15:2] wait_pitch_reg;
-  reg  [            ROW_W-1:0] wait_rows_reg;
-  reg  [            ROW_W-1:0] wait_rows_valid_reg;
-  reg  [                  5:0] wait_k_valid_reg;
 
   // command being fetched
   reg                          fetch_valid_reg;
@@ -78,7 +75,7 @@ module smn_act_stream #(
 
   // reads in flight
   reg  [              LAT-1:0] flight_valid_reg;
-  reg  [              LAT-1:0] flight_live_reg;
+  reg  [              LAT-1:1] flight_live_reg;
   reg  [        LAT*PTR_W-1:0] flight_slot_reg;
 
   wire                         room;
@@ -87,6 +84,7 @@ module smn_act_stream #(
   wire                         handshake;
   wire                         fetch_last;
   wire                         fetch_load;
+  wire [              LAT-1:0] flight_live;
   wire                         rsp_live;
   wire [            PTR_W-1:0] rsp_slot;
   wire [          ENTRY_W-1:0] head_data;
@@ -145,24 +143,20 @@ module smn_act_stream #(
 
   always @(posedge clk) begin
     if (start) begin
-      wait_mode_reg       <= start_mode;
-      wait_addr_reg       <= start_x_addr;
-      wait_pitch_reg      <= start_x_pitch;
-      wait_rows_reg       <= start_rows;
-      wait_rows_valid_reg <= start_rows_valid;
-      wait_k_valid_reg    <= start_k_valid;
+      wait_addr_reg  <= start_x_addr;
+      wait_pitch_reg <= start_x_pitch;
     end
   end
 
   always @(posedge clk) begin
     if (fetch_load) begin
-      fetch_mode_reg       <= wait_mode_reg;
+      fetch_mode_reg       <= wait_mode;
       fetch_addr_reg       <= wait_addr_reg;
       fetch_pitch_reg      <= wait_pitch_reg;
       fetch_row_reg        <= {ROW_W{1'b0}};
-      fetch_rows_reg       <= wait_rows_reg;
-      fetch_rows_valid_reg <= wait_rows_valid_reg;
-      fetch_k_valid_reg    <= wait_k_valid_reg;
+      fetch_rows_reg       <= wait_rows;
+      fetch_rows_valid_reg <= wait_rows_valid;
+      fetch_k_valid_reg    <= wait_k_valid;
     end else if (allocate) begin
       fetch_row_reg  <= fetch_row_reg + 1'b1;
       fetch_addr_reg <= fetch_addr_reg + {{(SAW - 16) {1'b0}}, fetch_pitch_reg};
@@ -214,10 +208,10 @@ module smn_act_stream #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flight_valid_reg <= {LAT{1'b0}};
-      flight_live_reg  <= {LAT{1'b0}};
+      flight_live_reg  <= {(LAT - 1) {1'b0}};
     end else begin
       flight_valid_reg <= {flight_valid_reg[LAT-2:0], handshake};
-      flight_live_reg  <= {flight_live_reg[LAT-2:0] & {(LAT - 1) {!abort}}, handshake};
+      flight_live_reg  <= flight_live[LAT-2:0] & {(LAT - 1) {!abort}};
     end
   end
 
@@ -225,7 +219,10 @@ module smn_act_stream #(
     flight_slot_reg <= {flight_slot_reg[(LAT-1)*PTR_W-1:0], write_ptr_reg};
   end
 
-  assign rsp_live = str_rsp_valid && flight_live_reg[LAT-1] && !abort;
+  // The live chain starts at flight_valid_reg[0] instead of a register of its
+  // own, which synthesis would merge with it.
+  assign flight_live = {flight_live_reg, flight_valid_reg[0]};
+  assign rsp_live = str_rsp_valid && flight_live[LAT-1] && !abort;
   assign rsp_slot = flight_slot_reg[(LAT-1)*PTR_W+:PTR_W];
 
   // head row, duplicated onto both halves in the 8x8 modes

@@ -60,9 +60,6 @@ module smn_array #(
   localparam ROW_W = `SMN_PSUM_ROW_W;
   localparam ACT_W = PE_MULTS * 8;
   localparam TILE_W = PE_MULTS * 4;
-  // one fan-out register drives the operand registers of at most eight elements
-  localparam FANOUT_PES = 8;
-  localparam FANOUT = (NUM_PE + FANOUT_PES - 1) / FANOUT_PES;
   // operands, products, groups, trees and result
   localparam PE_DEPTH = 5;
   localparam META_W = ROW_W + 3;
@@ -74,8 +71,10 @@ module smn_array #(
   reg                        pending_bank_reg;
   reg                        pending_first_reg;
   reg                        pending_last_reg;
-  reg  [          ROW_W-1:0] pending_last_row_reg;
+  reg  [    `SMN_MODE_W-1:0] pending_mode_reg;
+  reg  [            ROW_W:0] pending_rows_reg;
   reg  [            ROW_W:0] pending_rows_valid_reg;
+  reg  [                5:0] pending_k_valid_reg;
 
   // command streaming into the array
   reg                        run_valid_reg;
@@ -99,17 +98,23 @@ module smn_array #(
   reg                        fan_valid_reg;
   reg                        fan_load_reg;
   reg  [         META_W-1:0] fan_meta_reg;
-  reg  [         NUM_PE-1:0] fan_pe_load_reg;
-  reg  [   FANOUT*ACT_W-1:0] fan_act_reg;
-  reg  [         FANOUT-1:0] fan_signed_reg;
-  reg  [         FANOUT-1:0] fan_wide_reg;
+  reg  [          ACT_W-1:0] fan_act_reg;
+  reg                        fan_signed_reg;
+  reg                        fan_wide_reg;
+
+  // operands and width flags of every element
+  reg  [          ACT_W-1:0] operand_act_reg;
+  reg                        operand_signed_reg;
+  reg                        operand_wide_reg;
+  reg                        product_wide_reg;
+  reg                        group_wide_reg;
+  reg                        tree_wide_reg;
 
   // row tags alongside the element pipelines
   reg  [       PE_DEPTH-1:0] pipe_valid_reg;
   reg  [PE_DEPTH*META_W-1:0] pipe_meta_reg;
 
   reg                        bias_valid_reg;
-  reg                        bias_bank_reg;
 
   wire                       accept;
   wire                       loaded;
@@ -155,13 +160,17 @@ module smn_array #(
     end
   end
 
+  // The stream and the loader read the mode, row counts and K lanes from here,
+  // because synthesis would merge their own copies of these fields.
   always @(posedge clk) begin
     if (accept) begin
       pending_bank_reg       <= tc_bank;
       pending_first_reg      <= tc_first;
       pending_last_reg       <= tc_last;
-      pending_last_row_reg   <= tc_rows[ROW_W-1:0] - 1'b1;
+      pending_mode_reg       <= tc_mode;
+      pending_rows_reg       <= tc_rows;
       pending_rows_valid_reg <= tc_rows_valid;
+      pending_k_valid_reg    <= tc_k_valid;
     end
   end
 
@@ -181,6 +190,8 @@ module smn_array #(
       .start_bias_addr(tc_bias_addr[`SMN_SPAD_AW-1:2]),
       .start_k_valid  (tc_k_valid),
       .start_n_valid  (tc_n_valid),
+      .mode           (pending_mode_reg),
+      .k_valid        (pending_k_valid_reg),
       .loaded         (loaded),
       .tile           (tile),
       .bias           (ac_bias_data),
@@ -196,28 +207,28 @@ module smn_array #(
   smn_act_stream #(
       .PE_MULTS(PE_MULTS)
   ) u_stream (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .abort           (abort),
-      .idle            (stream_idle),
-      .start           (accept),
-      .start_mode      (tc_mode),
-      .start_x_addr    (tc_x_addr[`SMN_SPAD_AW-1:2]),
-      .start_x_pitch   (tc_x_pitch[15:2]),
-      .start_rows      (tc_rows),
-      .start_rows_valid(tc_rows_valid),
-      .start_k_valid   (tc_k_valid),
-      .head_ready      (head_ready),
-      .pop             (pop),
-      .head_act        (head_act),
-      .head_signed     (head_signed),
-      .head_wide       (head_wide),
-      .str_req_valid   (str_req_valid),
-      .str_req_ready   (str_req_ready),
-      .str_req_addr    (str_req_addr),
-      .str_req_lanes   (str_req_lanes),
-      .str_rsp_valid   (str_rsp_valid),
-      .str_rsp_data    (str_rsp_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .idle           (stream_idle),
+      .start          (accept),
+      .start_x_addr   (tc_x_addr[`SMN_SPAD_AW-1:2]),
+      .start_x_pitch  (tc_x_pitch[15:2]),
+      .wait_mode      (pending_mode_reg),
+      .wait_rows      (pending_rows_reg),
+      .wait_rows_valid(pending_rows_valid_reg),
+      .wait_k_valid   (pending_k_valid_reg),
+      .head_ready     (head_ready),
+      .pop            (pop),
+      .head_act       (head_act),
+      .head_signed    (head_signed),
+      .head_wide      (head_wide),
+      .str_req_valid  (str_req_valid),
+      .str_req_ready  (str_req_ready),
+      .str_req_addr   (str_req_addr),
+      .str_req_lanes  (str_req_lanes),
+      .str_rsp_valid  (str_rsp_valid),
+      .str_rsp_data   (str_rsp_data)
   );
 
   // launch, the cycle the bank is taken
@@ -247,9 +258,8 @@ module smn_array #(
       run_first_reg      <= pending_first_reg;
       run_last_reg       <= pending_last_reg;
       run_row_reg        <= {ROW_W{1'b0}};
-      run_last_row_reg   <= pending_last_row_reg;
+      run_last_row_reg   <= pending_rows_reg[ROW_W-1:0] - 1'b1;
       run_rows_valid_reg <= pending_rows_valid_reg;
-      bias_bank_reg      <= pending_bank_reg;
     end else if (pop) begin
       run_row_reg <= run_row_reg + 1'b1;
     end
@@ -277,41 +287,50 @@ module smn_array #(
     issue_wide_reg   <= head_wide;
   end
 
-  // activation fan-out
+  // fan-out stage
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      fan_valid_reg   <= 1'b0;
-      fan_load_reg    <= 1'b0;
-      fan_pe_load_reg <= {NUM_PE{1'b0}};
+      fan_valid_reg <= 1'b0;
+      fan_load_reg  <= 1'b0;
     end else begin
-      fan_valid_reg   <= issue_valid_reg;
-      fan_load_reg    <= issue_load_reg;
-      fan_pe_load_reg <= {NUM_PE{issue_load_reg}};
+      fan_valid_reg <= issue_valid_reg;
+      fan_load_reg  <= issue_load_reg;
     end
   end
 
   always @(posedge clk) begin
     fan_meta_reg   <= issue_meta_reg;
-    fan_act_reg    <= {FANOUT{issue_act_reg}};
-    fan_signed_reg <= {FANOUT{issue_signed_reg}};
-    fan_wide_reg   <= {FANOUT{issue_wide_reg}};
+    fan_act_reg    <= issue_act_reg;
+    fan_signed_reg <= issue_signed_reg;
+    fan_wide_reg   <= issue_wide_reg;
+  end
+
+  // Every element reads the same operand and flag registers. Synthesis merges
+  // copies of a register, so the fan-out is left to the buffers of layout.
+  always @(posedge clk) begin
+    operand_act_reg    <= fan_act_reg;
+    operand_signed_reg <= fan_signed_reg;
+    operand_wide_reg   <= fan_wide_reg;
+    product_wide_reg   <= operand_wide_reg;
+    group_wide_reg     <= product_wide_reg;
+    tree_wide_reg      <= group_wide_reg;
   end
 
   // elements
   genvar p;
   generate
     for (p = 0; p < NUM_PE; p = p + 1) begin : g_pe
-      localparam GROUP = p / FANOUT_PES;
       smn_pe #(
           .PE_MULTS(PE_MULTS)
       ) u_pe (
-          .clk       (clk),
-          .act       (fan_act_reg[GROUP*ACT_W+:ACT_W]),
-          .act_signed(fan_signed_reg[GROUP]),
-          .wide      (fan_wide_reg[GROUP]),
-          .load      (fan_pe_load_reg[p]),
-          .shadow    (tile[p*TILE_W+:TILE_W]),
-          .result    (ac_data[p*32+:32])
+          .clk         (clk),
+          .act         (operand_act_reg),
+          .act_signed  (operand_signed_reg),
+          .operand_wide(operand_wide_reg),
+          .tree_wide   (tree_wide_reg),
+          .load        (fan_load_reg),
+          .shadow      (tile[p*TILE_W+:TILE_W]),
+          .result      (ac_data[p*32+:32])
       );
     end
   endgenerate
@@ -338,7 +357,7 @@ module smn_array #(
   assign ac_end = out_meta[ROW_W];
   assign ac_row = out_meta[ROW_W-1:0];
   assign ac_bias_valid = bias_valid_reg;
-  assign ac_bias_bank = bias_bank_reg;
+  assign ac_bias_bank = run_bank_reg;
   assign tc_loaded = loaded;
   assign busy = busy_reg;
   assign idle = !tile_busy_reg && !pending_valid_reg && !run_valid_reg && !issue_valid_reg

@@ -19,6 +19,9 @@ module smn_tile_loader #(
     input  wire [     `SMN_SPAD_AW-1:2] start_bias_addr,
     input  wire [                  5:0] start_k_valid,
     input  wire [                  5:0] start_n_valid,
+    // held by the array from the start of the command
+    input  wire [      `SMN_MODE_W-1:0] mode,
+    input  wire [                  5:0] k_valid,
     output wire                         loaded,
     output wire [NUM_PE*PE_MULTS*4-1:0] tile,
     output wire [        NUM_PE*32-1:0] bias,
@@ -62,14 +65,12 @@ module smn_tile_loader #(
 
   // command
   reg                       loading_reg;
-  reg     [`SMN_MODE_W-1:0] mode_reg;
-  reg     [            5:0] k_valid_reg;
   reg     [            5:0] n_valid_reg;
   reg     [           15:2] pitch_reg;
   reg     [        SAW-1:2] tile_addr_reg;
   reg     [        SAW-1:2] bias_addr_reg;
   reg     [    COUNT_W-1:0] tile_total_reg;
-  reg     [    COUNT_W-1:0] bias_total_reg;
+  reg                       bias_en_reg;
   reg     [    COUNT_W-1:0] tile_issued_reg;
   reg     [    COUNT_W-1:0] bias_issued_reg;
   reg     [      COUNT_W:0] received_reg;
@@ -90,7 +91,7 @@ module smn_tile_loader #(
 
   // reads in flight, one stage per cycle of latency
   reg     [        LAT-1:0] flight_valid_reg;
-  reg     [        LAT-1:0] flight_live_reg;
+  reg     [        LAT-1:1] flight_live_reg;
   reg     [        LAT-1:0] flight_bias_reg;
   reg     [        LAT-1:0] flight_shift_reg;
   reg     [LAT*COUNT_W-1:0] flight_index_reg;
@@ -99,12 +100,14 @@ module smn_tile_loader #(
   wire                      mode_qk;
   wire                      mode_av;
   wire    [    COUNT_W-1:0] start_tile_total;
+  wire    [    COUNT_W-1:0] bias_total;
   wire    [    COUNT_W-1:0] clip_n;
   wire    [    COUNT_W-1:0] clip_k;
   wire                      tile_pending;
   wire                      bias_pending;
   wire                      handshake;
   wire    [        SAW-1:2] read_addr;
+  wire    [        LAT-1:0] flight_live;
   wire                      rsp_live;
   wire                      rsp_bias;
   wire                      rsp_shift;
@@ -128,9 +131,9 @@ module smn_tile_loader #(
   integer                   word;
   integer                   first_nibble;
 
-  assign mode_8x4 = mode_reg == `SMN_MODE_8X4;
-  assign mode_qk = mode_reg == `SMN_MODE_QK;
-  assign mode_av = mode_reg == `SMN_MODE_AV;
+  assign mode_8x4 = mode == `SMN_MODE_8X4;
+  assign mode_qk = mode == `SMN_MODE_QK;
+  assign mode_av = mode == `SMN_MODE_AV;
 
   // read counts
   assign clip_n = start_n_valid > ELEMENTS ? ELEMENTS : start_n_valid;
@@ -141,7 +144,8 @@ module smn_tile_loader #(
 
   // read issue
   assign tile_pending = tile_issued_reg != tile_total_reg;
-  assign bias_pending = bias_issued_reg != bias_total_reg;
+  assign bias_total = bias_en_reg ? BIAS_READS[COUNT_W-1:0] : {COUNT_W{1'b0}};
+  assign bias_pending = bias_issued_reg != bias_total;
   assign tld_req_valid = loading_reg && !abort && (tile_pending || bias_pending);
   assign handshake = tld_req_valid && tld_req_ready;
   assign read_addr = tile_pending ? tile_addr_reg : bias_addr_reg;
@@ -151,7 +155,7 @@ module smn_tile_loader #(
   // lanes holding bytes of the step: a K or V row slice in QK and AV, the
   // valid elements and multipliers of a weight tile, the valid biases
   assign elements = n_valid_reg > ROW_BYTES ? ROW_BYTES : n_valid_reg;
-  assign row_bytes = mode_qk ? (k_valid_reg > HALF_BYTES ? HALF_BYTES : k_valid_reg) : elements;
+  assign row_bytes = mode_qk ? (k_valid > HALF_BYTES ? HALF_BYTES : k_valid) : elements;
   assign row_end = {1'b0, row_bytes} + {4'd0, read_addr[2], 2'b00};
 
   assign elements_wide = {26'd0, elements};
@@ -180,7 +184,7 @@ module smn_tile_loader #(
     if (!rst_n || abort) begin
       loading_reg     <= 1'b0;
       tile_total_reg  <= {COUNT_W{1'b0}};
-      bias_total_reg  <= {COUNT_W{1'b0}};
+      bias_en_reg     <= 1'b0;
       tile_issued_reg <= {COUNT_W{1'b0}};
       bias_issued_reg <= {COUNT_W{1'b0}};
       received_reg    <= {(COUNT_W + 1) {1'b0}};
@@ -190,7 +194,7 @@ module smn_tile_loader #(
       if (start) begin
         loading_reg     <= 1'b1;
         tile_total_reg  <= start_tile_total;
-        bias_total_reg  <= start_bias_en ? BIAS_READS[COUNT_W-1:0] : {COUNT_W{1'b0}};
+        bias_en_reg     <= start_bias_en;
         tile_issued_reg <= {COUNT_W{1'b0}};
         bias_issued_reg <= {COUNT_W{1'b0}};
         received_reg    <= {(COUNT_W + 1) {1'b0}};
@@ -213,8 +217,6 @@ module smn_tile_loader #(
 
   always @(posedge clk) begin
     if (start) begin
-      mode_reg      <= start_mode;
-      k_valid_reg   <= start_k_valid;
       n_valid_reg   <= start_n_valid;
       pitch_reg     <= start_w_pitch;
       tile_addr_reg <= start_w_addr;
@@ -230,10 +232,10 @@ module smn_tile_loader #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flight_valid_reg <= {LAT{1'b0}};
-      flight_live_reg  <= {LAT{1'b0}};
+      flight_live_reg  <= {(LAT - 1) {1'b0}};
     end else begin
       flight_valid_reg <= {flight_valid_reg[LAT-2:0], handshake};
-      flight_live_reg  <= {flight_live_reg[LAT-2:0] & {(LAT - 1) {!abort}}, handshake};
+      flight_live_reg  <= flight_live[LAT-2:0] & {(LAT - 1) {!abort}};
     end
   end
 
@@ -245,18 +247,21 @@ module smn_tile_loader #(
     };
   end
 
-  assign rsp_live = tld_rsp_valid && flight_live_reg[LAT-1] && !abort;
+  // The live chain starts at flight_valid_reg[0] instead of a register of its
+  // own, which synthesis would merge with it.
+  assign flight_live = {flight_live_reg, flight_valid_reg[0]};
+  assign rsp_live = tld_rsp_valid && flight_live[LAT-1] && !abort;
   assign rsp_bias = flight_bias_reg[LAT-1];
   assign rsp_shift = flight_shift_reg[LAT-1];
   assign rsp_index = flight_index_reg[(LAT-1)*COUNT_W+:COUNT_W];
   assign index_wide = {{(32 - COUNT_W) {1'b0}}, rsp_index};
-  assign k_valid_wide = {26'd0, k_valid_reg};
+  assign k_valid_wide = {26'd0, k_valid};
   assign n_valid_wide = {26'd0, n_valid_reg};
   assign rsp_shifted = rsp_shift ? tld_rsp_data[WORD_SHIFT+:NARROW_W] : tld_rsp_data[NARROW_W-1:0];
 
   assign done = loading_reg && !start && !tile_pending && !bias_pending
                 && received_reg + {{COUNT_W{1'b0}}, rsp_live}
-                   == {1'b0, tile_total_reg} + {1'b0, bias_total_reg};
+                   == {1'b0, tile_total_reg} + {1'b0, bias_total};
 
   // shadow tile writes
   always @(*) begin

@@ -22,8 +22,7 @@ module smn_tile_seq #(
     input  wire [     `SMN_TOTAL_W-1:0] step_k_total,
     input  wire [     `SMN_TOTAL_W-1:0] step_n_total,
     input  wire [`SMN_SUB_BLOCKS_W-1:0] step_sub_blocks,
-    input  wire [   `SMN_PAYLOAD_W-1:0] step_payload,
-    input  wire [   `SMN_PAYLOAD_W-1:0] step_bias_offset,
+    input  wire [   `SMN_K_LINES_W-1:0] step_k_lines,
     input  wire [    `SMN_FACTOR_W-1:0] step_factor,
     input  wire [     `SMN_SHIFT_W-1:0] step_shift,
     input  wire [     `SMN_SHIFT_W-1:0] step_res_shift,
@@ -80,7 +79,7 @@ module smn_tile_seq #(
 );
 
   localparam SAW = `SMN_SPAD_AW;
-  localparam PAY_W = `SMN_PAYLOAD_W;
+  localparam K_W = `SMN_K_LINES_W;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
   localparam LANE_W = `SMN_LANE_COUNT_W;
   localparam HALF = PE_MULTS / 2;
@@ -99,6 +98,8 @@ module smn_tile_seq #(
   localparam [SAW-1:0] K_STEP = PE_MULTS[SAW-1:0];
   localparam [SAW-1:0] HALF_STEP = HALF[SAW-1:0];
   localparam [SAW-1:0] N_STEP = NUM_PE[SAW-1:0];
+  localparam integer BIAS_BYTES_INT = 4 * NUM_PE;
+  localparam [SAW-1:0] BIAS_BYTES = BIAS_BYTES_INT[SAW-1:0];
   localparam ROW_SHIFT = `SMN_PSUM_ROW_W;
 
   // requantizer context: the output rows, then the requantization and residual
@@ -120,10 +121,7 @@ module smn_tile_seq #(
   reg [`SMN_CHUNK_W-1:0] k_chunks_reg;
   reg [`SMN_TOTAL_W-1:0] k_total_reg;
   reg [`SMN_SUB_BLOCKS_W-1:0] sub_blocks_reg;
-  reg [SAW-1:0] block_step_reg;
-  reg [SAW-1:0] w_step_reg;
-  reg [SAW-1:0] x_step_reg;
-  reg [PAY_W-1:0] bias_offset_reg;
+  reg [K_W-1:0] k_lines_reg;
   reg [`SMN_FACTOR_W-1:0] factor_reg;
   reg [`SMN_SHIFT_W-1:0] shift_reg;
   reg [`SMN_SHIFT_W-1:0] res_shift_reg;
@@ -163,7 +161,6 @@ module smn_tile_seq #(
   reg [`SMN_PITCH_W-1:0] tc_w_pitch_reg;
   reg [SAW-1:0] tc_bias_addr_reg;
   reg [SAW-1:0] tc_x_addr_reg;
-  reg [ROW_W-1:0] tc_rows_reg;
   reg [ROW_W-1:0] tc_rows_valid_reg;
   reg [LANE_W-1:0] tc_k_valid_reg;
   reg [LANE_W-1:0] tc_n_valid_reg;
@@ -174,7 +171,6 @@ module smn_tile_seq #(
   // contexts and passes in flight
   reg [RC_W-1:0] rc_fifo_reg[0:RC_DEPTH-1];
   reg rc_head_reg;
-  reg rc_tail_reg;
   reg [1:0] rc_count_reg;
   reg [2:0] pass_fifo_reg[0:PASS_DEPTH-1];
   reg [1:0] pass_head_reg;
@@ -183,8 +179,8 @@ module smn_tile_seq #(
   reg [2:0] gemm_passes_reg;
 
   wire gemm = mode_reg == `SMN_MODE_8X4;
+  wire qk = mode_reg == `SMN_MODE_QK;
   wire accept_gemm = step_mode == `SMN_MODE_8X4;
-  wire accept_qk = step_mode == `SMN_MODE_QK;
   wire [`SMN_SUB_BLOCKS_W-1:0] half_ok = half_reg ? half_ok1 : half_ok0;
   wire weights_ok = !gemm || (half_ready[half_reg] && (half_ok > block_in_sub_reg));
   wire last_k = k_left_reg == 10'd1;
@@ -195,6 +191,15 @@ module smn_tile_seq #(
   wire load = busy_reg && (!tc_valid_reg || tc_ready) && weights_ok && (!first_k_reg || queues_ok);
   wire accept = step_valid && !busy_reg;
   wire rc_pop = rc_valid && rc_ready;
+
+  // per k chunk and per block: packed tiles, key tiles or output tiles, where
+  // a GEMM block holds K x NUM_PE weights of four bits and then the biases
+  wire [SAW-1:0] weight_bytes = {{(SAW - K_W) {1'b0}}, k_lines_reg} << (PE_SHIFT + 4);
+  wire [SAW-1:0] payload_bytes = weight_bytes + BIAS_BYTES;
+  wire [SAW-1:0] pitch_wide = {{(SAW - 16) {1'b0}}, w_pitch_reg};
+  wire [SAW-1:0] w_step = gemm ? TILE_BYTES : qk ? HALF_STEP : pitch_wide << HALF_SHIFT;
+  wire [SAW-1:0] x_step = gemm ? K_STEP : HALF_STEP;
+  wire [SAW-1:0] block_step = gemm ? payload_bytes : qk ? pitch_wide << PE_SHIFT : N_STEP;
 
   wire [ROW_W-1:0] rows_valid_next = last_chunk ? rows_left_reg[ROW_W-1:0] : CHUNK_ROWS[ROW_W-1:0];
   wire [LANE_W-1:0] k_valid_next =
@@ -208,45 +213,30 @@ module smn_tile_seq #(
   wire [SAW-1:0] r_row_next = r_row_reg + y_chunk_step;
   wire [SAW-1:0] y_col_next = y_col_reg + N_STEP;
   wire [SAW-1:0] r_col_next = r_col_reg + N_STEP;
-  wire [SAW-1:0] block_next = block_base_reg + block_step_reg;
+  wire [SAW-1:0] block_next = block_base_reg + block_step;
   wire [`SMN_CHUNK_W-1:0] blocks_after = blocks_left_reg - 10'd1;
   wire [SAW-1:0] other_half_base = half_reg ? {SAW{1'b0}} : HALF1_BASE;
   wire [SAW-1:0] first_block = !accept_gemm ? step_r_addr : half_reg ? HALF1_BASE : {SAW{1'b0}};
-  wire [SAW-1:0] pitch_wide = {{(SAW - 16) {1'b0}}, step_w_pitch};
 
   // step intake
   always @(posedge clk) begin
     if (accept) begin
-      mode_reg        <= step_mode;
-      rows_reg        <= step_rows;
-      x_base_reg      <= step_x_addr;
-      x_pitch_reg     <= step_x_pitch;
-      y_pitch_reg     <= step_y_pitch;
-      w_pitch_reg     <= step_w_pitch;
-      k_chunks_reg    <= step_k_chunks;
-      k_total_reg     <= step_k_total;
-      sub_blocks_reg  <= step_sub_blocks;
-      bias_offset_reg <= step_bias_offset;
-      factor_reg      <= step_factor;
-      shift_reg       <= step_shift;
-      res_shift_reg   <= step_res_shift;
-      res_scale_reg   <= step_res_scale;
-      gelu_reg        <= step_gelu;
-      residual_reg    <= step_residual;
-      // per k chunk and per block: packed tiles, key tiles or output tiles
-      if (accept_gemm) begin
-        w_step_reg     <= TILE_BYTES;
-        x_step_reg     <= K_STEP;
-        block_step_reg <= {{(SAW - PAY_W) {1'b0}}, step_payload};
-      end else if (accept_qk) begin
-        w_step_reg     <= HALF_STEP;
-        x_step_reg     <= HALF_STEP;
-        block_step_reg <= pitch_wide << PE_SHIFT;
-      end else begin
-        w_step_reg     <= pitch_wide << HALF_SHIFT;
-        x_step_reg     <= HALF_STEP;
-        block_step_reg <= N_STEP;
-      end
+      mode_reg       <= step_mode;
+      rows_reg       <= step_rows;
+      x_base_reg     <= step_x_addr;
+      x_pitch_reg    <= step_x_pitch;
+      y_pitch_reg    <= step_y_pitch;
+      w_pitch_reg    <= step_w_pitch;
+      k_chunks_reg   <= step_k_chunks;
+      k_total_reg    <= step_k_total;
+      sub_blocks_reg <= step_sub_blocks;
+      k_lines_reg    <= step_k_lines;
+      factor_reg     <= step_factor;
+      shift_reg      <= step_shift;
+      res_shift_reg  <= step_res_shift;
+      res_scale_reg  <= step_res_scale;
+      gelu_reg       <= step_gelu;
+      residual_reg   <= step_residual;
     end
   end
 
@@ -286,8 +276,8 @@ module smn_tile_seq #(
         k_left_reg  <= k_left_reg - 10'd1;
         first_k_reg <= 1'b0;
         k_rest_reg  <= k_rest_reg - HALF_COUNT;
-        w_addr_reg  <= w_addr_reg + w_step_reg;
-        x_addr_reg  <= x_addr_reg + x_step_reg;
+        w_addr_reg  <= w_addr_reg + w_step;
+        x_addr_reg  <= x_addr_reg + x_step;
       end else begin
         k_left_reg  <= k_chunks_reg;
         first_k_reg <= 1'b1;
@@ -351,11 +341,10 @@ module smn_tile_seq #(
       tc_bias_en_reg    <= first_k_reg && gemm;
       tc_w_addr_reg     <= w_addr_reg;
       tc_w_pitch_reg    <= w_pitch_reg;
-      tc_bias_addr_reg  <= gemm ? block_base_reg + bias_offset_reg : {SAW{1'b0}};
+      tc_bias_addr_reg  <= gemm ? block_base_reg + weight_bytes : {SAW{1'b0}};
       tc_x_addr_reg     <= x_addr_reg;
       tc_x_pitch_reg    <= x_pitch_reg;
       tc_rows_valid_reg <= rows_valid_next;
-      tc_rows_reg       <= (rows_valid_next < MIN_ROWS) ? MIN_ROWS : rows_valid_next;
       tc_k_valid_reg    <= k_valid_next;
       tc_n_valid_reg    <= n_valid_next;
       tc_release_reg    <= last_k && last_chunk && last_in_sub;
@@ -366,6 +355,8 @@ module smn_tile_seq #(
   // one requantizer context per pass, queued at its first command
   wire pass_push = load && first_k_reg;
   wire pass_pop = rq_pass_done && (pass_count_reg != 3'd0);
+  // both queues take an entry at each pass, so their tails move together
+  wire rc_tail = pass_tail_reg[0];
   wire [RC_W-1:0] rc_push_rec = {
     bank_reg,
     mode_reg,
@@ -385,7 +376,7 @@ module smn_tile_seq #(
 
   always @(posedge clk) begin
     if (pass_push) begin
-      rc_fifo_reg[rc_tail_reg]     <= rc_push_rec;
+      rc_fifo_reg[rc_tail]         <= rc_push_rec;
       pass_fifo_reg[pass_tail_reg] <= {gemm, last_chunk && last_block, bank_reg};
     end
   end
@@ -395,7 +386,6 @@ module smn_tile_seq #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       rc_head_reg     <= 1'b0;
-      rc_tail_reg     <= 1'b0;
       rc_count_reg    <= 2'd0;
       pass_head_reg   <= 2'd0;
       pass_tail_reg   <= 2'd0;
@@ -403,7 +393,6 @@ module smn_tile_seq #(
       gemm_passes_reg <= 3'd0;
     end else begin
       if (pass_push) begin
-        rc_tail_reg   <= !rc_tail_reg;
         pass_tail_reg <= pass_tail_reg + 2'd1;
       end
       if (rc_pop) begin
@@ -434,7 +423,7 @@ module smn_tile_seq #(
   assign tc_bias_addr = tc_bias_addr_reg;
   assign tc_x_addr = tc_x_addr_reg;
   assign tc_x_pitch = tc_x_pitch_reg;
-  assign tc_rows = tc_rows_reg;
+  assign tc_rows = (tc_rows_valid_reg < MIN_ROWS) ? MIN_ROWS : tc_rows_valid_reg;
   assign tc_rows_valid = tc_rows_valid_reg;
   assign tc_k_valid = tc_k_valid_reg;
   assign tc_n_valid = tc_n_valid_reg;
