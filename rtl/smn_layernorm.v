@@ -57,7 +57,9 @@ module smn_layernorm (
   // rows from their first read until their last chunk enters the lanes
   localparam ROWS_MAX = 64;
   localparam ROW_PTR_W = 6;
-  localparam ROW_ENTRY_W = ROOT_W + SUM_W;
+  // r stays below 2^31 because V is never 1, so the queue leaves out
+  // its top bit
+  localparam ROW_ENTRY_W = ROOT_W - 1 + SUM_W;
 
   // parameter words, four of gamma then four of beta per half chunk
   localparam PARAM_W = 9;
@@ -395,11 +397,14 @@ module smn_layernorm (
   );
 
   wire              root_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ROOT_W-1:0] root_value;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ SUM_W-1:0] root_sum;
 
   smn_isqrt #(
-      .TAG_W(SUM_W)
+      .TAG_W       (SUM_W),
+      .LOW_FROM_TAG(1)
   ) u_isqrt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -430,7 +435,7 @@ module smn_layernorm (
       .flush    (abort),
       .in_valid (root_valid),
       .in_ready (row_room),
-      .in_data  ({root_value, root_sum}),
+      .in_data  ({root_value[ROOT_W-2:0], root_sum}),
       .out_valid(row_valid),
       .out_ready(row_take),
       .out_data (row_head),

@@ -9,7 +9,8 @@ module smn_layernorm_lane #(
     input  wire [                7:0] beta,
     input  wire [`SMN_LN_CHUNK_W-1:0] row_chunks,
     input  wire [  `SMN_LN_SUM_W-1:0] row_sum,
-    input  wire [ `SMN_LN_ROOT_W-1:0] root,
+    input  wire [                5:0] centre_low,
+    input  wire [ `SMN_LN_ROOT_W-2:0] root,
     input  wire [      PRODUCT_W-1:0] round_down,
     input  wire [      PRODUCT_W-1:0] round_half,
     input  wire [`SMN_LN_SHIFT_W-1:0] shift,
@@ -17,8 +18,8 @@ module smn_layernorm_lane #(
 );
 
   // inputs belong to elements in different stages: x, row_sum and
-  // row_chunks to stage 1, gamma and root to 2, round_down and round_half to
-  // 5, shift to 7 and beta to 8
+  // row_chunks to stage 1, gamma, root and centre_low to 2, round_down and
+  // round_half to 5, shift to 7 and beta to 8
 
   localparam SUM_W = `SMN_LN_SUM_W;
   localparam CHUNK_W = `SMN_LN_CHUNK_W;
@@ -35,30 +36,36 @@ module smn_layernorm_lane #(
   localparam TOP_W = PRODUCT_W - 32;
   localparam VALUE_W = 10;
   localparam OUT_W = VALUE_W + 1;
-  localparam ROOT_W = `SMN_LN_ROOT_W;
+  // r stays below 2^31, so its top bit is left out
+  localparam ROOT_W = `SMN_LN_ROOT_W - 1;
   localparam BYTE_HIGH_W = HIGH_W + 8;
   localparam LOW_PART_W = 23;
   localparam HIGH_PART_W = PRODUCT_W - LOW_PART_W;
 
   // stage 1, H*x - S1
+  // the low six bits are those of -S1 in every lane, so they come in as
+  // centre_low from one register outside
   wire signed [   CHUNK_W:0] chunks_signed = {1'b0, row_chunks};
   wire signed [SCALED_W-1:0] scaled = $signed(x) * chunks_signed;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [CENTRE_W-1:0] centre = {scaled, 6'd0} - {row_sum[SUM_W-1], row_sum};
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [CENTRE_W-1:0] centre_reg;
+  reg         [CENTRE_W-1:6] centre_reg;
 
   always @(posedge clk) begin
-    centre_reg <= centre;
+    centre_reg <= centre[CENTRE_W-1:6];
   end
 
   // stage 2, times gamma
   // the products of stage 3 read copies of weighted and of r, which synthesis
   // must keep apart, so a bit of weighted drives one product and a bit of r
   // two
-  wire signed [WEIGHTED_W-1:0] weighted = centre_reg * $signed(gamma);
+  wire signed [  CENTRE_W-1:0] centred = {centre_reg, centre_low};
+  wire signed [WEIGHTED_W-1:0] weighted = centred * $signed(gamma);
 
   (* keep *)
-  reg         [WEIGHTED_W-1:0] weighted_reg                           [0:3];
+  reg         [WEIGHTED_W-1:0] weighted_reg                        [0:3];
   (* keep *)
   reg         [    ROOT_W-1:0] root_reg;
 
@@ -105,7 +112,7 @@ module smn_layernorm_lane #(
     low1_byte1_reg <= weighted_reg[1][15:8] * root_reg[15:8];
     low0_byte2_reg <= weighted_reg[2][7:0] * root_reg[23:16];
     low1_byte2_reg <= weighted_reg[2][15:8] * root_reg[23:16];
-    low_byte3_reg <= weighted_reg[3][15:0] * root_reg[31:24];
+    low_byte3_reg <= weighted_reg[3][15:0] * root_reg[ROOT_W-1:24];
     high_byte0_reg <= high_copy0 * root_byte0;
     high_byte1_reg <= high_copy1 * root_byte1;
     high_byte2_reg <= high_copy2 * root_byte2;

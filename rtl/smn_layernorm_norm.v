@@ -9,7 +9,7 @@ module smn_layernorm_norm (
     input  wire [`SMN_LN_SHIFT_W-1:0] shift,
     input  wire                       row_valid,
     input  wire [  `SMN_LN_SUM_W-1:0] row_sum,
-    input  wire [ `SMN_LN_ROOT_W-1:0] row_root,
+    input  wire [ `SMN_LN_ROOT_W-2:0] row_root,
     output wire                       row_take,
     output wire                       chunk_free,
     output wire                       buf_rd_en,
@@ -28,7 +28,8 @@ module smn_layernorm_norm (
 );
 
   localparam SUM_W = `SMN_LN_SUM_W;
-  localparam ROOT_W = `SMN_LN_ROOT_W;
+  // r stays below 2^31, so its top bit is left out
+  localparam ROOT_W = `SMN_LN_ROOT_W - 1;
   localparam CHUNK_W = `SMN_LN_CHUNK_W;
   localparam SHIFT_W = `SMN_LN_SHIFT_W;
   localparam LANES = `SMN_AXI_DW / 8;
@@ -143,10 +144,13 @@ module smn_layernorm_norm (
   assign beta_rd_addr  = entry_pipe_reg[BETA_AT];
 
   // lane inputs
+  // the low six bits of H*x - S1, alike in every lane
   reg [HALF_W-1:0] x_reg;
+  reg [       5:0] centre_low_reg;
 
   always @(posedge clk) begin
     x_reg <= half_pipe_reg[1] ? buf_rd_data[CHUNK_BITS-1:HALF_W] : buf_rd_data[HALF_W-1:0];
+    centre_low_reg <= 6'd0 - sum_pipe_reg[SUM_AT][5:0];
   end
 
   wire [HALF_W-1:0] lane_result;
@@ -162,6 +166,7 @@ module smn_layernorm_norm (
           .beta      (beta_rd_data[lane*8+:8]),
           .row_chunks(row_chunks),
           .row_sum   (sum_pipe_reg[SUM_AT]),
+          .centre_low(centre_low_reg),
           .root      (root_pipe_reg[ROOT_AT]),
           .round_down(round_down_reg[(lane/8)*PRODUCT_W+:PRODUCT_W]),
           .round_half(round_half_reg[(lane/8)*PRODUCT_W+:PRODUCT_W]),

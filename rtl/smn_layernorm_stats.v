@@ -36,6 +36,9 @@ module smn_layernorm_stats (
   genvar group;
   genvar half;
 
+  // a square has the parity of its root, so every sum of squares takes bit 0
+  // from the matching sum and registers only the bits above it
+
   // stage 1, pairs
   reg                        pair_valid_reg;
   reg                        pair_last_reg;
@@ -65,17 +68,21 @@ module smn_layernorm_stats (
       wire signed [         15:0] left_sq = left * left;
       wire signed [         15:0] right_sq = right * right;
 
-      reg         [   PAIR_W-1:0] sum_reg;
-      reg         [PAIR_SQ_W-1:0] sq_reg;
-
       // both squares are at most 2^14, so their sum fits unsigned
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        [PAIR_SQ_W-1:0] sq = left_sq + right_sq;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg         [   PAIR_W-1:0] sum_reg;
+      reg         [PAIR_SQ_W-1:1] sq_reg;
+
       always @(posedge clk) begin
         sum_reg <= {left[7], left} + {right[7], right};
-        sq_reg  <= left_sq + right_sq;
+        sq_reg  <= sq[PAIR_SQ_W-1:1];
       end
 
       assign pair_sum[pair*PAIR_W+:PAIR_W]      = sum_reg;
-      assign pair_sq[pair*PAIR_SQ_W+:PAIR_SQ_W] = sq_reg;
+      assign pair_sq[pair*PAIR_SQ_W+:PAIR_SQ_W] = {sq_reg, sum_reg[0]};
     end
   endgenerate
 
@@ -112,17 +119,21 @@ module smn_layernorm_stats (
       wire [ PAIR_SQ_W-1:0] sq2 = pair_sq[(4*group+2)*PAIR_SQ_W+:PAIR_SQ_W];
       wire [ PAIR_SQ_W-1:0] sq3 = pair_sq[(4*group+3)*PAIR_SQ_W+:PAIR_SQ_W];
 
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [GROUP_SQ_W-1:0] sq = {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       reg  [   GROUP_W-1:0] sum_reg;
-      reg  [GROUP_SQ_W-1:0] sq_reg;
+      reg  [GROUP_SQ_W-1:1] sq_reg;
 
       always @(posedge clk) begin
         sum_reg <= {{2{sum0[PAIR_W-1]}}, sum0} + {{2{sum1[PAIR_W-1]}}, sum1} +
                    {{2{sum2[PAIR_W-1]}}, sum2} + {{2{sum3[PAIR_W-1]}}, sum3};
-        sq_reg <= {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+        sq_reg <= sq[GROUP_SQ_W-1:1];
       end
 
       assign group_sum[group*GROUP_W+:GROUP_W]      = sum_reg;
-      assign group_sq[group*GROUP_SQ_W+:GROUP_SQ_W] = sq_reg;
+      assign group_sq[group*GROUP_SQ_W+:GROUP_SQ_W] = {sq_reg, sum_reg[0]};
     end
   endgenerate
 
@@ -159,17 +170,21 @@ module smn_layernorm_stats (
       wire [GROUP_SQ_W-1:0] sq2 = group_sq[(4*half+2)*GROUP_SQ_W+:GROUP_SQ_W];
       wire [GROUP_SQ_W-1:0] sq3 = group_sq[(4*half+3)*GROUP_SQ_W+:GROUP_SQ_W];
 
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ HALF_SQ_W-1:0] sq = {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       reg  [    HALF_W-1:0] sum_reg;
-      reg  [ HALF_SQ_W-1:0] sq_reg;
+      reg  [ HALF_SQ_W-1:1] sq_reg;
 
       always @(posedge clk) begin
         sum_reg <= {{2{sum0[GROUP_W-1]}}, sum0} + {{2{sum1[GROUP_W-1]}}, sum1} +
                    {{2{sum2[GROUP_W-1]}}, sum2} + {{2{sum3[GROUP_W-1]}}, sum3};
-        sq_reg <= {2'b00, sq0} + {2'b00, sq1} + {2'b00, sq2} + {2'b00, sq3};
+        sq_reg <= sq[HALF_SQ_W-1:1];
       end
 
       assign half_sum[half*HALF_W+:HALF_W]      = sum_reg;
-      assign half_sq[half*HALF_SQ_W+:HALF_SQ_W] = sq_reg;
+      assign half_sq[half*HALF_SQ_W+:HALF_SQ_W] = {sq_reg, sum_reg[0]};
     end
   endgenerate
 
@@ -180,34 +195,37 @@ module smn_layernorm_stats (
   wire [HALF_SQ_W-1:0] sq_high = half_sq[HALF_SQ_W+:HALF_SQ_W];
 
   reg [SUM_W-1:0] acc_sum_reg;
-  reg [SQ_W-1:0] acc_sq_reg;
+  reg [SQ_W-1:1] acc_sq_reg;
   reg row_valid_reg;
   reg [SUM_W-1:0] row_sum_reg;
-  reg [SQ_W-1:0] row_sq_reg;
+  reg [SQ_W-1:1] row_sq_reg;
 
   wire [    SUM_W-1:0] acc_sum = acc_sum_reg +
                                  {{(SUM_W - HALF_W) {sum_low[HALF_W-1]}}, sum_low} +
                                  {{(SUM_W - HALF_W) {sum_high[HALF_W-1]}}, sum_high};
-  wire [     SQ_W-1:0] acc_sq = acc_sq_reg + {{(SQ_W - HALF_SQ_W) {1'b0}}, sq_low} +
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     SQ_W-1:0] acc_sq = {acc_sq_reg, acc_sum_reg[0]} +
+                                {{(SQ_W - HALF_SQ_W) {1'b0}}, sq_low} +
                                 {{(SQ_W - HALF_SQ_W) {1'b0}}, sq_high};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       acc_sum_reg   <= {SUM_W{1'b0}};
-      acc_sq_reg    <= {SQ_W{1'b0}};
+      acc_sq_reg    <= {(SQ_W - 1) {1'b0}};
       row_valid_reg <= 1'b0;
     end else begin
       row_valid_reg <= half_valid_reg && half_last_reg;
       if (half_valid_reg) begin
         acc_sum_reg <= half_last_reg ? {SUM_W{1'b0}} : acc_sum;
-        acc_sq_reg  <= half_last_reg ? {SQ_W{1'b0}} : acc_sq;
+        acc_sq_reg  <= half_last_reg ? {(SQ_W - 1) {1'b0}} : acc_sq[SQ_W-1:1];
       end
     end
   end
 
   always @(posedge clk) begin
     row_sum_reg <= acc_sum;
-    row_sq_reg  <= acc_sq;
+    row_sq_reg  <= acc_sq[SQ_W-1:1];
   end
 
   // stage 5, H*S2 in three parts and S1*S1
@@ -228,9 +246,10 @@ module smn_layernorm_stats (
   reg         [        13:0] part_low_reg;
   reg         [        13:0] part_mid_reg;
   reg         [        10:0] part_high_reg;
-  reg         [  TERM_W-1:0] square_reg;
+  reg         [  TERM_W-1:2] square_reg;
 
-  // S1*S1 is at most 2^34, so the top bit of the product is never set
+  // S1*S1 is at most 2^34, so the top bit of the product is never set, and
+  // a square is 0 or 1 modulo 4, with bit 0 that of S1
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SQUARE_W-1:0] square = $signed(row_sum_reg) * $signed(row_sum_reg);
   /* verilator lint_on UNUSEDSIGNAL */
@@ -243,25 +262,28 @@ module smn_layernorm_stats (
     end
   end
 
+  wire [SQ_W-1:0] row_sq = {row_sq_reg, row_sum_reg[0]};
+
   // H*S2 stays below 2^35, so the high part keeps eleven bits
   always @(posedge clk) begin
     term_sum_reg  <= row_sum_reg;
-    part_low_reg  <= chunks_reg[0] * row_sq_reg[8:0];
-    part_mid_reg  <= chunks_reg[1] * row_sq_reg[17:9];
-    part_high_reg <= chunks_reg[2] * row_sq_reg[24:18];
-    square_reg    <= square[TERM_W-1:0];
+    part_low_reg  <= chunks_reg[0] * row_sq[8:0];
+    part_mid_reg  <= chunks_reg[1] * row_sq[17:9];
+    part_high_reg <= chunks_reg[2] * row_sq[24:18];
+    square_reg    <= square[TERM_W-1:2];
   end
 
   // stage 6, V = H*S2 - S1*S1, below 2^34 for int8 rows of up to 1,024
   reg var_valid_reg;
   reg [SUM_W-1:0] var_sum_reg;
-  reg [VAR_W-1:0] var_reg;
+  reg [VAR_W-1:2] var_reg;
 
-  // the difference is never negative and stays below 2^34
+  // the difference is never negative and stays below 2^34, and it ends in
+  // two copies of bit 0 of S1, which are left to the sum
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TERM_W-1:0] variance = {{(TERM_W - 20) {1'b0}}, part_low_reg, 6'd0} +
                                {{(TERM_W - 29) {1'b0}}, part_mid_reg, 15'd0} +
-                               {part_high_reg, 24'd0} - square_reg;
+                               {part_high_reg, 24'd0} - {square_reg, 1'b0, term_sum_reg[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -274,11 +296,11 @@ module smn_layernorm_stats (
 
   always @(posedge clk) begin
     var_sum_reg <= term_sum_reg;
-    var_reg     <= variance[VAR_W-1:0];
+    var_reg     <= variance[VAR_W-1:2];
   end
 
   assign out_valid = rst_n && var_valid_reg;
   assign out_sum   = var_sum_reg;
-  assign out_var   = var_reg;
+  assign out_var   = {var_reg, var_sum_reg[0], var_sum_reg[0]};
 
 endmodule
