@@ -63,6 +63,7 @@ module smn_requant #(
   localparam HALF_BYTES_W = LANES * 8;
   localparam WIDE_W = 2 * `SMN_AXI_DW;
   localparam STRB_W = WIDE_W / 8;
+  localparam WRITE_W = ROW_BYTES_W + 32;
   localparam TABLE_W = `SMN_TABLE_BYTES * 8;
   localparam TABLE_WORDS = `SMN_TABLE_BYTES / 8;
   localparam TABLE_CNT_W = 6;
@@ -238,7 +239,7 @@ module smn_requant #(
   reg [SAW-1:0] rqr_addr_reg;
   reg rqr_table_reg;
   reg [RD_LAT-1:0] read_table_reg;
-  reg  [2:0] reads_out;
+  reg [2:0] reads_out;
   wire [2:0] res_held;
 
   wire rqr_fire = rqr_req_valid && rqr_req_ready;
@@ -427,7 +428,6 @@ module smn_requant #(
 
   // bank release once its last row is read
   reg release_reg;
-  reg release_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -437,12 +437,7 @@ module smn_requant #(
     end
   end
 
-  always @(posedge clk) begin
-    release_bank_reg <= fetch_bank_reg[2];
-  end
-
-  assign ps_release      = rst_n && release_reg;
-  assign ps_release_bank = release_bank_reg;
+  assign ps_release = rst_n && release_reg;
 
   // row split into two halves for the lanes
   reg                    upper_valid_reg;
@@ -513,6 +508,9 @@ module smn_requant #(
       stage_addr_reg[k]  <= stage_addr_reg[k-1];
     end
   end
+
+  // bank of the release, registered beside release_reg
+  assign ps_release_bank = upper_bank_reg;
 
   assign lanes_busy = (fetch_pipe_reg != 3'd0) || rd_valid_reg || upper_valid_reg ||
                       (stage_valid_reg[LANE_STAGES-1:0] != {LANE_STAGES{1'b0}});
@@ -631,11 +629,12 @@ module smn_requant #(
   wire                   head_last = out_head[ROW_BYTES_W+SAW+6];
   wire                   head_bank = out_head[ROW_BYTES_W+SAW+7];
   wire [     STRB_W-1:0] head_mask = ({{(STRB_W - 1) {1'b0}}, 1'b1} << head_cols) - 1'b1;
-  wire [     WIDE_W-1:0] head_wide = {{(WIDE_W - ROW_BYTES_W) {1'b0}}, head_bytes};
 
+  // only the row and its 4-byte offset are registered, since the rest of
+  // the window and the low address bits are always zero
   reg                    rqw_valid_reg;
-  reg  [        SAW-1:0] rqw_addr_reg;
-  reg  [     WIDE_W-1:0] rqw_data_reg;
+  reg  [        SAW-1:3] rqw_addr_reg;
+  reg  [    WRITE_W-1:0] rqw_data_reg;
   reg  [     STRB_W-1:0] rqw_strb_reg;
   reg                    rqw_last_reg;
   reg                    rqw_bank_reg;
@@ -655,8 +654,8 @@ module smn_requant #(
 
   always @(posedge clk) begin
     if (out_pop) begin
-      rqw_addr_reg <= {head_addr[SAW-1:3], 3'd0};
-      rqw_data_reg <= head_addr[2] ? {head_wide[WIDE_W-33:0], 32'd0} : head_wide;
+      rqw_addr_reg <= head_addr[SAW-1:3];
+      rqw_data_reg <= head_addr[2] ? {head_bytes, 32'd0} : {32'd0, head_bytes};
       rqw_strb_reg <= head_addr[2] ? {head_mask[STRB_W-5:0], 4'd0} : head_mask;
       rqw_last_reg <= head_last;
       rqw_bank_reg <= head_bank;
@@ -666,8 +665,8 @@ module smn_requant #(
   assign rqr_req_valid = rst_n && !abort && rqr_valid_reg;
   assign rqr_req_addr  = rqr_addr_reg;
   assign rqw_req_valid = rst_n && !abort && rqw_valid_reg;
-  assign rqw_req_addr  = rqw_addr_reg;
-  assign rqw_req_wdata = rqw_data_reg;
+  assign rqw_req_addr  = {rqw_addr_reg, 3'd0};
+  assign rqw_req_wdata = {{(WIDE_W - WRITE_W) {1'b0}}, rqw_data_reg};
   assign rqw_req_wstrb = rqw_strb_reg;
 
   // writes waiting for their acknowledgement, with the bank and pass end of

@@ -22,9 +22,11 @@ module smn_requant_lane (
   localparam HIGH_W = P_W - 32;
   localparam ROUND_W = 63;
   localparam CLAMP_W = 18;
+  localparam RES_PRODUCT_W = 16;
   localparam RES_W = 17;
   localparam RES_SUM_W = 19;
   localparam RES_SHIFT_MAX = 18;
+  localparam RES_SHIFT_W = 5;
   localparam SUM_W = 19;
 
   genvar bit_index;
@@ -50,7 +52,8 @@ module smn_requant_lane (
 
   // shifts past 18 round every residual product to zero, so they are clamped
   // to keep the residual adder narrow
-  wire [5:0] res_shift_used = (res_shift > RES_SHIFT_MAX) ? RES_SHIFT_MAX[5:0] : res_shift;
+  wire [RES_SHIFT_W-1:0] res_shift_used =
+      (res_shift > RES_SHIFT_MAX) ? RES_SHIFT_MAX[RES_SHIFT_W-1:0] : res_shift[RES_SHIFT_W-1:0];
 
   // the products read copies of their operands, which synthesis must keep
   // apart, so a sum bit drives two products and a factor bit one
@@ -64,7 +67,7 @@ module smn_requant_lane (
   reg s1_sat_reg;
   reg [7:0] s1_res_reg;
   reg [7:0] s1_res_scale_reg;
-  reg [5:0] s1_res_shift_reg;
+  reg [RES_SHIFT_W-1:0] s1_res_shift_reg;
   reg [5:0] s1_shift_reg;
   reg s1_res_enable_reg;
   reg s1_gelu_reg;
@@ -89,6 +92,8 @@ module smn_requant_lane (
   // stage 2, products of the sum halves and the factor bytes
   // the low half and the three low bytes are unsigned, the rest signed
   // factor copy 0 serves the low half and copy 1 the high half
+  // the signed products fit 24 bits and the residual product 16, so their
+  // registers hold no second copy of the sign
   wire signed [16:0] lh_sum = {1'b0, s1_sum_lo_reg[1]};
   wire signed [15:0] hl_sum = s1_sum_hi_reg[0];
   wire signed [15:0] hh_sum = s1_sum_hi_reg[1];
@@ -103,15 +108,15 @@ module smn_requant_lane (
   reg [23:0] s2_ll0_reg;
   reg [23:0] s2_ll1_reg;
   reg [23:0] s2_lh0_reg;
-  reg signed [24:0] s2_lh1_reg;
-  reg signed [24:0] s2_hl0_reg;
-  reg signed [24:0] s2_hl1_reg;
-  reg signed [24:0] s2_hh0_reg;
+  reg signed [23:0] s2_lh1_reg;
+  reg signed [23:0] s2_hl0_reg;
+  reg signed [23:0] s2_hl1_reg;
+  reg signed [23:0] s2_hh0_reg;
   reg signed [23:0] s2_hh1_reg;
-  reg signed [RES_W-1:0] s2_res_reg;
+  reg signed [RES_PRODUCT_W-1:0] s2_res_reg;
   reg s2_negative_reg;
   reg s2_sat_reg;
-  reg [5:0] s2_res_shift_reg;
+  reg [RES_SHIFT_W-1:0] s2_res_shift_reg;
   reg [5:0] s2_shift_reg;
   reg s2_res_enable_reg;
   reg s2_gelu_reg;
@@ -145,8 +150,8 @@ module smn_requant_lane (
     for (bit_index = 0; bit_index < RES_SUM_W; bit_index = bit_index + 1) begin : g_res_round
       localparam [5:0] POSITION = bit_index + 1;
 
-      assign res_offset[bit_index] = s2_res_reg[RES_W-1] ? (POSITION < s2_res_shift_reg) :
-                                                           (POSITION == s2_res_shift_reg);
+      assign res_offset[bit_index] = s2_res_reg[RES_PRODUCT_W-1] ?
+          (POSITION < {1'b0, s2_res_shift_reg}) : (POSITION == {1'b0, s2_res_shift_reg});
     end
 
     for (bit_index = 0; bit_index < ROUND_W; bit_index = bit_index + 1) begin : g_round
@@ -157,7 +162,9 @@ module smn_requant_lane (
     end
   endgenerate
 
-  wire signed [RES_SUM_W-1:0] res_wide = {{(RES_SUM_W - RES_W) {s2_res_reg[RES_W-1]}}, s2_res_reg};
+  wire signed [RES_SUM_W-1:0] res_wide = {
+    {(RES_SUM_W - RES_PRODUCT_W) {s2_res_reg[RES_PRODUCT_W-1]}}, s2_res_reg
+  };
 
   reg [31:0] s3_ll_reg;
   reg signed [32:0] s3_lh_reg;
@@ -166,16 +173,16 @@ module smn_requant_lane (
   reg signed [RES_SUM_W-1:0] s3_res_reg;
   reg [ROUND_W-1:0] s3_offset_reg;
   reg s3_sat_reg;
-  reg [5:0] s3_res_shift_reg;
+  reg [RES_SHIFT_W-1:0] s3_res_shift_reg;
   reg [5:0] s3_shift_reg;
   reg s3_res_enable_reg;
   reg s3_gelu_reg;
 
   always @(posedge clk) begin
     s3_ll_reg         <= {8'd0, s2_ll0_reg} + {s2_ll1_reg, 8'd0};
-    s3_lh_reg         <= {9'd0, s2_lh0_reg} + {s2_lh1_reg, 8'd0};
-    s3_hl_reg         <= {{8{s2_hl0_reg[24]}}, s2_hl0_reg} + {s2_hl1_reg, 8'd0};
-    s3_hh_reg         <= {{7{s2_hh0_reg[24]}}, s2_hh0_reg} + {s2_hh1_reg, 8'd0};
+    s3_lh_reg         <= {9'd0, s2_lh0_reg} + {s2_lh1_reg[23], s2_lh1_reg, 8'd0};
+    s3_hl_reg         <= {{9{s2_hl0_reg[23]}}, s2_hl0_reg} + {s2_hl1_reg[23], s2_hl1_reg, 8'd0};
+    s3_hh_reg         <= {{8{s2_hh0_reg[23]}}, s2_hh0_reg} + {s2_hh1_reg, 8'd0};
     s3_res_reg        <= res_wide + $signed(res_offset);
     s3_offset_reg     <= round_offset;
     s3_sat_reg        <= s2_sat_reg;

@@ -69,7 +69,7 @@ module smn_softmax (
   reg [1:0] state_reg;
   reg [MASK_W-1:0] valid_keys_reg;
   reg [BEAT_W-1:0] last_beat_reg;
-  reg [STRB_W-1:0] last_strb_reg;
+  reg [STRB_W-1:1] last_strb_reg;
   reg [SEQ_W-1:0] rows_reg;
   reg [15:0] src_pitch_reg;
   reg [15:0] dst_pitch_reg;
@@ -113,11 +113,13 @@ module smn_softmax (
     end
   end
 
+  // the last beat of a row holds at least one key, so strobe bit 0 is always
+  // set and only the bits above it are held
   always @(posedge clk) begin
     if (sx_take) begin
       valid_keys_reg <= job_mask & ~({MASK_W{1'b1}} << sx_keys);
-      last_strb_reg  <= (sx_keys[4:0] == 5'd0) ? {STRB_W{1'b1}} :
-                        ({{(STRB_W - 1) {1'b0}}, 1'b1} << sx_keys[4:0]) - 1'b1;
+      last_strb_reg  <= (sx_keys[4:0] == 5'd0) ? {(STRB_W - 1) {1'b1}} :
+                        ({{(STRB_W - 2) {1'b0}}, 1'b1} << (sx_keys[4:0] - 1'b1)) - 1'b1;
       src_pitch_reg <= sx_src_pitch;
       dst_pitch_reg <= sx_dst_pitch;
     end
@@ -285,7 +287,7 @@ module smn_softmax (
   reg               req_last_reg;
   reg  [   SAW-1:0] req_addr_reg;
   reg  [    DW-1:0] req_wdata_reg;
-  reg  [STRB_W-1:0] req_wstrb_reg;
+  reg  [STRB_W-1:1] req_wstrb_reg;
   wire [    DW-1:0] out_head;
 
   always @(posedge clk) begin
@@ -303,7 +305,7 @@ module smn_softmax (
       req_last_reg  <= wr_row_end && (wr_row_next == rows_reg);
       req_addr_reg  <= wr_addr_reg;
       req_wdata_reg <= out_head;
-      req_wstrb_reg <= wr_row_end ? last_strb_reg : {STRB_W{1'b1}};
+      req_wstrb_reg <= wr_row_end ? last_strb_reg : {(STRB_W - 1) {1'b1}};
     end else if (table_pick) begin
       req_write_reg <= 1'b0;
       req_table_reg <= 1'b1;
@@ -311,21 +313,23 @@ module smn_softmax (
       req_addr_reg <= {
         1'b1, {(SAW - 15) {1'b0}}, `SMN_PARAM_EXP + {5'd0, table_sent_reg[TABLE_CNT_W-2:0], 3'd0}
       };
-      req_wstrb_reg <= {STRB_W{1'b0}};
+      req_wstrb_reg <= {(STRB_W - 1) {1'b0}};
     end else if (read_pick) begin
       req_write_reg <= 1'b0;
       req_table_reg <= 1'b0;
       req_last_reg  <= 1'b0;
       req_addr_reg  <= rd_addr_reg;
-      req_wstrb_reg <= {STRB_W{1'b0}};
+      req_wstrb_reg <= {(STRB_W - 1) {1'b0}};
     end
   end
 
+  // strobe bit 0 is set for every write and for no read, so the write flag
+  // drives it
   assign smx_req_valid = rst_n && !abort && req_valid_reg;
   assign smx_req_write = req_write_reg;
   assign smx_req_addr  = req_addr_reg;
   assign smx_req_wdata = req_wdata_reg;
-  assign smx_req_wstrb = req_wstrb_reg;
+  assign smx_req_wstrb = {req_wstrb_reg, req_write_reg};
 
   wire fire = smx_req_valid && smx_req_ready;
   wire read_fire = fire && !req_write_reg;
