@@ -100,7 +100,12 @@ module smn_spad #(
   localparam P_DMAW = 7;
   localparam P_ERW = 8;
   localparam [NUM_PORTS-1:0] WRITE_PORTS = 9'b1_1011_1000;
+  localparam [NUM_PORTS-1:0] READ_PORTS = 9'b0_0111_0111;
   localparam [NUM_PORTS-1:0] WORD_PORTS = 9'b1_0000_0000;
+  // ports with byte strobes, which alone can merge, and ports whose slots
+  // come from strobes or lane enables rather than from the parameter flag
+  localparam [NUM_PORTS-1:0] MERGE_PORTS = 9'b0_0011_1000;
+  localparam [NUM_PORTS-1:0] SHAPED_PORTS = 9'b0_0011_1011;
   localparam NUM_SRC = 8;
   localparam SRC_SCRUB = 7;
   localparam EVQ_DEPTH = 8;
@@ -126,6 +131,10 @@ module smn_spad #(
   localparam [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {
     `SMN_EV_SCRUB_DOUBLE, {(NUM_SRC - 1) {`SMN_EV_ECC_DOUBLE}}
   };
+  // slots each source can flag, and the source that reports the parameter
+  // store alone
+  localparam [NUM_SRC*4-1:0] SRC_SLOTS = {4'd1, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4, 4'd8, 4'd4};
+  localparam [NUM_SRC-1:0] SRC_PARAM = 8'b1000_0000;
 
   localparam [2:0] OP_IDLE = 3'd0;
   localparam [2:0] OP_READ = 3'd1;
@@ -133,6 +142,14 @@ module smn_spad #(
   localparam [2:0] OP_MERGE = 3'd3;
   localparam [2:0] OP_CHECK = 3'd4;
   localparam [2:0] OP_FIX = 3'd5;
+
+  // a read-modify-write holds its bank until its write
+  function op_locks;
+    input [2:0] op;
+    begin
+      op_locks = (op == OP_MERGE) || (op == OP_FIX);
+    end
+  endfunction
 
   // normalized requests
   wire [         NUM_PORTS-1:0] port_valid;
@@ -229,15 +246,19 @@ module smn_spad #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [          NUM_PORTS*11-1:0] port_row;
   wire [       NUM_PORTS*LANES-1:0] port_lanes;
-  wire [     NUM_PORTS*LANES*3-1:0] port_lane_op;
-  wire [    NUM_PORTS*LANES*11-1:0] port_lane_row;
   wire [NUM_PORTS*LANES*WORD_W-1:0] port_lane_wdata;
   wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
   wire [       NUM_PORTS*LANES-1:0] port_merge;
+  wire [       NUM_PORTS*LANES-1:0] port_partial;
   wire [             NUM_PORTS-1:0] port_room;
   wire [             NUM_PORTS-1:0] port_eligible;
   wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
-  wire [             NUM_PORTS-1:0] wack_room;
+  // the scrubber takes its room from the count itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         (NUM_SRC-1)*3-1:0] port_inflight_next;
+  wire [             NUM_PORTS-1:0] wack_room_next;
 
   genvar port;
   genvar lane;
@@ -262,6 +283,8 @@ module smn_spad #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_written
         assign written[lane] = port_write[port] ? (|port_wstrb[port*WIDE_W/8+lane*8+:8]) :
             port_enable[port*LANES+lane];
+        assign port_partial[port*LANES+lane] = slots[lane] && port_write[port] &&
+            !(&port_wstrb[port*WIDE_W/8+lane*8+:8]);
       end
 
       assign addr = port_addr[port*SAW+:SAW];
@@ -273,7 +296,8 @@ module smn_spad #(
       assign wraps = ~(8'hff << start);
 
       // lanes wrapped past the last row of a group fall in row 0 of the next
-      assign carry = !param && (row == LAST_ROW) && (|(slots & ~(8'hff >> start)));
+      assign carry = !param && (addr[`SMN_SPAD_ROW_MSB:`SMN_SPAD_ROW_LSB] == LAST_ROW) &&
+          (|(slots & ~(8'hff >> start)));
 
       assign port_param[port] = param;
       assign port_carry[port] = carry;
@@ -286,21 +310,13 @@ module smn_spad #(
       // lanes in bank order; lanes below the start lane fall in the next row
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire [2:0] slot;
-        wire [7:0] strobes;
-        wire       used;
+        wire       first;
 
         assign slot = param ? 3'd0 : lane[2:0] - start;
-        assign used = (!param || (lane == 0)) && slots[slot];
-        assign strobes = port_wstrb[port*WIDE_W/8+slot*8+:8];
+        assign first = !param || (lane == 0);
 
-        assign port_lanes[port*LANES+lane] = used;
-        assign port_merge[port*LANES+lane] = used && port_write[port] && !(&strobes);
-        assign port_lane_row[(port*LANES+lane)*11+:11] = (param || !wraps[lane]) ? row :
-            carry ? 11'd0 : row + 11'd1;
-        assign port_lane_op[(port*LANES+lane)*3+:3] =
-            !used ? OP_IDLE :
-            !port_write[port] ? OP_READ :
-            (&strobes) ? OP_WRITE : OP_MERGE;
+        assign port_lanes[port*LANES+lane] = first && slots[slot];
+        assign port_merge[port*LANES+lane] = first && port_partial[port*LANES+slot];
       end
 
       // banks of the request, group by group
@@ -316,17 +332,32 @@ module smn_spad #(
             (({LANES{home}} & ~carried) | ({LANES{next}} & carried));
       end
 
-      // a reservation covers this cycle and the next, so a port reserves
-      // only with room in its event queue for two more requests
-      if (port < NUM_SRC - 1) begin : g_credit
-        wire [EVQ_COUNT_W:0] pending;
+      // A reservation covers this cycle and the next, so a port reserves
+      // only with room in its event queue for two more requests. The room is
+      // registered from the counts of the next cycle, so the grant and the
+      // ready outputs read it from a register.
+      reg  room_reg;
+      wire room_next;
 
-        assign pending = {1'b0, evq_count[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
-            {{(EVQ_COUNT_W - 2) {1'b0}}, port_inflight[port*3+:3]};
-        assign port_room[port] = (pending < EVQ_DEPTH - 1) && wack_room[port];
+      if (port < NUM_SRC - 1) begin : g_credit
+        wire [EVQ_COUNT_W:0] pending_next;
+
+        assign pending_next = {1'b0, evq_count_next[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
+            {{(EVQ_COUNT_W - 2) {1'b0}}, port_inflight_next[port*3+:3]};
+        assign room_next = (pending_next < EVQ_DEPTH - 1) && wack_room_next[port];
       end else begin : g_no_credit
-        assign port_room[port] = wack_room[port];
+        assign room_next = wack_room_next[port];
       end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          room_reg <= 1'b1;
+        end else begin
+          room_reg <= room_next;
+        end
+      end
+
+      assign port_room[port] = room_reg;
     end
   endgenerate
 
@@ -340,11 +371,21 @@ module smn_spad #(
   wire                        scrub_fix;
   wire [     PARAM_ROW_W-1:0] scrub_row;
   wire                        scrub_grant;
+  wire [       NUM_PORTS-1:0] stay_param;
+  // the ports without a return path read no group of the grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     NUM_PORTS*3-1:0] stay_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     NUM_PORTS*3-1:0] stay_start;
+  wire [ NUM_PORTS*LANES-1:0] stay_lanes;
+  wire [ NUM_PORTS*BANKS-1:0] stay_banks;
+  wire [ NUM_PORTS*LANES-1:0] stay_merges;
 
   smn_spad_grant #(
-      .NUM_PORTS(NUM_PORTS),
-      .GROUPS   (GROUPS),
-      .LANES    (LANES)
+      .NUM_PORTS  (NUM_PORTS),
+      .GROUPS     (GROUPS),
+      .LANES      (LANES),
+      .MERGE_PORTS(MERGE_PORTS)
   ) u_grant (
       .clk(clk),
       .rst_n(rst_n),
@@ -359,6 +400,8 @@ module smn_spad #(
       .port_start(port_lane),
       .port_lanes(port_lanes),
       .port_merge(port_merge),
+      .port_slots(port_slots),
+      .port_partial(port_partial),
       .bank_busy_next(bank_busy_next),
       .param_busy_next(param_busy_next),
       .scrub_req(scrub_req),
@@ -367,7 +410,13 @@ module smn_spad #(
       .group_grant(group_grant),
       .param_grant(param_grant),
       .scrub_grant(scrub_grant),
-      .port_eligible(port_eligible)
+      .port_eligible(port_eligible),
+      .stay_param(stay_param),
+      .stay_group(stay_group),
+      .stay_start(stay_start),
+      .stay_lanes(stay_lanes),
+      .stay_banks(stay_banks),
+      .stay_merges(stay_merges)
   );
 
   assign str_req_ready  = port_grant[P_STR];
@@ -380,16 +429,19 @@ module smn_spad #(
   assign dmaw_req_ready = port_grant[P_DMAW];
   assign erw_req_ready  = port_grant[P_ERW];
 
-  // requests as accepted, one cycle ahead of the banks
-  reg [         NUM_PORTS-1:0] request_valid_reg;
-  reg [         NUM_PORTS-1:0] request_param_reg;
-  reg [   NUM_PORTS*BANKS-1:0] request_banks_reg;
-  reg [ NUM_PORTS*LANES*3-1:0] request_lane_op_reg;
-  reg [NUM_PORTS*LANES*11-1:0] request_lane_row_reg;
-  reg [      NUM_PORTS*11-1:0] request_row_reg;
-  reg                          request_scrub_reg;
-  reg                          request_scrub_fix_reg;
-  reg [       PARAM_ROW_W-1:0] request_scrub_row_reg;
+  // Requests as accepted, one cycle ahead of the banks. The param flag,
+  // group, start lane, lanes, banks and merged lanes are the grant's own
+  // request registers, which are not kept twice.
+  reg  [         NUM_PORTS-1:0] request_valid_reg;
+  reg  [         NUM_PORTS-1:0] request_param_reg;
+  wire [         NUM_PORTS-1:0] request_carry;
+  reg  [      NUM_PORTS*11-1:0] request_row_reg;
+  reg                           request_scrub_reg;
+  reg                           request_scrub_fix_reg;
+  reg  [       PARAM_ROW_W-1:0] request_scrub_row_reg;
+  wire [         NUM_PORTS-1:0] request_write;
+  wire [ NUM_PORTS*LANES*3-1:0] request_lane_op;
+  wire [NUM_PORTS*LANES*11-1:0] request_lane_row;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -404,45 +456,145 @@ module smn_spad #(
   end
 
   always @(posedge clk) begin
-    request_banks_reg     <= port_banks;
-    request_lane_op_reg   <= port_lane_op;
-    request_lane_row_reg  <= port_lane_row;
     request_row_reg       <= port_row;
     request_scrub_fix_reg <= scrub_fix;
     request_scrub_row_reg <= scrub_row;
   end
 
-  // write data is registered per port as it arrives, follows its request
-  // through the request register and is steered to the banks after it
+  // Lanes below the start lane fall in the next row, or in row 0 of the
+  // next group for a carried request. The rows of the lanes are formed after
+  // the request register, which keeps their muxes off the address inputs.
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_request
+      wire [10:0] row;
+      wire [10:0] next_row;
+      wire [ 7:0] wraps;
+
+      assign row = request_row_reg[port*11+:11];
+      assign wraps = ~(8'hff << stay_start[port*3+:3]);
+      assign next_row = request_carry[port] ? 11'd0 : row + 11'd1;
+
+      // a single word never wraps, so the word port keeps no carry
+      if (WORD_PORTS[port]) begin : g_word
+        assign request_carry[port] = 1'b0;
+      end else begin : g_window
+        reg carry_reg;
+
+        always @(posedge clk) begin
+          carry_reg <= port_carry[port];
+        end
+
+        assign request_carry[port] = carry_reg;
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_row
+        assign request_lane_row[(port*LANES+lane)*11+:11] =
+            (stay_param[port] || !wraps[lane]) ? row : next_row;
+      end
+
+      if (READ_PORTS[port] && WRITE_PORTS[port]) begin : g_both
+        reg write_reg;
+
+        always @(posedge clk) begin
+          write_reg <= port_write[port];
+        end
+
+        assign request_write[port] = write_reg;
+      end else begin : g_one
+        assign request_write[port] = WRITE_PORTS[port];
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_op
+        assign request_lane_op[(port*LANES+lane)*3+:3] =
+            !stay_lanes[port*LANES+lane] ? OP_IDLE :
+            !request_write[port] ? OP_READ :
+            stay_merges[port*LANES+lane] ? OP_MERGE : OP_WRITE;
+      end
+    end
+  endgenerate
+
+  // Write data is registered per port as it arrives, follows its request
+  // through the request register and is turned into lane order on its way
+  // to the second register, which feeds the banks. Only the bytes a port can
+  // drive are kept, and fixed strobes are not kept.
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_wdata
       if (port == P_ERW) begin : g_zero
         assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
         assign port_lane_wstrb[port*LANES*8+:LANES*8] = {LANES * 8{1'b1}};
       end else if (WRITE_PORTS[port]) begin : g_write
-        reg [  WIDE_W-1:0] wdata_reg;
-        reg [WIDE_W/8-1:0] wstrb_reg;
-        reg [         2:0] start_reg;
-        reg [  WIDE_W-1:0] wdata1_reg;
-        reg [WIDE_W/8-1:0] wstrb1_reg;
-        reg [         2:0] start1_reg;
+        localparam DATA_W = ((port == P_RQW) || (port == P_LNM)) ? WIDE_W : `SMN_AXI_DW;
+
+        reg  [DATA_W-1:0] wdata_reg;
+        wire [WIDE_W-1:0] wdata;
+        wire [       2:0] start;
+
+        assign start = stay_start[port*3+:3];
 
         // loaded in every cycle, so the grant does not drive the enables
         always @(posedge clk) begin
-          wdata_reg  <= port_wdata[port*WIDE_W+:WIDE_W];
-          wstrb_reg  <= port_wstrb[port*WIDE_W/8+:WIDE_W/8];
-          start_reg  <= port_lane[port*3+:3];
-          wdata1_reg <= wdata_reg;
-          wstrb1_reg <= wstrb_reg;
-          start1_reg <= start_reg;
+          wdata_reg <= port_wdata[port*WIDE_W+:DATA_W];
+        end
+
+        if (DATA_W < WIDE_W) begin : g_narrow
+          assign wdata = {{(WIDE_W - DATA_W) {1'b0}}, wdata_reg};
+        end else begin : g_wide
+          assign wdata = wdata_reg;
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-          wire [2:0] slot;
+          wire [       2:0] slot;
+          reg  [WORD_W-1:0] wdata1_reg;
 
-          assign slot = lane[2:0] - start1_reg;
-          assign port_lane_wdata[(port*LANES+lane)*WORD_W+:WORD_W] = wdata1_reg[slot*WORD_W+:WORD_W];
-          assign port_lane_wstrb[(port*LANES+lane)*8+:8] = wstrb1_reg[slot*8+:8];
+          assign slot = lane[2:0] - start;
+
+          always @(posedge clk) begin
+            wdata1_reg <= wdata[slot*WORD_W+:WORD_W];
+          end
+
+          assign port_lane_wdata[(port*LANES+lane)*WORD_W+:WORD_W] = wdata1_reg;
+        end
+
+        if (MERGE_PORTS[port]) begin : g_strobes
+          reg  [DATA_W/8-1:0] wstrb_reg;
+          wire [WIDE_W/8-1:0] wstrb;
+
+          always @(posedge clk) begin
+            wstrb_reg <= port_wstrb[port*WIDE_W/8+:DATA_W/8];
+          end
+
+          if (DATA_W < WIDE_W) begin : g_narrow
+            assign wstrb = {{(WIDE_W - DATA_W) / 8{1'b0}}, wstrb_reg};
+          end else begin : g_wide
+            assign wstrb = wstrb_reg;
+          end
+
+          for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            wire [2:0] slot;
+            reg  [7:0] wstrb1_reg;
+
+            assign slot = lane[2:0] - start;
+
+            always @(posedge clk) begin
+              wstrb1_reg <= wstrb[slot*8+:8];
+            end
+
+            assign port_lane_wstrb[(port*LANES+lane)*8+:8] = wstrb1_reg;
+          end
+        end else begin : g_fixed
+          reg [2:0] start1_reg;
+
+          always @(posedge clk) begin
+            start1_reg <= start;
+          end
+
+          // fixed strobes are turned by the start lane of the second stage
+          for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            wire [2:0] slot;
+
+            assign slot = lane[2:0] - start1_reg;
+            assign port_lane_wstrb[(port*LANES+lane)*8+:8] = port_wstrb[port*WIDE_W/8+slot*8+:8];
+          end
         end
       end else begin : g_read
         assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
@@ -473,7 +625,10 @@ module smn_spad #(
         /* verilator lint_off UNUSEDSIGNAL */
         wire    [          2:0] rd_op;
         wire                    rd_single;
+        wire    [    ROW_W-1:0] late_row;
+        wire                    busy_next;
         /* verilator lint_on UNUSEDSIGNAL */
+        reg                     busy_next_reg;
 
         // request register
         integer                 source;
@@ -486,9 +641,9 @@ module smn_spad #(
             row_next = sweep_row_reg;
           end else begin
             for (source = 0; source < NUM_PORTS; source = source + 1) begin
-              if (request_valid_reg[source] && request_banks_reg[source*BANKS+group*LANES+lane]) begin
-                op_next = op_next | request_lane_op_reg[(source*LANES+lane)*3+:3];
-                row_next = row_next | request_lane_row_reg[(source*LANES+lane)*11+:11];
+              if (request_valid_reg[source] && stay_banks[source*BANKS+group*LANES+lane]) begin
+                op_next = op_next | request_lane_op[(source*LANES+lane)*3+:3];
+                row_next = row_next | request_lane_row[(source*LANES+lane)*11+:11];
                 owner_next[source] = 1'b1;
               end
             end
@@ -502,6 +657,18 @@ module smn_spad #(
             op1_reg <= op_next;
           end
         end
+
+        // The bank's busy flag for the next cycle is registered here from the
+        // request and the first stage, so the grant reads it from a register.
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            busy_next_reg <= 1'b0;
+          end else begin
+            busy_next_reg <= op_locks(op_next) || op_locks(op1_reg);
+          end
+        end
+
+        assign bank_busy_next[group*LANES+lane] = busy_next_reg;
 
         always @(posedge clk) begin
           row1_reg   <= row_next[ROW_W-1:0];
@@ -528,9 +695,10 @@ module smn_spad #(
             .row1     (row1_reg),
             .wdata1   (wdata1),
             .wstrb1   (wstrb1),
-            .busy_next(bank_busy_next[group*LANES+lane]),
+            .busy_next(busy_next),
             .rd_op    (rd_op),
             .rd_row   (rd_row),
+            .late_row (late_row),
             .rd_data  (bank_data[(group*LANES+lane)*WORD_W+:WORD_W]),
             .rd_single(rd_single),
             .rd_double(bank_double[group*LANES+lane]),
@@ -551,8 +719,15 @@ module smn_spad #(
   reg     [  NUM_PORTS-1:0] param_owner1_reg;
   reg     [     WORD_W-1:0] param_wdata1;
   reg     [            7:0] param_wstrb1;
+  reg                       param_busy_next_reg;
   wire    [            2:0] param_rd_op;
+  // the count of corrections reads the row one cycle later, and the grant
+  // the busy flag registered above
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [PARAM_ROW_W-1:0] param_rd_row;
+  wire                      param_bank_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [PARAM_ROW_W-1:0] param_late_row;
   wire    [     WORD_W-1:0] param_data;
   wire                      param_single;
   wire                      param_double;
@@ -572,7 +747,7 @@ module smn_spad #(
     end else begin
       for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
         if (request_param_reg[param_source]) begin
-          param_op_next = param_op_next | request_lane_op_reg[(param_source*LANES)*3+:3];
+          param_op_next = param_op_next | request_lane_op[(param_source*LANES)*3+:3];
           param_row_next = param_row_next | request_row_reg[param_source*11+:PARAM_ROW_W];
           param_owner_next[param_source] = 1'b1;
         end
@@ -587,6 +762,16 @@ module smn_spad #(
       param_op1_reg <= param_op_next;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      param_busy_next_reg <= 1'b0;
+    end else begin
+      param_busy_next_reg <= op_locks(param_op_next) || op_locks(param_op1_reg);
+    end
+  end
+
+  assign param_busy_next = param_busy_next_reg;
 
   always @(posedge clk) begin
     param_row1_reg   <= param_row_next;
@@ -613,9 +798,10 @@ module smn_spad #(
       .row1     (param_row1_reg),
       .wdata1   (param_wdata1),
       .wstrb1   (param_wstrb1),
-      .busy_next(param_busy_next),
+      .busy_next(param_bank_busy),
       .rd_op    (param_rd_op),
       .rd_row   (param_rd_row),
+      .late_row (param_late_row),
       .rd_data  (param_data),
       .rd_single(param_single),
       .rd_double(param_double),
@@ -664,33 +850,53 @@ module smn_spad #(
       localparam DATA_W = ((port == P_TLD) || (port == P_RQW) || (port == P_LNM)) ? WIDE_W :
           `SMN_AXI_DW;
 
+      localparam SLOTS = DATA_W / WORD_W;
+
       wire [DATA_W-1:0] rsp_data;
+      wire [ SLOTS-1:0] request_slots;
+
+      // the slots of the request register, which only the port reads
+      if (SHAPED_PORTS[port]) begin : g_slots
+        reg [SLOTS-1:0] request_slots_reg;
+
+        always @(posedge clk) begin
+          request_slots_reg <= port_slots[port*8+:SLOTS];
+        end
+
+        assign request_slots = request_slots_reg;
+      end else begin : g_fixed_slots
+        assign request_slots = {SLOTS{1'b0}};
+      end
 
       smn_spad_port #(
-          .DATA_W(DATA_W)
+          .DATA_W(DATA_W),
+          .READS (READ_PORTS[port]),
+          .WRITES(WRITE_PORTS[port]),
+          .SHAPED(SHAPED_PORTS[port])
       ) u_port (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .accept      (port_grant[port]),
-          .accept_read (!port_write[port]),
-          .accept_param(port_param[port]),
-          .accept_group(port_group[port*3+:3]),
-          .accept_carry(port_carry[port]),
-          .accept_lane (port_lane[port*3+:3]),
-          .accept_slots(port_slots[port*8+:8]),
-          .accept_row  (port_row[port*11+:11]),
-          .bank_data   (bank_data),
-          .bank_double (bank_double),
-          .param_data  (param_data),
-          .param_double(param_double),
-          .rsp_valid   (port_rsp_valid[port]),
-          .rsp_data    (rsp_data),
-          .rsp_poison  (port_rsp_poison[port]),
-          .inflight    (port_inflight[port*3+:3]),
-          .ev_push     (ev_push[port]),
-          .ev_addr     (ev_push_addr[port*SAW+:SAW]),
-          .ev_mask     (ev_push_mask[port*LANES+:LANES]),
-          .ev_carry    (ev_push_carry[port])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .accept       (port_grant[port]),
+          .request_read (!request_write[port]),
+          .request_slots(request_slots),
+          .request_param(stay_param[port]),
+          .request_group(stay_group[port*3+:3]),
+          .request_carry(request_carry[port]),
+          .request_lane (stay_start[port*3+:3]),
+          .request_row  (request_row_reg[port*11+:11]),
+          .bank_data    (bank_data),
+          .bank_double  (bank_double),
+          .param_data   (param_data),
+          .param_double (param_double),
+          .rsp_valid    (port_rsp_valid[port]),
+          .rsp_data     (rsp_data),
+          .rsp_poison   (port_rsp_poison[port]),
+          .inflight     (port_inflight[port*3+:3]),
+          .inflight_next(port_inflight_next[port*3+:3]),
+          .ev_push      (ev_push[port]),
+          .ev_addr      (ev_push_addr[port*SAW+:SAW]),
+          .ev_mask      (ev_push_mask[port*LANES+:LANES]),
+          .ev_carry     (ev_push_carry[port])
       );
 
       if (DATA_W < WIDE_W) begin : g_narrow
@@ -743,6 +949,7 @@ module smn_spad #(
   wire [             NUM_WACK-1:0] wack;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_WACK*WACK_COUNT_W-1:0] wack_outstanding;
+  wire [NUM_WACK*WACK_COUNT_W-1:0] wack_outstanding_next;
 
   genvar writer;
   generate
@@ -753,21 +960,23 @@ module smn_spad #(
           .DEPTH(WACK_DEPTH),
           .SEQ_W(SEQ_W)
       ) u_wack (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .accept     (port_grant[WPORT] && port_write[WPORT]),
-          .posted     (ev_posted_next),
-          .taken      (ev_taken),
-          .wack       (wack[writer]),
-          .outstanding(wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .accept          (port_grant[WPORT] && port_write[WPORT]),
+          .posted          (ev_posted_next),
+          .taken           (ev_taken),
+          .wack            (wack[writer]),
+          .outstanding     (wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W]),
+          .outstanding_next(wack_outstanding_next[writer*WACK_COUNT_W+:WACK_COUNT_W])
       );
 
-      assign wack_room[WPORT] = wack_outstanding[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH - 1;
+      assign wack_room_next[WPORT] =
+          wack_outstanding_next[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH - 1;
     end
 
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_no_wack
       if (!WRITE_PORTS[port]) begin : g_read
-        assign wack_room[port] = 1'b1;
+        assign wack_room_next[port] = 1'b1;
       end
     end
   endgenerate
@@ -779,11 +988,13 @@ module smn_spad #(
 
   // events
   smn_spad_events #(
-      .NUM_SRC (NUM_SRC),
-      .DEPTH   (EVQ_DEPTH),
-      .SEQ_W   (SEQ_W),
-      .SRC_UNIT(SRC_UNIT),
-      .SRC_CODE(SRC_CODE)
+      .NUM_SRC  (NUM_SRC),
+      .DEPTH    (EVQ_DEPTH),
+      .SEQ_W    (SEQ_W),
+      .SRC_UNIT (SRC_UNIT),
+      .SRC_CODE (SRC_CODE),
+      .SRC_SLOTS(SRC_SLOTS),
+      .SRC_PARAM(SRC_PARAM)
   ) u_events (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -792,6 +1003,7 @@ module smn_spad #(
       .push_mask (ev_push_mask),
       .push_carry(ev_push_carry),
       .count     (evq_count),
+      .count_next(evq_count_next),
       .posted    (ev_posted),
       .taken     (ev_taken),
       .ev_valid  (ev_valid),
@@ -803,14 +1015,14 @@ module smn_spad #(
 
   // corrected-error count
   smn_spad_corr u_corr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .bank_corr    (bank_corr),
-      .bank_row     (bank_row),
-      .param_corr   (param_corr),
-      .param_row    (param_rd_row),
-      .ecc_corr_inc (ecc_corr_inc),
-      .ecc_corr_addr(ecc_corr_addr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bank_corr     (bank_corr),
+      .bank_row      (bank_row),
+      .param_corr    (param_corr),
+      .param_late_row(param_late_row),
+      .ecc_corr_inc  (ecc_corr_inc),
+      .ecc_corr_addr (ecc_corr_addr)
   );
 
   // nothing queued, checked or waiting for its acknowledgement

@@ -12,6 +12,7 @@ module smn_spad_bank #(
     output wire                        busy_next,
     output wire [                 2:0] rd_op,
     output wire [   $clog2(DEPTH)-1:0] rd_row,
+    output wire [   $clog2(DEPTH)-1:0] late_row,
     output wire [`SMN_SPAD_WORD_W-1:0] rd_data,
     output wire                        rd_single,
     output wire                        rd_double,
@@ -155,6 +156,7 @@ module smn_spad_bank #(
 
   assign rd_op = op3_reg;
   assign rd_row = row3_reg;
+  assign late_row = row4_reg;
   assign rd_data = corrected;
   assign rd_single = err_single && (op3_reg != OP_IDLE) && (op3_reg != OP_WRITE);
   assign rd_double = err_double && (op3_reg != OP_IDLE) && (op3_reg != OP_WRITE);

@@ -6,7 +6,7 @@ module smn_spad_corr (
     input  wire [   `SMN_SPAD_GROUPS*`SMN_SPAD_LANES-1:0] bank_corr,
     input  wire [`SMN_SPAD_GROUPS*`SMN_SPAD_LANES*11-1:0] bank_row,
     input  wire                                           param_corr,
-    input  wire [                                   10:0] param_row,
+    input  wire [                                   10:0] param_late_row,
     output wire [                                    3:0] ecc_corr_inc,
     output wire [                       `SMN_SPAD_AW-1:0] ecc_corr_addr
 );
@@ -24,10 +24,9 @@ module smn_spad_corr (
   reg [   GROUPS-1:0] group_corr_any_reg;
   reg [GROUPS*14-1:0] group_corr_addr_reg;
   reg                 param_corr_reg;
-  reg [         10:0] param_corr_row_reg;
   reg [PENDING_W-1:0] corr_pending_reg;
   reg [          3:0] ecc_corr_inc_reg;
-  reg [      SAW-1:0] ecc_corr_addr_reg;
+  reg [      SAW-1:3] ecc_corr_addr_reg;
 
   genvar group;
   generate
@@ -74,23 +73,19 @@ module smn_spad_corr (
     end
   end
 
-  always @(posedge clk) begin
-    param_corr_row_reg <= param_row;
-  end
-
   reg     [          6:0] corr_new;
-  reg     [      SAW-1:0] corr_new_addr;
+  reg     [      SAW-1:3] corr_new_addr;
   reg     [          6:0] corr_new_reg;
-  reg     [      SAW-1:0] corr_new_addr_reg;
+  reg     [      SAW-1:3] corr_new_addr_reg;
   reg     [PENDING_W-1:0] corr_total;
   reg     [          3:0] corr_out;
 
-  // sum over the groups
+  // sum over the groups; addresses of words have no byte bits
   integer                 corr_group;
   always @(*) begin
     corr_new = {6'd0, param_corr_reg};
     corr_new_addr = {
-      1'b1, {(`SMN_SPAD_PARAM_BIT - `SMN_PARAM_WORD_MSB - 1) {1'b0}}, param_corr_row_reg, 3'b000
+      1'b1, {(`SMN_SPAD_PARAM_BIT - `SMN_PARAM_WORD_MSB - 1) {1'b0}}, param_late_row
     };
     for (corr_group = GROUPS - 1; corr_group >= 0; corr_group = corr_group - 1) begin
       corr_new = corr_new + {3'd0, group_corr_count_reg[corr_group*4+:4]};
@@ -99,8 +94,7 @@ module smn_spad_corr (
           1'b0,
           corr_group[2:0],
           group_corr_addr_reg[corr_group*14+3+:11],
-          group_corr_addr_reg[corr_group*14+:3],
-          3'b000
+          group_corr_addr_reg[corr_group*14+:3]
         };
       end
     end
@@ -131,7 +125,7 @@ module smn_spad_corr (
     if (!rst_n) begin
       corr_pending_reg  <= {PENDING_W{1'b0}};
       ecc_corr_inc_reg  <= 4'd0;
-      ecc_corr_addr_reg <= {SAW{1'b0}};
+      ecc_corr_addr_reg <= {(SAW - 3) {1'b0}};
     end else begin
       corr_pending_reg <= corr_total - {{(PENDING_W - 4) {1'b0}}, corr_out};
       ecc_corr_inc_reg <= corr_out;
@@ -142,6 +136,6 @@ module smn_spad_corr (
   end
 
   assign ecc_corr_inc  = ecc_corr_inc_reg;
-  assign ecc_corr_addr = ecc_corr_addr_reg;
+  assign ecc_corr_addr = {ecc_corr_addr_reg, 3'b000};
 
 endmodule

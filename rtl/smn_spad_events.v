@@ -5,15 +5,22 @@ module smn_spad_events #(
     parameter DEPTH = 8,
     parameter SEQ_W = 8,
     parameter [NUM_SRC*`SMN_UNIT_W-1:0] SRC_UNIT = {NUM_SRC{`SMN_UNIT_SPAD}},
-    parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}}
+    parameter [NUM_SRC*`SMN_CODE_W-1:0] SRC_CODE = {NUM_SRC{`SMN_EV_ECC_DOUBLE}},
+    parameter [NUM_SRC*4-1:0] SRC_SLOTS = {NUM_SRC{4'd8}},
+    parameter [NUM_SRC-1:0] SRC_PARAM = {NUM_SRC{1'b0}}
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
     input  wire [                  NUM_SRC-1:0] push,
+    // the byte bits of an address, the fixed bits of a source that reports
+    // the parameter store and the slots above a source's own are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     NUM_SRC*`SMN_SPAD_AW-1:0] push_addr,
     input  wire [  NUM_SRC*`SMN_SPAD_LANES-1:0] push_mask,
     input  wire [                  NUM_SRC-1:0] push_carry,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [NUM_SRC*($clog2(DEPTH)+1)-1:0] count,
+    output wire [NUM_SRC*($clog2(DEPTH)+1)-1:0] count_next,
     output wire [                    SEQ_W-1:0] posted,
     output wire [                    SEQ_W-1:0] taken,
     output wire                                 ev_valid,
@@ -46,7 +53,7 @@ module smn_spad_events #(
   reg                         ev_last_reg;
   reg     [  `SMN_CODE_W-1:0] ev_code_reg;
   reg     [  `SMN_UNIT_W-1:0] ev_unit_reg;
-  reg     [          SAW-1:0] ev_addr_reg;
+  reg     [          SAW-1:3] ev_addr_reg;
 
   // entries are numbered as they are posted, lower sources first in a cycle;
   // the pushes of the lower sources are counted apart and added once, which
@@ -73,21 +80,24 @@ module smn_spad_events #(
   genvar source;
   generate
     for (source = 0; source < NUM_SRC; source = source + 1) begin : g_queue
-      reg  [    SAW-1:0] entry_reg  [0:DEPTH-1];
-      reg  [  LANES-1:0] mask_reg   [0:DEPTH-1];
-      reg  [  SEQ_W-1:0] seq_reg    [0:DEPTH-1];
-      reg                carry_reg  [0:DEPTH-1];
+      localparam SLOTS = SRC_SLOTS[source*4+:4];
+
+      reg  [  SEQ_W-1:0] seq_reg     [0:DEPTH-1];
       reg  [  PTR_W-1:0] wr_ptr_reg;
       reg  [  PTR_W-1:0] rd_ptr_reg;
       reg  [COUNT_W-1:0] count_reg;
       reg  [  LANES-1:0] shown_reg;
+      wire [    SAW-1:0] base_addr;
+      wire               base_carry;
+      wire [  LANES-1:0] head_mask;
       wire [  LANES-1:0] remaining;
       wire [  LANES-1:0] lowest;
       wire               pop;
+      wire [COUNT_W-1:0] count_after;
       reg  [ SLOT_W-1:0] slot;
 
       // words of the head entry not yet presented, lowest address first
-      assign remaining = mask_reg[rd_ptr_reg] & ~shown_reg;
+      assign remaining = head_mask & ~shown_reg;
       assign lowest = remaining & (~remaining + {{(LANES - 1) {1'b0}}, 1'b1});
 
       integer lane;
@@ -100,6 +110,8 @@ module smn_spad_events #(
 
       // the entry leaves its queue with its last word
       assign pop = present[source] && head_last[source];
+      assign count_after = (push[source] && !pop) ? count_reg + 1'b1 :
+          (!push[source] && pop) ? count_reg - 1'b1 : count_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -114,11 +126,7 @@ module smn_spad_events #(
           if (pop) begin
             rd_ptr_reg <= rd_ptr_reg + 1'b1;
           end
-          if (push[source] && !pop) begin
-            count_reg <= count_reg + 1'b1;
-          end else if (!push[source] && pop) begin
-            count_reg <= count_reg - 1'b1;
-          end
+          count_reg <= count_after;
           if (pop) begin
             shown_reg <= {LANES{1'b0}};
           end else if (present[source]) begin
@@ -129,23 +137,72 @@ module smn_spad_events #(
 
       always @(posedge clk) begin
         if (push[source]) begin
-          entry_reg[wr_ptr_reg] <= push_addr[source*SAW+:SAW];
-          mask_reg[wr_ptr_reg]  <= push_mask[source*LANES+:LANES];
-          seq_reg[wr_ptr_reg]   <= push_seq[source*SEQ_W+:SEQ_W];
-          carry_reg[wr_ptr_reg] <= push_carry[source];
+          seq_reg[wr_ptr_reg] <= push_seq[source*SEQ_W+:SEQ_W];
         end
+      end
+
+      // entries keep only the address bits and slots that can change
+      if (SRC_PARAM[source]) begin : g_param
+        reg [`SMN_PARAM_WORD_MSB-3:0] word_reg[0:DEPTH-1];
+
+        always @(posedge clk) begin
+          if (push[source]) begin
+            word_reg[wr_ptr_reg] <= push_addr[source*SAW+3+:`SMN_PARAM_WORD_MSB-2];
+          end
+        end
+
+        assign base_addr = {
+          1'b1,
+          {(`SMN_SPAD_PARAM_BIT - `SMN_PARAM_WORD_MSB - 1) {1'b0}},
+          word_reg[rd_ptr_reg],
+          3'b000
+        };
+        assign base_carry = 1'b0;
+      end else begin : g_spad
+        reg [SAW-4:0] entry_reg[0:DEPTH-1];
+        reg           carry_reg[0:DEPTH-1];
+
+        always @(posedge clk) begin
+          if (push[source]) begin
+            entry_reg[wr_ptr_reg] <= push_addr[source*SAW+3+:SAW-3];
+            carry_reg[wr_ptr_reg] <= push_carry[source];
+          end
+        end
+
+        assign base_addr  = {entry_reg[rd_ptr_reg], 3'b000};
+        assign base_carry = carry_reg[rd_ptr_reg];
+      end
+
+      if (SLOTS < LANES) begin : g_narrow
+        reg [SLOTS-1:0] mask_reg[0:DEPTH-1];
+
+        always @(posedge clk) begin
+          if (push[source]) begin
+            mask_reg[wr_ptr_reg] <= push_mask[source*LANES+:SLOTS];
+          end
+        end
+
+        assign head_mask = {{(LANES - SLOTS) {1'b0}}, mask_reg[rd_ptr_reg]};
+      end else begin : g_wide
+        reg [LANES-1:0] mask_reg[0:DEPTH-1];
+
+        always @(posedge clk) begin
+          if (push[source]) begin
+            mask_reg[wr_ptr_reg] <= push_mask[source*LANES+:LANES];
+          end
+        end
+
+        assign head_mask = mask_reg[rd_ptr_reg];
       end
 
       // a word lies 8 bytes per lane past the request address, so a window
       // that wraps goes on in the next row, or in row 0 of the next group
       // when the port carried the request
-      wire [ SAW-1:0] base_addr;
       wire [SLOT_W:0] lane_sum;
       wire            next_group;
 
-      assign base_addr = entry_reg[rd_ptr_reg];
       assign lane_sum = {1'b0, base_addr[`SMN_SPAD_LANE_MSB:`SMN_SPAD_LANE_LSB]} + {1'b0, slot};
-      assign next_group = carry_reg[rd_ptr_reg] && lane_sum[SLOT_W];
+      assign next_group = base_carry && lane_sum[SLOT_W];
 
       assign head_addr[source*SAW+:SAW] = next_group ?
           {base_addr[SAW-1:`SMN_SPAD_GROUP_LSB] + 1'b1, {(`SMN_SPAD_ROW_MSB - `SMN_SPAD_ROW_LSB + 1) {1'b0}},
@@ -155,12 +212,17 @@ module smn_spad_events #(
       assign nonempty[source] = count_reg != {COUNT_W{1'b0}};
       assign head_seq[source*SEQ_W+:SEQ_W] = seq_reg[rd_ptr_reg];
       assign count[source*COUNT_W+:COUNT_W] = count_reg;
+      assign count_next[source*COUNT_W+:COUNT_W] = count_after;
     end
   endgenerate
 
   // the oldest entry goes next, one word a cycle, into the output register,
   // which holds each word until the error manager takes it
   wire out_free = !ev_valid_reg || ev_ready;
+  // the byte bits of the address are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SAW-1:0] select_addr = head_addr[select*SAW+:SAW];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire load = select_found && out_free;
 
   integer step;
@@ -207,7 +269,7 @@ module smn_spad_events #(
 
   always @(posedge clk) begin
     if (load) begin
-      ev_addr_reg <= head_addr[select*SAW+:SAW];
+      ev_addr_reg <= select_addr[SAW-1:3];
     end
   end
 
@@ -216,6 +278,6 @@ module smn_spad_events #(
   assign ev_valid = ev_valid_reg;
   assign ev_code  = ev_code_reg;
   assign ev_unit  = ev_unit_reg;
-  assign ev_addr  = {{(`SMN_AXI_AW - SAW) {1'b0}}, ev_addr_reg};
+  assign ev_addr  = {{(`SMN_AXI_AW - SAW) {1'b0}}, ev_addr_reg, 3'b000};
 
 endmodule

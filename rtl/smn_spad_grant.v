@@ -1,29 +1,38 @@
 module smn_spad_grant #(
     parameter NUM_PORTS = 9,
-    parameter GROUPS    = 8,
-    parameter LANES     = 8
+    parameter GROUPS = 8,
+    parameter LANES = 8,
+    parameter [NUM_PORTS-1:0] MERGE_PORTS = {NUM_PORTS{1'b1}}
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        open_now,
-    input  wire                        open_next,
-    input  wire [       NUM_PORTS-1:0] port_valid,
-    input  wire [       NUM_PORTS-1:0] port_room,
-    input  wire [       NUM_PORTS-1:0] port_param,
-    input  wire [       NUM_PORTS-1:0] port_carry,
-    input  wire [     NUM_PORTS*3-1:0] port_group,
-    input  wire [     NUM_PORTS*3-1:0] port_start,
-    input  wire [ NUM_PORTS*LANES-1:0] port_lanes,
-    input  wire [ NUM_PORTS*LANES-1:0] port_merge,
-    input  wire [    GROUPS*LANES-1:0] bank_busy_next,
-    input  wire                        param_busy_next,
-    input  wire                        scrub_req,
-    input  wire                        scrub_fix,
-    output wire [       NUM_PORTS-1:0] port_grant,
-    output wire [NUM_PORTS*GROUPS-1:0] group_grant,
-    output wire [       NUM_PORTS-1:0] param_grant,
-    output wire                        scrub_grant,
-    output wire [       NUM_PORTS-1:0] port_eligible
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              open_now,
+    input  wire                              open_next,
+    input  wire [             NUM_PORTS-1:0] port_valid,
+    input  wire [             NUM_PORTS-1:0] port_room,
+    input  wire [             NUM_PORTS-1:0] port_param,
+    input  wire [             NUM_PORTS-1:0] port_carry,
+    input  wire [           NUM_PORTS*3-1:0] port_group,
+    input  wire [           NUM_PORTS*3-1:0] port_start,
+    input  wire [       NUM_PORTS*LANES-1:0] port_lanes,
+    input  wire [       NUM_PORTS*LANES-1:0] port_merge,
+    input  wire [       NUM_PORTS*LANES-1:0] port_slots,
+    input  wire [       NUM_PORTS*LANES-1:0] port_partial,
+    input  wire [          GROUPS*LANES-1:0] bank_busy_next,
+    input  wire                              param_busy_next,
+    input  wire                              scrub_req,
+    input  wire                              scrub_fix,
+    output wire [             NUM_PORTS-1:0] port_grant,
+    output wire [      NUM_PORTS*GROUPS-1:0] group_grant,
+    output wire [             NUM_PORTS-1:0] param_grant,
+    output wire                              scrub_grant,
+    output wire [             NUM_PORTS-1:0] port_eligible,
+    output wire [             NUM_PORTS-1:0] stay_param,
+    output wire [           NUM_PORTS*3-1:0] stay_group,
+    output wire [           NUM_PORTS*3-1:0] stay_start,
+    output wire [       NUM_PORTS*LANES-1:0] stay_lanes,
+    output wire [NUM_PORTS*GROUPS*LANES-1:0] stay_banks,
+    output wire [       NUM_PORTS*LANES-1:0] stay_merges
 );
 
   localparam BANKS = GROUPS * LANES;
@@ -31,7 +40,7 @@ module smn_spad_grant #(
   // guesses made in the previous cycle for the request accepted now
   reg  [      NUM_PORTS-1:0] resv_valid_reg;
   reg  [      NUM_PORTS-1:0] resv_param_reg;
-  reg  [      NUM_PORTS-1:0] resv_merge_reg;
+  wire [      NUM_PORTS-1:0] resv_merge;
   reg  [    NUM_PORTS*3-1:0] resv_group_reg;
   reg  [    NUM_PORTS*3-1:0] resv_start_reg;
   reg  [NUM_PORTS*LANES-1:0] resv_lanes_reg;
@@ -39,13 +48,14 @@ module smn_spad_grant #(
   // requests that waited in the previous cycle, held unchanged by their ports
   reg  [      NUM_PORTS-1:0] stay_reg;
   reg  [      NUM_PORTS-1:0] stay_param_reg;
-  reg  [      NUM_PORTS-1:0] stay_param_merge_reg;
-  reg  [      NUM_PORTS-1:0] stay_merge_any_reg;
   reg  [    NUM_PORTS*3-1:0] stay_group_reg;
   reg  [    NUM_PORTS*3-1:0] stay_start_reg;
   reg  [NUM_PORTS*LANES-1:0] stay_lanes_reg;
   reg  [NUM_PORTS*BANKS-1:0] stay_banks_reg;
-  reg  [NUM_PORTS*BANKS-1:0] stay_merge_reg;
+  wire [NUM_PORTS*LANES-1:0] stay_merge_lanes;
+  wire [NUM_PORTS*BANKS-1:0] stay_merge_banks;
+  wire [      NUM_PORTS-1:0] stay_param_merge;
+  wire [      NUM_PORTS-1:0] stay_merge_any;
 
   // grants of the previous cycle, whose banks are in use in this cycle
   reg  [      NUM_PORTS-1:0] granted_reg;
@@ -56,7 +66,7 @@ module smn_spad_grant #(
   reg  [    NUM_PORTS*3-1:0] last_start_reg;
   reg  [    NUM_PORTS*3-1:0] last_group_reg;
   reg  [      NUM_PORTS-1:0] last_param_reg;
-  reg  [      NUM_PORTS-1:0] last_merge_reg;
+  wire [      NUM_PORTS-1:0] last_merge;
   reg  [NUM_PORTS*LANES-1:0] last_lanes_reg;
   reg  [    NUM_PORTS*3-1:0] before_start_reg;
 
@@ -77,7 +87,10 @@ module smn_spad_grant #(
   wire [    NUM_PORTS*3-1:0] follow_group;
   wire [    NUM_PORTS*3-1:0] follow_start;
   wire [      NUM_PORTS-1:0] follow_param;
+  // only the ports that can merge keep a guess's merge flag
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [      NUM_PORTS-1:0] follow_merge;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PORTS*BANKS-1:0] follow_banks;
   wire [      NUM_PORTS-1:0] follow_win;
   wire [      NUM_PORTS-1:0] param_follow_win;
@@ -101,19 +114,29 @@ module smn_spad_grant #(
       wire [LANES-1:0] lanes;
       wire [LANES-1:0] merges;
       wire [LANES-1:0] carried;
+      wire [      2:0] start;
+      wire [LANES-1:0] resv_lanes;
+      wire [LANES-1:0] resv_slots;
 
       assign lanes = port_lanes[port*LANES+:LANES];
       assign merges = port_merge[port*LANES+:LANES];
-      assign carried = port_carry[port] ?
-          lanes & ~({LANES{1'b1}} << port_start[port*3+:3]) : {LANES{1'b0}};
+      assign start = port_start[port*3+:3];
+      assign carried = port_carry[port] ? lanes & ~({LANES{1'b1}} << start) : {LANES{1'b0}};
+
+      // The test runs in the request's own slot order, against the guess's
+      // lanes turned back by the start lane, so the strobes of a write reach
+      // the ready output without the turn of their lanes.
+      assign resv_lanes = resv_lanes_reg[port*LANES+:LANES];
+      assign resv_slots = (resv_lanes >> start) | (resv_lanes << (4'd8 - {1'b0, start}));
 
       // a guess lies in one group, so a carried request never fits one, and
       // a request merges only where its guess was counted as merging
-      assign fit[port] = live[port] && (resv_merge_reg[port] || (merges == {LANES{1'b0}})) &&
+      assign fit[port] = live[port] &&
+          (resv_merge[port] || (port_partial[port*LANES+:LANES] == {LANES{1'b0}})) &&
           (port_param[port] ? resv_param_reg[port] :
           (!resv_param_reg[port] && !port_carry[port] &&
           (port_group[port*3+:3] == resv_group_reg[port*3+:3]) &&
-          ((lanes & ~resv_lanes_reg[port*LANES+:LANES]) == {LANES{1'b0}})));
+          ((port_slots[port*LANES+:LANES] & ~resv_slots) == {LANES{1'b0}})));
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         wire home;
@@ -154,14 +177,49 @@ module smn_spad_grant #(
     stay_param_reg <= port_param;
     stay_group_reg <= port_group;
     stay_start_reg <= port_start;
-    stay_lanes_reg <= port_lanes;
     stay_banks_reg <= port_banks;
-    stay_merge_reg <= merge_banks;
-    for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      stay_param_merge_reg[source] <= port_param[source] && port_merge[source*LANES];
-      stay_merge_any_reg[source]   <= |port_merge[source*LANES+:LANES];
+  end
+
+  // The lanes of a port without strobes or lane enables follow from its
+  // start lane, so they are reset to keep synthesis from folding them into
+  // the start lane and each other.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stay_lanes_reg <= {NUM_PORTS * LANES{1'b0}};
+    end else begin
+      stay_lanes_reg <= port_lanes;
     end
   end
+
+  // merged lanes, only for the ports that can merge
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_stay_merge
+      if (MERGE_PORTS[port]) begin : g_merge
+        reg [LANES-1:0] merges_reg;
+
+        always @(posedge clk) begin
+          merges_reg <= port_merge[port*LANES+:LANES];
+        end
+
+        assign stay_merge_lanes[port*LANES+:LANES] = merges_reg;
+      end else begin : g_whole
+        assign stay_merge_lanes[port*LANES+:LANES] = {LANES{1'b0}};
+      end
+
+      assign stay_merge_banks[port*BANKS+:BANKS] = stay_banks_reg[port*BANKS+:BANKS] &
+          {GROUPS{stay_merge_lanes[port*LANES+:LANES]}};
+      assign stay_param_merge[port] = stay_param_reg[port] && stay_merge_lanes[port*LANES];
+      assign stay_merge_any[port] = |stay_merge_lanes[port*LANES+:LANES];
+    end
+  endgenerate
+
+  // the request registers, which the ports and banks read as well
+  assign stay_param = stay_param_reg;
+  assign stay_group = stay_group_reg;
+  assign stay_start = stay_start_reg;
+  assign stay_lanes = stay_lanes_reg;
+  assign stay_banks = stay_banks_reg;
+  assign stay_merges = stay_merge_lanes;
 
   // A withdrawn request may still win here. Its port is not granted, and
   // its banks stay unused for one cycle.
@@ -225,10 +283,10 @@ module smn_spad_grant #(
     merge_sum = {BANKS{1'b0}};
     param_merge_sum = scrub_open && scrub_fix;
     for (source = 0; source < NUM_PORTS; source = source + 1) begin
-      merge_sum = merge_sum | ({BANKS{resv_merge_reg[source]}} & resv_banks[source*BANKS+:BANKS]) |
-          ({BANKS{exact_win[source]}} & stay_merge_reg[source*BANKS+:BANKS]);
-      if ((live[source] && resv_param_reg[source] && resv_merge_reg[source]) ||
-          (param_exact_win[source] && stay_param_merge_reg[source])) begin
+      merge_sum = merge_sum | ({BANKS{resv_merge[source]}} & resv_banks[source*BANKS+:BANKS]) |
+          ({BANKS{exact_win[source]}} & stay_merge_banks[source*BANKS+:BANKS]);
+      if ((live[source] && resv_param_reg[source] && resv_merge[source]) ||
+          (param_exact_win[source] && stay_param_merge[source])) begin
         param_merge_sum = 1'b1;
       end
     end
@@ -304,8 +362,8 @@ module smn_spad_grant #(
       assign follow_start[port*3+:3] = base + step;
       assign follow_group[port*3+:3] = alternate ? last_group_reg[port*3+:3] : current_group;
       assign follow_param[port] = alternate ? last_param_reg[port] : current_param;
-      assign follow_merge[port] = (stay_reg[port] && !alternate) ? stay_merge_any_reg[port] :
-          last_merge_reg[port];
+      assign follow_merge[port] = (stay_reg[port] && !alternate) ? stay_merge_any[port] :
+          last_merge[port];
 
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         assign follow_banks[port*BANKS+group*LANES+:LANES] =
@@ -366,7 +424,6 @@ module smn_spad_grant #(
 
   always @(posedge clk) begin
     resv_param_reg <= follow_param;
-    resv_merge_reg <= follow_merge;
     resv_group_reg <= follow_group;
     resv_start_reg <= follow_start;
     resv_lanes_reg <= follow_lanes;
@@ -378,7 +435,6 @@ module smn_spad_grant #(
       last_start_reg   <= {NUM_PORTS * 3{1'b0}};
       last_group_reg   <= {NUM_PORTS * 3{1'b0}};
       last_param_reg   <= {NUM_PORTS{1'b0}};
-      last_merge_reg   <= {NUM_PORTS{1'b0}};
       last_lanes_reg   <= {NUM_PORTS * LANES{1'b0}};
       before_start_reg <= {NUM_PORTS * 3{1'b0}};
     end else begin
@@ -387,12 +443,39 @@ module smn_spad_grant #(
           last_start_reg[slot*3+:3] <= port_start[slot*3+:3];
           last_group_reg[slot*3+:3] <= port_group[slot*3+:3];
           last_param_reg[slot] <= port_param[slot];
-          last_merge_reg[slot] <= |port_merge[slot*LANES+:LANES];
           last_lanes_reg[slot*LANES+:LANES] <= port_lanes[slot*LANES+:LANES];
           before_start_reg[slot*3+:3] <= last_start_reg[slot*3+:3];
         end
       end
     end
   end
+
+  // merge state of the guesses, only for the ports that can merge
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_resv_merge
+      if (MERGE_PORTS[port]) begin : g_merge
+        reg resv_merge_reg;
+        reg last_merge_reg;
+
+        always @(posedge clk) begin
+          resv_merge_reg <= follow_merge[port];
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            last_merge_reg <= 1'b0;
+          end else if (port_grant[port]) begin
+            last_merge_reg <= |port_merge[port*LANES+:LANES];
+          end
+        end
+
+        assign resv_merge[port] = resv_merge_reg;
+        assign last_merge[port] = last_merge_reg;
+      end else begin : g_whole
+        assign resv_merge[port] = 1'b0;
+        assign last_merge[port] = 1'b0;
+      end
+    end
+  endgenerate
 
 endmodule

@@ -8,7 +8,8 @@ module smn_spad_wack #(
     input  wire [      SEQ_W-1:0] posted,
     input  wire [      SEQ_W-1:0] taken,
     output wire                   wack,
-    output wire [$clog2(DEPTH):0] outstanding
+    output wire [$clog2(DEPTH):0] outstanding,
+    output wire [$clog2(DEPTH):0] outstanding_next
 );
 
   localparam PTR_W = $clog2(DEPTH);
@@ -19,7 +20,7 @@ module smn_spad_wack #(
   localparam STAGES = 5;
 
   reg  [ STAGES-1:0] stage_reg;
-  reg  [  SEQ_W-1:0] entry_reg       [0:DEPTH-1];
+  reg  [  SEQ_W-1:0] entry_reg         [0:DEPTH-1];
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;
   reg  [COUNT_W-1:0] fill_reg;
@@ -28,6 +29,7 @@ module smn_spad_wack #(
   wire               push;
   wire               pop;
   wire [  SEQ_W-1:0] behind;
+  wire [COUNT_W-1:0] outstanding_after;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -42,6 +44,7 @@ module smn_spad_wack #(
   assign push   = stage_reg[STAGES-1];
   assign behind = taken - entry_reg[rd_ptr_reg];
   assign pop    = (fill_reg != {COUNT_W{1'b0}}) && !behind[SEQ_W-1];
+  assign outstanding_after = outstanding_reg + {{PTR_W{1'b0}}, accept} - {{PTR_W{1'b0}}, pop};
 
   always @(posedge clk) begin
     if (push) begin
@@ -63,7 +66,7 @@ module smn_spad_wack #(
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       fill_reg <= fill_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
-      outstanding_reg <= outstanding_reg + {{PTR_W{1'b0}}, accept} - {{PTR_W{1'b0}}, pop};
+      outstanding_reg <= outstanding_after;
     end
   end
 
@@ -71,5 +74,6 @@ module smn_spad_wack #(
   // the handshake as the requesters count on
   assign wack = pop;
   assign outstanding = outstanding_reg;
+  assign outstanding_next = outstanding_after;
 
 endmodule

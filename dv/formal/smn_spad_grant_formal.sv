@@ -36,6 +36,19 @@ module smn_spad_grant_formal #(
   logic [       NUM_PORTS-1:0] param_grant;
   logic                        scrub_grant;
   logic [       NUM_PORTS-1:0] port_eligible;
+  logic [ NUM_PORTS*LANES-1:0] port_slots;
+  logic [ NUM_PORTS*LANES-1:0] port_partial;
+
+  // the lanes and merged lanes in the request's slot order, turned back by
+  // the start lane as the scratchpad decodes them
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_slots[port*LANES+:LANES] = LANES'({2{port_lanes[port*LANES+:LANES]}} >>
+                                              port_start[port*3+:3]);
+      port_partial[port*LANES+:LANES] = LANES'({2{port_merge[port*LANES+:LANES]}} >>
+                                                port_start[port*3+:3]);
+    end
+  end
 
   smn_spad_grant #(
       .NUM_PORTS(NUM_PORTS),
@@ -54,6 +67,8 @@ module smn_spad_grant_formal #(
       .port_start     (port_start),
       .port_lanes     (port_lanes),
       .port_merge     (port_merge),
+      .port_slots     (port_slots),
+      .port_partial   (port_partial),
       .bank_busy_next (bank_busy_next),
       .param_busy_next(param_busy_next),
       .scrub_req      (scrub_req),
