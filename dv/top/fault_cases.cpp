@@ -1519,7 +1519,7 @@ Job queue_shaped(Env& env, Layout& layout, uint32_t tag, unsigned seq, unsigned 
 }
 
 // The only double-bit error found by a step's sub-word write: logged as the
-// first fault of attempt 1 by the writing unit or the scratchpad, at the word.
+// first fault of attempt 1 by the writing unit, at the word.
 bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uint8_t writer, uint8_t& unit) {
   std::vector<FaultEntry> log = entries_since(env, faults);
   for (const FaultEntry& entry : log) print_entry(entry);
@@ -1527,10 +1527,10 @@ bool subword_fault(Env& env, uint32_t faults, uint32_t word, const Job& job, uin
   const FaultEntry& got = log.front();
   unit = got.unit;
   return env.report().check(got.valid && got.code == kEvEccDouble && got.address == word && !got.secondary &&
-                                got.attempt == 1 && got.job == job.tag && (got.unit == writer || got.unit == kUnitSpad),
+                                got.attempt == 1 && got.job == job.tag && got.unit == writer,
                             "sub-word write's double-bit error: got code 0x%02x unit %u address 0x%" PRIx64
-                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by unit %u or the scratchpad at "
-                            "0x%x, primary, attempt 1, job 0x%x",
+                            " secondary %d attempt %u job 0x%x, expected ECC_DOUBLE by unit %u at 0x%x, primary, "
+                            "attempt 1, job 0x%x",
                             got.code, got.unit, got.address, got.secondary, got.attempt, got.job, writer, word, job.tag);
 }
 
@@ -1730,6 +1730,205 @@ void test_subword_rewrite(Env& env) { subword_rewrite(env, false); }
 
 void test_subword_heads(Env& env) { subword_rewrite(env, true); }
 
+// Where the planted word of an AV head slice lies and what it shares. A slice
+// of an odd head starts 4 bytes into a word that it shares with the end of
+// the head before it, and a slice of an even head ends 4 bytes into a word
+// that it shares with the start of the next head.
+enum SharedKind : unsigned { kSharedWritten = 0, kSharedStart = 1, kSharedEnd = 2 };
+
+const char* shared_name(unsigned kind) {
+  static const char* names[] = {"start, the head before written by AV in the same attempt",
+                                "start, the head before loaded ahead of the BOUNDARY",
+                                "end, the next head loaded ahead of the BOUNDARY"};
+  return names[kind];
+}
+
+// the first requantizer write granted from a cycle on whose 64-byte window holds the word
+uint64_t rqw_grant(uint64_t from, uint32_t word) {
+  for (const TraceRecord& record : top_trace().records) {
+    if (record.kind == kTraceRqwWrite && record.cycle >= from && record.address <= word && word < record.address + 64) {
+      return record.cycle;
+    }
+  }
+  return 0;
+}
+
+// Hidden 192 with 16 heads: an AV head slice of 12 bytes shares a word of
+// each O row with a neighbouring head. The O rows are loaded with random
+// bytes first, and a STORE of 64 KiB runs beside the AV with its write
+// responses held, so that its later bursts are still to be issued when the
+// fault is posted. An error planted in the shared word of a random row just
+// before the AV meets it only through the read-modify-write of that row.
+void subword_shared(Env& env, bool single) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  env.mem.log_beats(true);
+  // the held write responses must not time out before the fault they wait for
+  env.write(kRegAxiTimeout, 20000);
+  const unsigned hidden = 192, head_count = 16, dh = hidden / head_count, pitch = hidden;
+  const unsigned bulk_rows = 64, bulk_bytes = 1024;
+
+  for (unsigned round = 0; round < 6 && env.running(); ++round) {
+    unsigned kind = round % 3;
+    unsigned seq = 8 + env.random().below(25);
+    unsigned head = kind == kSharedEnd ? 2 * env.random().below(head_count / 2) : 1 + 2 * env.random().below(head_count / 2);
+    unsigned row = env.random().below(seq);
+    uint32_t base = kSpadActBase + 0x20000 * round;
+    uint32_t p0 = base, p1 = base + 0x1000, v_row = base + 0x4000, o_row = base + 0x8000, bulk = base + 0x10000;
+    uint32_t row_start = o_row + row * pitch;
+    uint32_t word = kind == kSharedEnd ? row_start + dh * head + 8 : row_start + dh * head - 4;
+    uint32_t neighbour = kind == kSharedEnd ? word + 4 : word;
+    size_t bulk_issued = 0;
+
+    Instr prefill = random_rows(env, layout, o_row, seq, pitch);
+    std::vector<Instr> program = {prefill};
+    if (kind != kSharedWritten) program.push_back(instr_boundary());
+    program.push_back(random_rows(env, layout, v_row, seq, pitch));
+    program.push_back(random_rows(env, layout, p0, seq, 32));
+    // no element clips, with |acc| at most 32 * 255 * 128
+    int32_t factor = 100 + static_cast<int32_t>(env.random().below(27));
+    if (kind == kSharedWritten) {
+      program.push_back(instr_av(p0, o_row + dh * (head - 1), v_row + dh * (head - 1), dh, 32, pitch, factor, 20));
+    }
+    uint64_t bulk_mem = layout.outputs.take(static_cast<uint64_t>(bulk_rows) * bulk_bytes);
+    program.push_back(instr_store(bulk_mem, bulk, bulk_bytes, bulk_rows, bulk_bytes, bulk_bytes));
+    Instr gate = random_rows(env, layout, p1, seq, 32);
+    program.push_back(gate);
+    program.push_back(instr_av(p1, o_row + dh * head, v_row + dh * head, dh, 32, pitch, factor, 20));
+    uint64_t target = layout.outputs.take(static_cast<uint64_t>(pitch) * seq);
+    program.push_back(instr_store(target, o_row, pitch, seq, pitch, pitch));
+    program.push_back(instr_end());
+    Job job = queue_shaped(env, layout, 0x2f300 + round, seq, hidden, head_count, program);
+    int av = index_of(job, kOpAv, kind == kSharedWritten ? 1 : 0);
+
+    // the P rows of the faulting AV and the bulk STORE's write responses wait
+    uint64_t prefill_mem = instr_memory(prefill);
+    uint64_t prefill_bytes = static_cast<uint64_t>(pitch) * seq;
+    uint64_t gate_mem = instr_memory(gate);
+    uint64_t bulk_end = bulk_mem + static_cast<uint64_t>(bulk_rows) * bulk_bytes;
+    env.mem.hold_rules.push_back({false, gate_mem, gate_mem + 32ull * seq, 1, -1});
+    env.mem.hold_rules.push_back({true, bulk_mem, bulk_end, 3, -1});
+    uint32_t faults = env.read(kRegFaultCount);
+    uint32_t corrected = env.read(kRegEccCorr);
+    size_t windows = env.fault_windows.size();
+    size_t writes = env.writes.size();
+    uint64_t rung = env.now();
+    env.ring_doorbell();
+
+    size_t held = env.mem.held_addresses.size();
+    auto gate_held = [&] {
+      for (size_t i = held; i < env.mem.held_addresses.size(); ++i) {
+        if (env.mem.held_addresses[i] >= gate_mem && env.mem.held_addresses[i] < gate_mem + 32ull * seq) return true;
+      }
+      return false;
+    };
+    bool ready = run_until(env, [&] {
+      return gate_held() &&
+             env.mem.beat_cycles(prefill_mem, prefill_mem + prefill_bytes).size() >= prefill_bytes / kBeatBytes &&
+             (kind != kSharedWritten || rqw_grant(rung, word) != 0);
+    }, 400000, "O rows loaded and the gate held");
+    env.idle(200);
+    uint64_t planted = env.now();
+    if (single) {
+      rams.flip_single(word);
+    } else {
+      rams.flip_double(word);
+    }
+    std::printf("round %u: L %u, head %u, row %u, %s-bit error planted at 0x%05x at cycle %" PRIu64 ", slice %s\n", round,
+                seq, head, row, single ? "single" : "double", word, planted, shared_name(kind));
+    std::fflush(stdout);
+    env.mem.hold_rules.erase(env.mem.hold_rules.begin());
+    env.mem.release_held(false, gate_mem, gate_mem + 32ull * seq);
+    if (single) {
+      env.mem.hold_rules.clear();
+      env.mem.release_held();
+    } else if (ready) {
+      run_until(env, [&] { return env.fault_windows.size() > windows; }, 2 * kRecoveryBound, "double-bit error posted");
+      // a burst moves at most 256 bytes, so fewer than 256 bursts leave part of the bulk STORE
+      bulk_issued = 0;
+      for (size_t i = writes; i < env.writes.size(); ++i) {
+        if (env.writes[i].id == 3 && env.writes[i].address >= bulk_mem && env.writes[i].address < bulk_end) ++bulk_issued;
+      }
+      env.mem.hold_rules.clear();
+      env.mem.release_held();
+    }
+    env.wait_idle(400000);
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+
+    std::vector<uint8_t> bytes(8);
+    env.mem.memory.read(target + (word - o_row), bytes.data(), bytes.size());
+    uint64_t grant = rqw_grant(planted, word);
+    if (single) {
+      uint32_t counted = env.read(kRegEccCorr) - corrected;
+      uint32_t last = env.read(kRegEccAddr);
+      std::printf("  ECC_CORR rose by %u, ECC_ADDR 0x%05x, requantizer write granted at cycle %" PRIu64 "\n", counted,
+                  last, grant);
+      env.report().check_eq(counted, 1, "ECC_CORR rise for one single-bit error in a shared word");
+      env.report().check_eq(last, word, "ECC_ADDR");
+      env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after a single-bit error");
+      env.report().check(grant != 0, "round %u: no requantizer write of the word after the flip", round);
+    } else {
+      env.report().check_eq(env.read(kRegEccCorr), corrected, "ECC_CORR after a double-bit error only");
+      expect_entries(env, faults, {{kEvEccDouble, kUnitRequant, word, false, 1, job.tag}}, "double-bit error in a shared word");
+      if (env.report().check(env.fault_windows.size() == windows + 1, "round %u: fault interrupt seen %zu times", round,
+                             env.fault_windows.size() - windows)) {
+        const FaultWindow& window = env.fault_windows[windows];
+        std::printf("  requantizer write granted at cycle %" PRIu64 ", fault posted %" PRIu64
+                    " cycles later, port quiet %" PRIu64 " cycles after that, %zu bulk STORE bursts issued by then\n",
+                    grant, window.posted - grant, window.quiet - window.posted, bulk_issued);
+        env.report().check(grant != 0 && grant < window.posted && window.posted - grant <= kRecoveryBound,
+                           "round %u: fault posted at cycle %" PRIu64 ", requantizer write of the word at %" PRIu64, round,
+                           window.posted, grant);
+        env.report().check(bulk_issued < bulk_rows * bulk_bytes / 256, "round %u: the bulk STORE had no burst left to gate",
+                           round);
+      }
+
+      // the retried attempt loads again only what follows its checkpoint
+      size_t prefill_beats = env.mem.beat_cycles(prefill_mem, prefill_mem + prefill_bytes).size();
+      size_t attempts = kind == kSharedWritten ? 2 : 1;
+      env.report().check(prefill_beats == attempts * prefill_bytes / kBeatBytes,
+                         "round %u: O rows read in %zu beats, %" PRIu64 " an attempt, expected %zu attempts", round,
+                         prefill_beats, prefill_bytes / kBeatBytes, attempts);
+      if (kind != kSharedWritten) {
+        // the rewrite left the word zero, and the retry writes back only the slice
+        std::vector<uint8_t> cleared(8, 0);
+        uint64_t source = prefill_mem + (word - o_row);
+        env.model.memory.write(source, cleared.data(), cleared.size());
+        env.model.dont_care.fill(source, 1, 8);
+      }
+    }
+    std::printf("  stored word: ");
+    for (uint8_t byte : bytes) std::printf("%02x", byte);
+    std::printf(", bytes %u to %u outside the slice\n", neighbour - word, neighbour - word + 3);
+
+    size_t first = env.results.size();
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (!single && slot == job.slot) script.injections.push_back({0, av, kEvEccDouble, kUnitRequant, word});
+      return script;
+    });
+    env.report().check(env.results.size() == first + 1, "round %u: %zu jobs retired by the model", round,
+                       env.results.size() - first);
+    uint32_t record = env.mem.memory.read32(env.slot_address(job.slot) + kRecordOffset);
+    env.report().check_eq(record & 0xffff, kStatusOk | (single ? 0u : 1u << 8), "status and retries in the AV job's record");
+    std::vector<uint8_t> want(8);
+    env.model.memory.read(target + (word - o_row), want.data(), want.size());
+    bool kept = std::equal(bytes.begin() + (neighbour - word), bytes.begin() + (neighbour - word) + 4,
+                           want.begin() + (neighbour - word));
+    env.report().check(kept, "round %u: the bytes of the word outside the slice differ from the model", round);
+    env.compare_memory();
+  }
+  finish_checks(env);
+  if (!single) check_windows(env, kRecoveryBound);
+}
+
+void test_subword_shared(Env& env) { subword_shared(env, false); }
+
+void test_subword_shared_single(Env& env) { subword_shared(env, true); }
+
 // A step that reads nothing of a long LOAD starts while the LOAD's reads are
 // still outstanding, for a GEMM and for a QK, which reads no memory of its
 // own. The GEMM's weight reads compete with the LOAD's at the port.
@@ -1820,6 +2019,8 @@ const CaseEntry kLateQkEnd("late_qk_end", test_late_qk_end);
 const CaseEntry kLateQkBoundary("late_qk_boundary", test_late_qk_boundary);
 const CaseEntry kSubwordRewrite("subword_rewrite", test_subword_rewrite);
 const CaseEntry kSubwordHeads("subword_heads", test_subword_heads);
+const CaseEntry kSubwordShared("subword_shared", test_subword_shared);
+const CaseEntry kSubwordSharedSingle("subword_shared_single", test_subword_shared_single);
 const CaseEntry kLateSoftmaxEnd("late_softmax_end", test_late_softmax_end);
 const CaseEntry kLateSoftmaxBoundary("late_softmax_boundary", test_late_softmax_boundary);
 

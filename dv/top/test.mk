@@ -30,7 +30,7 @@ FAULT_CASES := ecc_prefetch slverr_drain rst_n_midjob engine_reset_midjob recove
 	fault_accounting error_rewrite late_qk_end late_qk_boundary subword_rewrite subword_heads \
 	late_softmax_end late_softmax_boundary drain_events_ecc
 FAULT_CASES += spill_write_error spill_read_error ecc_attention_reads fault_accounting_rows fault_accounting_withdrawn \
-	unused_words ecc_words
+	unused_words ecc_words subword_shared subword_shared_single
 TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
@@ -184,3 +184,9 @@ $(foreach case,$(BURST_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top
 TESTS_FIRST += top_d256_layer_spill_chunk12 top_d256_layer_spill top_layer_random top_d256_layer_random \
 	top_attn_random top_attn_random_seed4 top_d256_attn_random top_pe16_m16_d1024_layer_random \
 	top_pe8_m32_d512_layer_random top_pe32_m8_d2048_layer_random
+
+# every scratchpad and memory byte outside a job's outputs left as it was
+COLLATERAL_CASES := collateral_layer collateral_heads collateral_spill
+top_default_CPP += dv/top/collateral_cases.cpp
+TESTS += $(addprefix top_,$(COLLATERAL_CASES))
+$(foreach case,$(COLLATERAL_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +max_cycles=12000000 $(SRAM_SCOPES)))
