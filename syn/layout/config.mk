@@ -24,9 +24,23 @@ export GDS_ALLOW_EMPTY = fake.*
 endif
 
 # floorplan and placement
+# The scratchpad's macros stand in columns with channels and a corridor, and
+# each port's request pins stand together, so that routing passes between
+# the macros and a request's path to its ready output stays short.
+ifeq ($(LAYOUT_UNIT),smn_spad)
+export DIE_AREA = 0 0 917.70 799.74
+export CORE_AREA = 2.16 2.16 915.54 797.58
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/smn_spad_macros.tcl
+export IO_CONSTRAINTS = $(LAYOUT_DIR)/smn_spad_io.tcl
+# Hold is repaired to 20 ps above zero, because the clock tree of this die
+# spans 13 to 16 levels and the routed skew between its branches at BC took
+# 10 ps from a path that met after global routing.
+export HOLD_SLACK_MARGIN = 20
+else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY_LB_ADDON = 0.15
 
 # hooks
