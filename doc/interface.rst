@@ -338,6 +338,22 @@ each of them, in address order. GEMM, QK and AV read only the words that
 hold bytes of their operand rows and head slices, so a double-bit error in
 a word outside them raises no fault.
 
+An output row that starts or ends inside a word shares that word with bytes
+outside the output. This is the case for QK and SOFTMAX rows when ``L`` is
+not a multiple of 8, and for AV rows when the ``O`` address or ``dh`` is not
+a multiple of 8 (a head 4 bytes into a word, or a 12-byte head). The step
+writes such a word by a read-modify-write, and the read is checked like
+every other read. A single-bit error is corrected and counted in
+``ECC_CORR`` with the word's address in ``ECC_ADDR``, and the bytes outside
+the output keep their values. A double-bit error is an ``ECC_DOUBLE`` fault
+of the writing step. It is logged with the unit that writes the step's
+output (the requantizer for QK and AV, the softmax unit for SOFTMAX) and the
+word's byte address, and the job is retried like any other class 2 fault.
+The step completes only after its last write, so the fault is taken before
+a later BOUNDARY or END lets the job on. The bytes of that word outside the
+output are lost, because the error rewrite leaves the whole word zero and
+the retry writes only the outputs of the steps from the checkpoint on.
+
 The parameter store holds the tables and the layer-norm scale and shift.
 
 ============== ========= ===========================================
@@ -388,6 +404,28 @@ starts at the tensor's address plus ``i`` times its pitch, except the keys
 ``K`` and values ``V``, which always have ``L`` rows. A program splits a
 layer's tokens into chunks by giving each chunk's steps the addresses of its
 first row and its row count.
+
+A step writes the bytes of its output rows and leaves every other byte of
+the scratchpad, the parameter store and memory unchanged, except in a word
+with a double-bit error that it writes in part (see Scratchpad). Output row
+``i`` starts at the output's address plus ``i`` times its pitch or stride
+and holds the bytes given below. The bytes between the end of one output
+row and the start of the next, such as the pad up to the row pitch or the
+other heads of a row, are not written, and neither are rows at or past the
+row count.
+
+============== ================= ========== ==============
+step           output            rows       bytes of a row
+============== ================= ========== ==============
+``LOAD``       scratchpad        rows       row bytes
+``STORE``      memory            rows       row bytes
+``LOAD_PARAM`` parameter store   1          row bytes
+``GEMM``       ``Y``             ``R``      ``N``
+``QK``         ``S``             ``R``      ``L``
+``AV``         ``O``             ``R``      ``dh``
+``SOFTMAX``    ``P``             ``R``      ``L``
+``LAYERNORM``  destination       ``R``      ``H``
+============== ================= ========== ==============
 
 LOAD and STORE
 ~~~~~~~~~~~~~~
@@ -505,8 +543,7 @@ addresses are multiples of 4 (a head is a column offset into a row), the
 ``R`` rows of ``L`` bytes. All three lie in the activation region, and ``S``
 overlaps neither ``Q`` nor ``K``. For ``i < R`` and ``j < L``, ``S[i][j]`` is
 the requantized (no bias, no residual) value of
-``sum(Q[i][d] * K[j][d], d < dh)`` with both operands signed. Bytes of ``S``
-rows at or past ``L`` are not written.
+``sum(Q[i][d] * K[j][d], d < dh)`` with both operands signed.
 
 AV
 ~~
@@ -531,8 +568,7 @@ pitch at least ``dh``. ``P`` has ``R`` rows of ``L`` bytes, ``V`` has ``L``
 rows of ``dh`` bytes and ``O`` has ``R`` rows of ``dh`` bytes. All three lie in
 the activation region, and ``O`` overlaps neither ``P`` nor ``V``. For
 ``i < R`` and ``d < dh``, ``O[i][d]`` is the requantized value of
-``sum(P[i][j] * V[j][d], j < L)`` with ``P`` unsigned and ``V`` signed. Bytes of
-``O`` rows outside ``[O, O + dh)`` are not written.
+``sum(P[i][j] * V[j][d], j < L)`` with ``P`` unsigned and ``V`` signed.
 
 SOFTMAX
 ~~~~~~~
@@ -550,8 +586,7 @@ Addresses and pitches are multiples of 32 and pitches at least ``L``.
 ``S`` and ``P`` have ``R`` rows of ``L`` bytes and lie in the activation
 region. ``P`` either has the address and pitch of ``S`` (in place) or
 overlaps it nowhere. Row ``i < R`` of ``P`` is computed from row ``i`` of
-``S`` and the token mask as given under Arithmetic. Bytes of ``P`` rows at or
-past ``L`` are not written.
+``S`` and the token mask as given under Arithmetic.
 
 LAYERNORM
 ~~~~~~~~~
@@ -691,7 +726,8 @@ code name                 class unit                    address
 0x01 ECC_SINGLE           0     (counted in ECC_CORR)   scratchpad address in ``ECC_ADDR``
 0x02 SATURATION           0     (counted)               none
 0x10 SCRUB_DOUBLE         1     scrubber                parameter-store address
-0x20 ECC_DOUBLE           2     unit whose read found   scratchpad byte address of the word
+0x20 ECC_DOUBLE           2     unit whose read or      scratchpad byte address of the word
+                                read-modify-write found
                                 it
 0x21 PSUM_PARITY          2     accumulator             {bank, row, column}
 0x22 CRC_MISMATCH         2     DMA                     memory address of the block

@@ -78,6 +78,9 @@ whole layers and spills                   ``top_layer_target``, ``top_layer_rand
                                           ``top_pe16_m16_d1024_layer_random``,
                                           ``top_pe8_m32_d512_layer_random``,
                                           ``top_pe32_m8_d2048_layer_random``
+bytes outside a job's outputs             ``top_collateral_layer``,
+                                          ``top_collateral_heads``,
+                                          ``top_collateral_spill``
 LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
                                           ``dma_load_stream_*``, ``dma_store_stream_*``,
                                           ``dma_outstanding_*``, ``dma_load_priority_*``,
@@ -108,6 +111,8 @@ group boundaries                          ``top_attn_group_cross``,
 double-bit errors and error rewrite       ``top_ecc_double``, ``top_error_rewrite``,
                                           ``top_subword_rewrite``, ``top_recovery_ecc``,
                                           ``top_drain_events_ecc``, ``spad_erw``
+ECC errors in a word that a head slice    ``top_subword_shared``,
+shares with other bytes                   ``top_subword_shared_single``
 AXI errors and time-outs                  ``dma_errors_*``, ``dma_timeout_*``,
                                           ``dma_timeout_edge_*``, ``dma_poison_*``,
                                           ``top_slverr_read``, ``top_late_slverr``,
@@ -148,6 +153,13 @@ poisoned reads                            ``softmax_poison``, ``ln_poison``,
                                           ``requant_poison``, ``dma_poison_*``
 reference model                           ``model_selftest``, ``axi_mem_selftest``
 ========================================  =================================================
+
+The ``top_collateral_*`` tests load random bytes into every activation byte
+and the parameter store, run whole layers, sparse heads of 12 and 36 bytes at
+4-byte offsets and chunked layers with spills, and then read every activation
+byte back with a STORE. Every byte a step writes must hold the model's value
+and every other byte of the scratchpad, the parameter store and memory its
+old value, the pad up to the row pitch of every output included.
 
 Invariants
 ----------

@@ -109,19 +109,20 @@ match, building and running the test again otherwise. Where ccache is
 installed, the model builds and the mutants share one compiler cache in
 `build/ccache`.
 
-`.ci/run` on a clean clone of this tree, package installation included,
-took 31 minutes 19 seconds on eight cores, on a machine that was running a
-layout and a long simulation beside it. Its CPU time was not measured, and
-it was not run on two cores. On the tree before, it took 48 minutes 2
-seconds on two cores (91 CPU minutes) and 18 minutes 59 seconds on six
-(103 CPU minutes), the two runs sharing the machine.
+`.ci/run` on a clean clone of this tree's RTL and tests (the commits after
+it change documents, layout settings and mutant line numbers only),
+package installation included, took 31 minutes 47 seconds on eight cores,
+on a machine that ran an equivalence check beside it at first and was
+otherwise idle. Its CPU time was not measured, and it was not run on
+two cores. On an earlier tree it took 48 minutes 2 seconds on two cores
+(91 CPU minutes) and 18 minutes 59 seconds on six (103 CPU minutes), the
+two runs sharing the machine.
 
-`make formal` proves or checks nine jobs. In the eight-core run above, on
-a machine shared with other work, the grant check under changing room took
-845 s and the event-queue proof 580 s of wall time, the grant proof 234 s
-and the others 85 s or less, and `make formal-sim` takes about five
-seconds. Those two jobs have a wall-clock limit of 1,800 s and the others
-600 s.
+`make formal` proves or checks nine jobs. In the eight-core run above the
+grant check under changing room took 908 s and the event-queue proof
+488 s of wall time, the grant proof 283 s and the others 73 s or less, and
+`make formal-sim` takes about five seconds. Those two jobs have a
+wall-clock limit of 1,800 s and the others 600 s.
 
 ## Measured results
 
@@ -140,18 +141,18 @@ seconds. Those two jobs have a wall-clock limit of 1,800 s and the others
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 94 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 253, 9, 7 and 4 cycles to the log entry, port quiet 11, 0, 92 and 58 cycles after it; 64 more double-bit errors logged within 329 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,119,034 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 958 s of simulation on a shared machine | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,119,034 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 2,972 s of simulation on a loaded machine (an earlier revision) | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
-| layer-norm unit alone at the slow corner, 2.5 ns | +7 ps by the layout estimate, +73 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product among the 200 worst endpoints), 174,181 cells, 16 `fakeregfile_64x64` | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +22 ps by the layout estimate; with ideal unbuffered nets -73 ps between registers (the register file's `fault_lost_reg` from `fault_count_reg`) and -56 ps (the DMA's store burst address from its stride), the scratchpad +153 ps, the softmax unit +229 ps, the layer-norm unit +50 ps, every other unit positive, and -87 ps from `rst_n` | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 875,733 cells (175,356 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 289 s to build and 31 s to run | the test's PASS line and GEMM check | `make gls` |
+| layer-norm unit alone at the slow corner, 2.5 ns | +15 ps by the layout estimate, +62 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product that starts at a register among the 200 worst endpoints), 173,760 cells, 16 `fakeregfile_64x64` (an earlier revision) | no negative slack | `make synth-unit UNIT=smn_layernorm` |
+| default build at the slow corner, 2.5 ns | +9 ps by the layout estimate; with ideal unbuffered nets every path between registers meets, the worst +12 ps (a requantizer lane's product), the scratchpad +230 ps, the softmax unit +270 ps, the command processor's range check +220 ps, the layer-norm unit +33 ps, and 30 paths from `rst_n` miss by up to 101 ps (an earlier revision) | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 875,392 cells (173,719 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 536 s to build and 55 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
-| the smallest build's netlist (`pe8_m8_d256`, 577,725 cells, synthesized from the RTL before the scratchpad's request registers), the whole-layer test | `PASS top_d256_layer_random`, 1,482,114 cycles as on the RTL, 77 s to build and 4,549 s to run | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` |
-| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack, worst setup +258.5 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad routed with no violation but misses setup by 743.7 ps (WC) and 4.0 ps (BC) from port to port on the RTL before its request registers, and stops in global routing on congestion with them; ten routed netlists equal to their RTL with free registers, four from reset | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (795 of 801) and 99.0% of branch points (1,391 of 1,405) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad, on a floorplan of its own, routed with no violation but misses setup by 71.5 ps (WC, a grant register to a ready output) and hold by 10.3 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (829 of 835) and 99.0% of branch points (1,431 of 1,445) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
 (`make pnr`). `syn/README.rst` names the units, their sizes and their
@@ -164,23 +165,20 @@ netlist of the default build, and `GLS_BUILD` selects another, as
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- Synthesis of the default build meets the clock by the layout estimate
-  (+22 ps) but two paths between registers miss with ideal unbuffered nets:
-  the register file's lost-fault count (`fault_lost_reg` from
-  `fault_count_reg`, -73 ps, through the subtract and compare of the full
-  log) and the DMA's store burst address (`u_st_burst.mem_reg` from
-  `mem_stride_reg`, -56 ps, through the 40-bit row add). The first met by
-  194 ps in the run before, and the second missed by 17 to 18 ps in the
-  last three runs. Paths from `rst_n` miss by up to 87 ps, on a net that
-  layout buffers. These figures move by up to about 150 ps between runs on
-  unchanged RTL. The scratchpad's request path, which missed by 124 ps in
-  the full build and 427 ps alone, now meets (+153 ps in the full build,
-  +90 ps alone) with a request register at each port.
+- Synthesis of the default build (`make synth`, an earlier revision) meets
+  the clock by the layout estimate (+9 ps) and every path between registers
+  with ideal unbuffered nets (worst +12 ps, a requantizer lane's product),
+  but 30 paths from `rst_n` miss by up to 101 ps (into
+  `u_spad.u_grant.resv_valid_reg`), on a net that layout buffers. These
+  figures have moved by up to about 150 ps between runs on unchanged RTL.
+  The latest path of the layout estimate starts at one bit of the
+  layer-norm unit's `centre_low_reg`, which drives all 32 lanes through
+  inverters with 131 and 226 loads.
 - With ideal unbuffered nets and both 750 ps port budgets, the ready
-  outputs of the scratchpad alone miss by 29 to 102 ps over three runs
-  (`make synth-unit UNIT=smn_spad`), port to port. In the full build the
-  round trips from the requesters through the ready meet (the softmax
-  unit's acknowledgement count +229 ps, the requantizer +14 ps).
+  outputs of the scratchpad alone miss port to port by up to 62 ps
+  (`dmaw_req_addr` to `dmaw_req_ready`, `make synth-unit UNIT=smn_spad` on
+  an earlier revision), and by 29 to 102 ps in three runs before. In the full
+  build the round trips from the requesters through the ready meet.
 - A scratchpad port keeps its guess of the next cycle's banks only while
   its event queue holds at most one event, since five stages of reads are
   now in flight ahead of the queue (three before). A port whose events are
@@ -205,21 +203,21 @@ not yet built.
   while its last rows were still on their way to the RAM broke the contract
   that `requant_pe8` and `requant_parity` rely on, and a bypass of the
   requantizer's output added a path from the scratchpad's ready.
-- `.ci/run` took 48 minutes on two cores on the tree before this change,
-  above the aim of half an hour, and has not been measured on two cores
-  since. Most of the CPU time goes to the compiles of the five top-level
-  builds and the longest top-level tests. The event-queue proof now has a
-  smaller harness (311 s of CPU time against 394 s, run side by side), but
-  the grant check under changing room takes about 650 s of CPU time with
-  the request registers, against about 240 s before.
+- `.ci/run` took 48 minutes on two cores on an earlier tree, above the aim
+  of half an hour, and has not been measured on two cores since. Most of
+  the CPU time goes to the compiles of the five top-level builds and the
+  longest top-level tests, and the grant check under changing room takes
+  about 650 s of CPU time with the request registers, against about 240 s
+  before them.
 - The grant check under changing room (`formal_spad_grant_room`) is a
   bounded check of 40 cycles from reset, not a proof, since k-induction at
-  depth 16 did not close on it. With the request registers it takes about
-  650 s on one core, so it and the event-queue proof have a wall-clock
-  limit of 1,800 s against 600 s for the other jobs. With room held high the grant is proved by k-induction
-  (`formal_spad_grant`). The proof limits count wall-clock time, so a
-  heavily loaded machine can fail a proof that passes otherwise, as seen
-  for this check and the event-queue proof at a load of about 30.
+  depth 16 did not close on it. It and the event-queue proof have a
+  wall-clock limit of 1,800 s against 600 s for the other jobs. With room
+  held high the grant is proved by k-induction (`formal_spad_grant`). The
+  proof limits count wall-clock time, so a heavily loaded machine can fail
+  a proof that passes otherwise: at a load of about 25 on eight cores the
+  grant proof ran out of its 600 s twice, and it passed in 264 s at a load
+  of about 14, on the same RTL.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
@@ -245,58 +243,63 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- The scratchpad misses setup after layout by 743.7 ps at WC and 4.0 ps at
-  BC (`make pnr UNIT=smn_spad`), from port `rqw_req_wstrb` to port
-  `rqw_req_ready`. That path holds both 750 ps port budgets, which leave
-  1,000 ps for logic in a unit that its 130 macros spread over about 1 mm,
-  and its cells grow from 174,957 to 267,959 in layout. This run was on the
-  RTL before the request registers. A second run on the RTL with them
-  stopped in global routing with congestion above what the router accepts
-  (up to 156% of the tracks near one edge of the macro field, 4,928 nets
-  across an edge of 4,389 tracks), after 32 minutes.
-- The other ten units were laid out on the RTL before the scratchpad's
-  request registers, the splits of the command processor and the DMA read
-  path and the new softmax and layer-norm products (`syn/README.rst` names
-  the commit of each), and have not been laid out again on this tree.
-  The hold buffers of the units alone now follow from minimum input delays
-  launched from the unit's own clock tree, and the accumulator takes 991
-  (35,329 cells after layout, 54,823 before).
-- The routed netlist of the layer-norm unit was not proved equal to its RTL:
-  the check with free registers gave no answer in 1,200 s nor in 2,188 s
-  on four threads. From reset, four units are proved equal (command queue,
-  register file, error manager, accumulator). The command processor, the
-  DMA and the scratchpad differ at an event output, because synthesis ties
-  register bits without a reset that the RTL only ever loads with a
-  constant, and the softmax, requantizer and array checks give no answer,
-  because synthesis merges registers without a reset that always hold equal
-  values. Among them are the array's activation copies (`fan_act_reg` and
-  each element's `act_reg`, 9,808 bits), which synthesis merges, so the
-  fan-out copies that the RTL intends are not in the netlist. The
-  remaining registers of both kinds are named by unit in `syn/README.rst`
-  and have not been reduced to the bits that change.
+- The scratchpad misses timing after layout (`make pnr UNIT=smn_spad`,
+  third attempt, an earlier revision, on a floorplan of its own): every net is
+  routed with no router violation, but setup misses by 71.5 ps at WC
+  (`u_grant.resv_valid_reg[7]` to port `dmar_req_ready`) and hold by
+  10.3 ps at BC inside a bank (`wdata3_reg[28]` to `merged4_reg[28]`). The
+  clock tree of its die has 13 to 16 levels and 723 to 755 ps of latency at
+  WC, and a path from a register to an output loses all of it, because the
+  750 ps output budget counts from the ideal clock edge. A fourth attempt,
+  with the ready outputs computed a cycle ahead in the grant, ended with
+  345 router violations and that RTL was taken out again. Its hold margin
+  of 20 ps (`HOLD_SLACK_MARGIN` for the scratchpad in the layout config)
+  stays but has not been run with the present RTL. The earlier attempts
+  missed setup by 743.7 ps (RTL before the request registers) and stopped
+  in global routing on congestion (default floorplan). Whether the output
+  budget of a unit whose clock tree is this deep should count from the
+  tree is a question for the constraints, which are left as specified.
+- The routed netlists of the command processor, the requantizer and the
+  scratchpad are proved equal to their RTL with free registers but not from
+  reset (`make pnr`, check from reset). Each check ended without an
+  answer: the command processor's after 3,369 s, the requantizer's after
+  3,600 s and again after 4,782 s, and the scratchpad's after 2,913 s. In the command processor and
+  the requantizer synthesis now ties or merges only registers with a reset,
+  and the check finds that the step of its register relation holds but not
+  that every power-up of the RTL leads into it. The scratchpad still holds
+  constant and merged registers without a reset (one bit of each bank's
+  `op1_reg`, `op2_reg` and `op3_reg`, its event codes and queue masks, the
+  write acknowledgements' `stage_reg`, `sweep_done_reg` beside
+  `sweep_active_reg`), named in `syn/README.rst`. The other eight units
+  are proved equal in both modes.
 - The gate-level runs use cell models that carry no timing, so they check
   the netlist's logic but not its delays or hold. `make gls` runs one GEMM
   test on the default build, from the harness's random register values,
-  not from unknown state. On the smallest build's netlist 16 tests have
-  passed, the whole layer `top_d256_layer_random` among them (synthesized
-  from the RTL before the scratchpad's request registers), and
-  `top_d256_layer_spill` and `top_d256_layer_spill_chunk12` have not been
-  run. The start from unknown state is checked with idle inputs only
+  not from unknown state. On the smallest build's netlist of an earlier revision the whole-layer tests `top_d256_layer_random` and
+  `top_d256_layer_spill` pass, and `top_d256_layer_spill_chunk12` has not
+  been run. The start from unknown state is checked with idle inputs only
   (3,000 cycles and two register reads), so an unknown value that a job
   could draw from a register without reset is not looked for.
 - The specification gives no minimum length for `rst_n`. The netlist leaves
   reset with known control outputs after one cycle and after eight, which
   the top-level harness holds.
-- Synthesis of the default build turns 9,090 register bits into constants,
-  taking each register that no reset sets to start at its constant value.
-  Those bits are known from the start in the gate-level runs although the
-  RTL starts them unknown. The command queue, the error manager and the
-  accumulator no longer hold such bits, so their routed netlists are
-  proved equal from reset.
+- Synthesis of the default build turns 677 register bits into constants
+  (9,090 before the registers of the units were reduced to the bits that
+  change), taking each register that no reset sets to start at its
+  constant value. Those bits are known from the start in the gate-level
+  runs although the RTL starts them unknown. The log does not break them
+  down by unit.
 - The bound checkers are not compiled into the gate-level runs, because the
   RTL scopes they bind to are not in the netlist. The scratchpad read trace
   of the fault-accounting tests comes from the top-level checker, so those
   tests cannot run on a netlist.
-- The release flow (`make pnr` of every unit, `make gls`, `make gls-x` and
-  `make layer-max` on one tree, with `.ci/run` on a clean clone of it) has
-  not been run on this tree as a whole, so the block is not released.
+- The block is not released. On this tree the release flow stops at `make
+  pnr`: the scratchpad misses setup and hold after layout, and the routed
+  netlists of the command processor, the requantizer and the scratchpad
+  are not proved equal from reset, as listed above. On an earlier revision
+  `make synth` missed only on paths from `rst_n`, and `make gls`, `make
+  gls-x` (default build) and `make layer-max` passed. The RTL of that
+  commit differs from this tree's only in the array's tile loader and
+  activation stream (the live read chain and the bias read flag). The
+  specification gives the `ID` register the block identifier `0x534D4E01`
+  but no encoding of a version, so no release number is set.
