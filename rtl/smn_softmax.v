@@ -35,7 +35,7 @@ module smn_softmax (
   localparam STRB_W = DW / 8;
   localparam SEQ_W = `SMN_SEQ_W;
   localparam MASK_W = `SMN_MASK_W;
-  localparam RD_LAT = `SMN_SPAD_RD_LAT;
+  localparam FLIGHT_W = 7;
   localparam TABLE_W = `SMN_TABLE_BYTES * 8;
   localparam TABLE_WORDS = `SMN_TABLE_BYTES / 8;
   localparam TABLE_CNT_W = 6;
@@ -78,7 +78,7 @@ module smn_softmax (
   reg done_reg;
 
   reg req_valid_reg;
-  reg [RD_LAT-1:0] read_sent_reg;
+  reg [FLIGHT_W-1:0] flight_reg;
   reg [WACK_W-1:0] wack_count_reg;
 
   // 512 keys wrap to beat 15
@@ -98,7 +98,7 @@ module smn_softmax (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the step is held until its done pulse, so the next one is taken after it
-  assign idle = (state_reg == ST_IDLE) && !done_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
+  assign idle = (state_reg == ST_IDLE) && !done_reg && (flight_reg == {FLIGHT_W{1'b0}}) &&
                 (wack_count_reg == {WACK_W{1'b0}}) && !req_valid_reg && !max_busy && !exp_busy &&
                 !norm_busy;
   assign sx_ready = rst_n && !abort && idle;
@@ -283,7 +283,6 @@ module smn_softmax (
 
   // request register
   reg               req_write_reg;
-  reg               req_table_reg;
   reg               req_last_reg;
   reg  [   SAW-1:0] req_addr_reg;
   reg  [    DW-1:0] req_wdata_reg;
@@ -301,14 +300,12 @@ module smn_softmax (
   always @(posedge clk) begin
     if (write_pick) begin
       req_write_reg <= 1'b1;
-      req_table_reg <= 1'b0;
       req_last_reg  <= wr_row_end && (wr_row_next == rows_reg);
       req_addr_reg  <= wr_addr_reg;
       req_wdata_reg <= out_head;
       req_wstrb_reg <= wr_row_end ? last_strb_reg : {(STRB_W - 1) {1'b1}};
     end else if (table_pick) begin
       req_write_reg <= 1'b0;
-      req_table_reg <= 1'b1;
       req_last_reg <= 1'b0;
       req_addr_reg <= {
         1'b1, {(SAW - 15) {1'b0}}, `SMN_PARAM_EXP + {5'd0, table_sent_reg[TABLE_CNT_W-2:0], 3'd0}
@@ -316,7 +313,6 @@ module smn_softmax (
       req_wstrb_reg <= {(STRB_W - 1) {1'b0}};
     end else if (read_pick) begin
       req_write_reg <= 1'b0;
-      req_table_reg <= 1'b0;
       req_last_reg  <= 1'b0;
       req_addr_reg  <= rd_addr_reg;
       req_wstrb_reg <= {(STRB_W - 1) {1'b0}};
@@ -351,33 +347,42 @@ module smn_softmax (
     end
   end
 
-  // responses return exactly RD_LAT cycles after the handshake, and those of
-  // reads issued before an abort are dropped
-  reg [RD_LAT-1:0] read_kept_reg;
-  reg [RD_LAT-1:0] read_table_reg;
+  // Responses come back in request order with no bound on their latency, so
+  // they are matched by count. The reads in flight at an abort are marked
+  // dropped and their data is thrown away as it returns, and only reset
+  // clears the counts. At most the table and a full ring are in flight.
+  reg [FLIGHT_W-1:0] dropped_reg;
+
+  wire [FLIGHT_W-1:0] flight_kept = flight_reg - {{(FLIGHT_W - 1) {1'b0}}, smx_rsp_valid};
+  wire [FLIGHT_W-1:0] flight_added = flight_reg + {{(FLIGHT_W - 1) {1'b0}}, !smx_rsp_valid};
+  wire dropping = abort || (dropped_reg != {FLIGHT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_sent_reg <= {RD_LAT{1'b0}};
-      read_kept_reg <= {RD_LAT{1'b0}};
+      flight_reg  <= {FLIGHT_W{1'b0}};
+      dropped_reg <= {FLIGHT_W{1'b0}};
     end else begin
-      read_sent_reg <= {read_sent_reg[RD_LAT-2:0], read_fire};
-      read_kept_reg <= abort ? {RD_LAT{1'b0}} : {read_kept_reg[RD_LAT-2:0], read_fire};
+      flight_reg <= read_fire ? flight_added : flight_kept;
+      // no request is presented during an abort
+      if (abort) begin
+        dropped_reg <= flight_kept;
+      end else if (smx_rsp_valid && dropping) begin
+        dropped_reg <= dropped_reg - 1'b1;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    read_table_reg <= {read_table_reg[RD_LAT-2:0], req_table_reg};
-  end
+  // the table words are the first responses of a step
+  reg  [TABLE_CNT_W-1:0] table_rcvd_reg;
 
-  wire rsp_take = smx_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;
-  wire table_rsp = rsp_take && read_table_reg[RD_LAT-1];
-  wire beat_rsp = rsp_take && !read_table_reg[RD_LAT-1];
+  wire                   table_open = (table_rcvd_reg != TABLE_WORDS[TABLE_CNT_W-1:0]);
+  wire                   rsp_take = smx_rsp_valid && !dropping;
+  wire                   table_rsp = rsp_take && table_open;
+  wire                   beat_rsp = rsp_take && !table_open;
   assign rsp_poisoned = rsp_take && smx_rsp_poison;
 
   // exponential table
-  reg [    TABLE_W-1:0] table_reg;
-  reg [TABLE_CNT_W-1:0] table_rcvd_reg;
+  reg [TABLE_W-1:0] table_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort || sx_take) begin

@@ -36,6 +36,7 @@ constexpr uint32_t kActBase = 0x40000;
 constexpr uint32_t kSrcTop = 0xa0000;
 constexpr uint32_t kDstTop = 0x100000;
 constexpr int kAcceptLimit = 30;
+constexpr int kMaxStall = 24;
 
 // score patterns of a step's rows
 enum Pattern { kUniform, kNarrow, kEqual, kExtremes, kPatterns };
@@ -79,6 +80,8 @@ struct Coverage {
   uint64_t equal_rows = 0;
   uint64_t late_responses = 0;
   uint64_t late_wacks = 0;
+  uint64_t delayed_responses = 0;
+  uint64_t dropped_after_abort = 0;
 };
 
 class Harness {
@@ -120,6 +123,18 @@ class Harness {
     wack_min_ = wack_min;
     wack_spread_ = wack_spread;
   }
+
+  // A port with a request buffer: ready comes from a register and stalls
+  // whatever the unit presents, and every response may come back later than
+  // the pipeline's minimum, in order.
+  void set_buffered(unsigned long_stall, unsigned extra_delay) {
+    buffered_ = true;
+    long_stall_ = long_stall;
+    extra_delay_ = extra_delay;
+  }
+
+  // every response this many cycles later than the minimum
+  void set_extra_fixed(unsigned extra) { extra_fixed_ = extra; }
 
   void set_mask(const std::vector<bool>& mask) {
     if (!report_->check(idle_state(), "mask changed while a step is in flight")) return;
@@ -315,6 +330,7 @@ class Harness {
       dut_->smx_rsp_valid = 1;
       dut_->smx_rsp_poison = rsp.poison;
       if (!active_) ++coverage_.late_responses;
+      if (!active_ && !dut_->__SYM__abort) ++coverage_.dropped_after_abort;
       for (int i = 0; i < 8; ++i) {
         dut_->smx_rsp_data[i] = bytes[4 * i] | (bytes[4 * i + 1] << 8) | (bytes[4 * i + 2] << 16) |
                                 (static_cast<uint32_t>(bytes[4 * i + 3]) << 24);
@@ -331,6 +347,13 @@ class Harness {
       wacks_.pop_front();
       dut_->smx_wack = 1;
       if (!active_) ++coverage_.late_wacks;
+    }
+
+    if (buffered_) {
+      dut_->smx_req_ready = ready_reg_;
+      dut_->eval();
+      if (dut_->smx_req_valid && !ready_reg_) ++coverage_.stalls;
+      return;
     }
 
     // ready may depend on valid, and a request waits at most kAcceptLimit
@@ -457,8 +480,27 @@ class Harness {
     }
   }
 
+  // the next cycle's ready, never low for more than kAcceptLimit cycles
+  void next_ready() {
+    bool ready = rng_.chance(ready_);
+    if (stall_left_ > 0) {
+      --stall_left_;
+      ready = false;
+    } else if (long_stall_ && rng_.chance(long_stall_)) {
+      stall_left_ = static_cast<int>(rng_.below(kMaxStall));
+      ready = false;
+    }
+    if (refused_ >= kAcceptLimit) {
+      ready = true;
+      stall_left_ = 0;
+    }
+    refused_ = ready ? 0 : refused_ + 1;
+    ready_reg_ = ready;
+  }
+
   void observe() {
     uint64_t now = cycle();
+    if (buffered_) next_ready();
 
     if (!dut_->rst_n) {
       report_->check(!dut_->smx_req_valid && !dut_->sx_ready && !dut_->sx_done,
@@ -515,7 +557,13 @@ class Harness {
           }
           ++step_reads_;
         }
-        responses_.push_back({now + kReadLatency, addr, poison});
+        uint64_t due = now + kReadLatency + extra_fixed_;
+        if (extra_delay_) {
+          due += rng_.below(extra_delay_ + 1);
+          if (!responses_.empty()) due = std::max(due, responses_.back().cycle + 1);
+          if (due > now + kReadLatency) ++coverage_.delayed_responses;
+        }
+        responses_.push_back({due, addr, poison});
       } else {
         ++writes_seen_;
         uint32_t strb = dut_->smx_req_wstrb;
@@ -615,6 +663,12 @@ class Harness {
   unsigned wack_min_ = 2;
   unsigned wack_spread_ = 0;
   unsigned refused_ = 0;
+  bool buffered_ = false;
+  bool ready_reg_ = false;
+  unsigned long_stall_ = 0;
+  unsigned extra_delay_ = 0;
+  unsigned extra_fixed_ = 0;
+  int stall_left_ = 0;
   Coverage coverage_;
 };
 
@@ -869,6 +923,82 @@ void test_throughput(Harness& h, smn::Report& report) {
   }
 }
 
+// a port with a request buffer: registered ready, stalls that ignore valid
+// and responses later than the minimum, with aborts and poison on the way
+void test_buffered(Harness& h, smn::Report& report) {
+  for (int round = 0; round < 40 && h.running(); ++round) {
+    unsigned extra = round % 4 == 0 ? 40 : h.rng().below(12);
+    h.set_port(30 + h.rng().below(71), 1 + h.rng().below(6), h.rng().below(20));
+    h.set_buffered(h.rng().chance(50) ? 4 : 0, extra);
+    h.set_mask_random(30 + h.rng().below(71), 8);
+    int kind = round % 5;
+    if (kind < 2) {
+      int steps = 1 + static_cast<int>(h.rng().below(3));
+      for (int i = 0; i < steps; ++i) {
+        Step s = make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)),
+                           1 + static_cast<int>(h.rng().below(16)), h.rng().chance(50));
+        s.new_table = h.rng().chance(40);
+        s.table = static_cast<Table>(h.rng().below(kTables));
+        h.queue(s);
+      }
+      h.drain(800000);
+      continue;
+    }
+    Step s = make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)),
+                       2 + static_cast<int>(h.rng().below(20)), h.rng().chance(50));
+    int done_before = h.steps_done();
+    if (kind == 4) {
+      s.poison_read = static_cast<int>(h.rng().below(s.rows * s.beats()));
+      h.queue(s);
+      h.run_until([&]() { return h.active(); }, 10000, "step taken");
+      h.run_until([&]() { return h.cycle() > h.last_activity() + 400; }, 400000, "quiet after poison");
+      report.check(h.poisoned_held() && !h.idle_now(), "poisoned step not held");
+      h.abort_for(1 + h.rng().below(2));
+    } else {
+      // abort during the table or in the rows, with reads in flight
+      h.queue(s);
+      h.run_until([&]() { return h.active(); }, 10000, "step taken");
+      h.run(kind == 2 ? 1 + h.rng().below(40) : 40 + h.rng().below(3 * s.rows * s.beats() + 40));
+      done_before = h.steps_done();
+      h.abort_for(1 + h.rng().below(3));
+    }
+    h.run_until([&]() { return h.idle_now(); }, 5000, "idle after the abort");
+    report.check(h.steps_done() == done_before, "sx_done for an aborted step");
+    Step clean = make_step(h.rng(), 8 + static_cast<int>(h.rng().below(kMaxKeys - 7)), 6, h.rng().chance(50));
+    h.queue(clean);
+    h.drain(400000);
+    report.check(h.steps_done() == done_before + 1, "the clean step after an abort did not finish");
+  }
+
+  // rate with responses a fixed number of cycles late
+  const unsigned extras[] = {3, 8};
+  h.set_mask(first_keys(kMaxKeys));
+  for (unsigned extra : extras) {
+    if (!h.running()) break;
+    h.set_port(100, 4, 0);
+    h.set_buffered(0, 0);
+    h.set_extra_fixed(extra);
+    Step s = make_step(h.rng(), 64, 512, false);
+    s.src_pitch = s.dst_pitch = 64;
+    s.src = kActBase;
+    s.dst = kSrcTop;
+    h.queue(s);
+    h.drain(100000);
+    if (!h.running()) break;
+    double whole = static_cast<double>(h.done_cycle() - h.accept_cycle()) / 512;
+    std::printf("keys 64, responses %u cycles late: %.3f cycles per row\n", extra, whole);
+    report.check(whole <= 8.0, "%.3f cycles per row at 64 keys with responses %u cycles late", whole, extra);
+  }
+  h.set_extra_fixed(0);
+
+  const Coverage& c = h.coverage();
+  std::printf("%" PRIu64 " responses delayed, %" PRIu64 " dropped after an abort had ended\n",
+              c.delayed_responses, c.dropped_after_abort);
+  report.check(c.stalls > 1000 && c.delayed_responses > 1000 && c.dropped_after_abort > 0,
+               "stalls %" PRIu64 ", delayed responses %" PRIu64 ", responses after an abort %" PRIu64, c.stalls,
+               c.delayed_responses, c.dropped_after_abort);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -898,6 +1028,8 @@ int main(int argc, char** argv) {
     test_reset(h, report);
   } else if (name == "softmax_poison") {
     test_poison(h, report);
+  } else if (name == "softmax_buffered") {
+    test_buffered(h, report);
   } else if (name == "softmax_throughput") {
     test_throughput(h, report);
   } else {

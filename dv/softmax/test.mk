@@ -7,7 +7,7 @@ softmax_CPP := dv/softmax/softmax_main.cpp dv/model/smn_arith.cpp
 softmax_FLAGS := -LDFLAGS -lz
 
 SOFTMAX_TESTS := softmax_rows softmax_keys softmax_equal softmax_stall softmax_abort \
-	softmax_reset softmax_poison softmax_throughput
+	softmax_reset softmax_poison softmax_throughput softmax_buffered
 TESTS += $(SOFTMAX_TESTS)
 $(foreach test,$(SOFTMAX_TESTS),$(eval $(test)_MODEL := softmax))
 softmax_rows_SEED := 21
@@ -18,6 +18,7 @@ softmax_abort_SEED := 25
 softmax_reset_SEED := 26
 softmax_poison_SEED := 27
 softmax_throughput_SEED := 28
+softmax_buffered_SEED := 29
 
 # the reciprocal alone, over every 17-bit sum
 TESTS += softmax_recip

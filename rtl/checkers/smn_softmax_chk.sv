@@ -1,48 +1,49 @@
 `include "smn_defs.vh"
 
 module smn_softmax_chk (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        abort,
-    input logic                        idle,
-    input logic                        sx_valid,
-    input logic                        sx_ready,
-    input logic [    `SMN_SPAD_AW-1:0] sx_src_addr,
-    input logic [    `SMN_SPAD_AW-1:0] sx_dst_addr,
-    input logic [                15:0] sx_src_pitch,
-    input logic [                15:0] sx_dst_pitch,
-    input logic [      `SMN_SEQ_W-1:0] sx_rows,
-    input logic [      `SMN_SEQ_W-1:0] sx_keys,
-    input logic                        sx_done,
-    input logic                        smx_req_valid,
-    input logic                        smx_req_ready,
-    input logic                        smx_req_write,
-    input logic [    `SMN_SPAD_AW-1:0] smx_req_addr,
-    input logic [     `SMN_AXI_DW-1:0] smx_req_wdata,
-    input logic [   `SMN_AXI_DW/8-1:0] smx_req_wstrb,
-    input logic                        smx_rsp_valid,
-    input logic                        smx_wack,
-    input logic [                 1:0] state_reg,
-    input logic                        poisoned_reg,
-    input logic [`SMN_SPAD_RD_LAT-1:0] read_sent_reg,
-    input logic [                13:0] wack_count_reg,
-    input logic [                 5:0] table_rcvd_reg,
-    input logic [                 6:0] score_count_reg,
-    input logic [                 6:0] exp_count_reg,
-    input logic                        score_rd_en,
-    input logic                        exp_rd_en,
-    input logic [                 3:0] max_fill_reg,
-    input logic [                 3:0] max_rows_reg,
-    input logic                        max_valid,
-    input logic                        max_pop,
-    input logic [                 4:0] recip_fill_reg,
-    input logic [                 4:0] recip_rows_reg,
-    input logic                        recip_valid,
-    input logic                        recip_pop,
-    input logic [                 3:0] out_fill_reg,
-    input logic [                 3:0] out_credit_reg,
-    input logic                        norm_valid,
-    input logic                        write_pick
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     abort,
+    input logic                     idle,
+    input logic                     sx_valid,
+    input logic                     sx_ready,
+    input logic [ `SMN_SPAD_AW-1:0] sx_src_addr,
+    input logic [ `SMN_SPAD_AW-1:0] sx_dst_addr,
+    input logic [             15:0] sx_src_pitch,
+    input logic [             15:0] sx_dst_pitch,
+    input logic [   `SMN_SEQ_W-1:0] sx_rows,
+    input logic [   `SMN_SEQ_W-1:0] sx_keys,
+    input logic                     sx_done,
+    input logic                     smx_req_valid,
+    input logic                     smx_req_ready,
+    input logic                     smx_req_write,
+    input logic [ `SMN_SPAD_AW-1:0] smx_req_addr,
+    input logic [  `SMN_AXI_DW-1:0] smx_req_wdata,
+    input logic [`SMN_AXI_DW/8-1:0] smx_req_wstrb,
+    input logic                     smx_rsp_valid,
+    input logic                     smx_wack,
+    input logic [              1:0] state_reg,
+    input logic                     poisoned_reg,
+    input logic [              6:0] flight_reg,
+    input logic [              6:0] dropped_reg,
+    input logic [             13:0] wack_count_reg,
+    input logic [              5:0] table_rcvd_reg,
+    input logic [              6:0] score_count_reg,
+    input logic [              6:0] exp_count_reg,
+    input logic                     score_rd_en,
+    input logic                     exp_rd_en,
+    input logic [              3:0] max_fill_reg,
+    input logic [              3:0] max_rows_reg,
+    input logic                     max_valid,
+    input logic                     max_pop,
+    input logic [              4:0] recip_fill_reg,
+    input logic [              4:0] recip_rows_reg,
+    input logic                     recip_valid,
+    input logic                     recip_pop,
+    input logic [              3:0] out_fill_reg,
+    input logic [              3:0] out_credit_reg,
+    input logic                     norm_valid,
+    input logic                     write_pick
 );
 
   localparam LAT = `SMN_SPAD_RD_LAT;
@@ -133,10 +134,35 @@ module smn_softmax_chk (
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !smx_req_valid && !sx_ready);
 
   idle_without_request :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !smx_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !smx_req_valid && flight_reg == '0);
+
+  // responses in order, each no earlier than LAT cycles after its handshake
+  logic [LAT-1:0] read_sent_reg;
+  logic [    7:0] read_due_reg;
+  logic [    7:0] read_due;
+
+  assign read_due = read_due_reg + 8'(read_sent_reg[LAT-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_sent_reg <= '0;
+      read_due_reg  <= '0;
+    end else begin
+      read_sent_reg <= {read_sent_reg[LAT-2:0], smx_req_valid && smx_req_ready && !smx_req_write};
+      read_due_reg  <= read_due - 8'(smx_rsp_valid);
+    end
+  end
 
   response_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) smx_rsp_valid == read_sent_reg[LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) smx_rsp_valid |-> read_due != '0);
+
+  reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   8'(flight_reg) >= read_due && dropped_reg <= flight_reg &&
+                   32'(flight_reg) <= RING_DEPTH + TABLE_WORDS);
+
+  dropped_only_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_reg != '0 |-> state_reg == 2'd0);
 
   wack_of_a_write :
   assert property (@(posedge clk) disable iff (!rst_n) smx_wack |-> wack_count_reg != '0);
@@ -197,7 +223,8 @@ bind smn_softmax smn_softmax_chk u_softmax_chk (
     .smx_wack       (smx_wack),
     .state_reg      (state_reg),
     .poisoned_reg   (poisoned_reg),
-    .read_sent_reg  (read_sent_reg),
+    .flight_reg     (flight_reg),
+    .dropped_reg    (dropped_reg),
     .wack_count_reg (wack_count_reg),
     .table_rcvd_reg (table_rcvd_reg),
     .score_count_reg(score_count_reg),
