@@ -44,7 +44,6 @@ module smn_layernorm (
   localparam SUM_W = `SMN_LN_SUM_W;
   localparam VAR_W = `SMN_LN_VAR_W;
   localparam ROOT_W = `SMN_LN_ROOT_W;
-  localparam RD_LAT = `SMN_SPAD_RD_LAT;
   localparam CHUNK_BITS = 2 * `SMN_AXI_DW;
   localparam HALF_W = `SMN_AXI_DW;
   localparam STRB_W = CHUNK_BITS / 8;
@@ -103,8 +102,6 @@ module smn_layernorm (
   // request selection
   reg req_valid_reg;
   reg req_write_reg;
-  reg req_param_reg;
-  reg req_last_reg;
   reg [SAW-1:0] req_addr_reg;
   reg last_write_reg;
 
@@ -166,23 +163,15 @@ module smn_layernorm (
   always @(posedge clk) begin
     if (!rst_n) begin
       req_write_reg <= 1'b0;
-      req_param_reg <= 1'b0;
-      req_last_reg  <= 1'b0;
     end else if (send_param) begin
       req_addr_reg  <= {1'b1, {(SAW - 1 - OFFSET_W) {1'b0}}, param_offset};
       req_write_reg <= 1'b0;
-      req_param_reg <= 1'b1;
-      req_last_reg  <= 1'b0;
     end else if (send_write) begin
       req_addr_reg  <= wr_base_reg + {{(SAW - CHUNK_W - 6) {1'b0}}, wr_chunk_reg, 6'd0};
       req_write_reg <= 1'b1;
-      req_param_reg <= 1'b0;
-      req_last_reg  <= 1'b0;
     end else if (send_read) begin
       req_addr_reg  <= rd_base_reg + {{(SAW - CHUNK_W - 6) {1'b0}}, rd_chunk_reg, 6'd0};
       req_write_reg <= 1'b0;
-      req_param_reg <= 1'b0;
-      req_last_reg  <= rd_chunk_last;
     end
   end
 
@@ -257,38 +246,51 @@ module smn_layernorm (
     end
   end
 
-  // responses, exactly RD_LAT cycles after the handshake; those of reads
-  // issued before an abort are dropped
-  reg  [RD_LAT-1:0] read_sent_reg;
-  reg  [RD_LAT-1:0] read_kept_reg;
-  reg  [RD_LAT-1:0] read_param_reg;
-  reg  [RD_LAT-1:0] read_last_reg;
+  // Responses come back in request order with no bound on their latency, so
+  // they are matched by count. The reads in flight at an abort are marked
+  // dropped and their data is thrown away as it returns, and only reset
+  // clears the counts. At most every parameter word of a step and a full
+  // row buffer are in flight.
+  localparam FLIGHT_W = 9;
 
-  wire              read_fire = req_fire && !req_write_reg;
+  reg  [FLIGHT_W-1:0] flight_reg;
+  reg  [FLIGHT_W-1:0] dropped_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_sent_reg <= {RD_LAT{1'b0}};
-      read_kept_reg <= {RD_LAT{1'b0}};
-    end else begin
-      read_sent_reg <= {read_sent_reg[RD_LAT-2:0], read_fire};
-      read_kept_reg <= abort ? {RD_LAT{1'b0}} : {read_kept_reg[RD_LAT-2:0], read_fire};
-    end
-  end
+  wire                read_fire = req_fire && !req_write_reg;
+  wire [FLIGHT_W-1:0] flight_kept = flight_reg - {{(FLIGHT_W - 1) {1'b0}}, lnm_rsp_valid};
+  wire [FLIGHT_W-1:0] flight_added = flight_reg + {{(FLIGHT_W - 1) {1'b0}}, !lnm_rsp_valid};
+  wire                dropping = abort || (dropped_reg != {FLIGHT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_param_reg <= {RD_LAT{1'b0}};
-      read_last_reg  <= {RD_LAT{1'b0}};
+      flight_reg  <= {FLIGHT_W{1'b0}};
+      dropped_reg <= {FLIGHT_W{1'b0}};
     end else begin
-      read_param_reg <= {read_param_reg[RD_LAT-2:0], req_param_reg};
-      read_last_reg  <= {read_last_reg[RD_LAT-2:0], req_last_reg};
+      flight_reg <= read_fire ? flight_added : flight_kept;
+      // no request is presented during an abort
+      if (abort) begin
+        dropped_reg <= flight_kept;
+      end else if (lnm_rsp_valid && dropping) begin
+        dropped_reg <= dropped_reg - 1'b1;
+      end
     end
   end
 
-  wire rsp_kept = lnm_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;
-  wire row_rsp = rsp_kept && !read_param_reg[RD_LAT-1];
-  wire param_rsp = rsp_kept && read_param_reg[RD_LAT-1];
+  // the parameter words come first, then the chunks of each row
+  reg  [CHUNK_W-1:0] rsp_chunk_reg;
+
+  wire               rsp_kept = lnm_rsp_valid && !dropping;
+  wire               row_rsp = rsp_kept && params_ready;
+  wire               param_rsp = rsp_kept && !params_ready;
+  wire               rsp_chunk_last = rsp_chunk_reg == chunks_reg - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || step_take) begin
+      rsp_chunk_reg <= {CHUNK_W{1'b0}};
+    end else if (row_rsp) begin
+      rsp_chunk_reg <= rsp_chunk_last ? {CHUNK_W{1'b0}} : rsp_chunk_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort || step_take) begin
@@ -389,7 +391,7 @@ module smn_layernorm (
       .flush     (abort),
       .row_chunks(chunks_reg),
       .in_valid  (row_rsp),
-      .in_last   (read_last_reg[RD_LAT-1]),
+      .in_last   (rsp_chunk_last),
       .in_data   (lnm_rsp_data),
       .out_valid (stats_valid),
       .out_sum   (stats_sum),
@@ -481,7 +483,7 @@ module smn_layernorm (
   assign lnm_req_wstrb = {STRB_W{1'b1}};
   assign ln_done = rst_n && !abort && done_reg;
 
-  assign idle = !step_active_reg && !req_valid_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
+  assign idle = !step_active_reg && !req_valid_reg && (flight_reg == {FLIGHT_W{1'b0}}) &&
                 (ack_count_reg == {ACK_W{1'b0}}) && !norm_busy && !done_reg;
 
 endmodule

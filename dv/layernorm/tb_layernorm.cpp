@@ -100,6 +100,9 @@ class Harness {
   int ack_min = 1;
   int ack_max = 1;
   bool abort_level = false;
+  // cycles a response may come back past the minimum, at random or always
+  int extra_delay = 0;
+  int extra_fixed = 0;
 
   // an engine reset also empties the scratchpad's pipelines
   void reset(unsigned cycles) {
@@ -281,6 +284,8 @@ class Harness {
   }
 
   uint64_t done_count() const { return done_count_; }
+  uint64_t delayed_responses() const { return delayed_responses_; }
+  uint64_t late_responses() const { return late_responses_; }
   const Active* last_done() const { return last_done_.get(); }
 
   // the poison flag goes on the nth read response from now, counting from 0
@@ -302,6 +307,7 @@ class Harness {
     for (int w = 0; w < 16; ++w) dut_->lnm_rsp_data[w] = static_cast<uint32_t>(rng_.next());
     if (!responses_.empty() && responses_.front().cycle == now) {
       const Response& rsp = responses_.front();
+      if (!active_ && !abort_level) ++late_responses_;
       dut_->lnm_rsp_valid = 1;
       dut_->lnm_rsp_poison = rsp.poison;
       for (int w = 0; w < 16; ++w) {
@@ -483,7 +489,13 @@ class Harness {
       return;
     }
 
-    Response rsp{now + kLatency, {}, false};
+    uint64_t due = now + kLatency + static_cast<uint64_t>(extra_fixed);
+    if (extra_delay) {
+      due += rng_.below(static_cast<uint32_t>(extra_delay + 1));
+      if (!responses_.empty()) due = std::max(due, responses_.back().cycle + 1);
+      if (due > now + kLatency) ++delayed_responses_;
+    }
+    Response rsp{due, {}, false};
     if (addr & kParamBit) {
       uint32_t offset = addr & (kParamBytes - 1);
       bool in_gamma = offset >= step.gamma && offset + 8 <= step.gamma + step.hidden;
@@ -539,6 +551,8 @@ class Harness {
   uint64_t writes_total_ = 0;
   uint64_t acks_total_ = 0;
   uint64_t done_count_ = 0;
+  uint64_t delayed_responses_ = 0;
+  uint64_t late_responses_ = 0;
   int stall_left_ = 0;
   int poison_countdown_ = -1;
   bool poison_sent_ = false;
@@ -836,6 +850,88 @@ void scenario_ties(Harness& h) {
   h.report().check(missed == 0, "%u element positions modulo %u reached no negative tie", missed, kPositions);
 }
 
+// A port with a request buffer: ready that ignores valid, long stalls and
+// responses later than the minimum, with aborts and poison on the way. The
+// rate is then measured with every response a fixed number of cycles late.
+void scenario_buffered(Harness& h) {
+  uint64_t aborted = 0;
+  for (int i = 0; i < 48 && h.bench().running(); ++i) {
+    h.ready_percent = 30 + static_cast<int>(h.rng().below(71));
+    h.long_stall_percent = h.rng().chance(50) ? 3 : 0;
+    h.ack_min = 1;
+    h.ack_max = 1 + static_cast<int>(h.rng().below(16));
+    h.extra_delay = i % 4 == 0 ? 40 : static_cast<int>(h.rng().below(12));
+    int hidden = 64 * (1 + static_cast<int>(h.rng().below(16)));
+    int rows = 1 + static_cast<int>(h.rng().below(hidden <= 256 ? 40 : 12));
+    Step step = h.random_step(hidden, rows, h.rng().chance(50));
+    int kind = i % 3;
+    if (kind == 0) {
+      if (!run_checked(h, step, random_kinds(h.rng(), rows), h.rng().chance(10) ? 1 : 0)) return;
+      continue;
+    }
+    for (int row = 0; row < rows; ++row) h.fill_row(step, row, kUniform);
+    h.fill_params(step, 0);
+    uint64_t done_before = h.done_count();
+    uint64_t until = h.step_limit(step);
+    if (kind == 1) {
+      uint64_t chunks_total = static_cast<uint64_t>(rows) * (hidden / kChunk);
+      until = h.rng().below(static_cast<uint32_t>(chunks_total * 3 + hidden / 4 + 60));
+    } else {
+      int reads = hidden / 4 + rows * (hidden / kChunk);
+      h.poison_after(static_cast<int>(h.rng().below(static_cast<uint32_t>(reads))));
+    }
+    h.submit(step);
+    for (uint64_t c = 0; c < until && h.bench().running() && h.done_count() == done_before; ++c) h.cycle();
+    if (kind == 2) {
+      h.report().check(h.poison_sent(), "the poisoned response was not sent");
+      h.report().check(h.done_count() == done_before, "done after a poisoned response");
+      h.report().check(!h.dut_idle() && !h.dut_ready(), "the poisoned step was dropped before the abort");
+    } else if (h.done_count() != done_before) {
+      continue;
+    }
+    ++aborted;
+    h.abort_for(1 + static_cast<int>(h.rng().below(4)));
+    if (!h.wait_idle(5000)) return;
+    h.report().check(h.done_count() == done_before, "done for an aborted step");
+    h.poison_after(-1);
+    Step clean = h.random_step(64 * (1 + static_cast<int>(h.rng().below(16))),
+                               1 + static_cast<int>(h.rng().below(12)), h.rng().chance(50));
+    if (!run_checked(h, clean, random_kinds(h.rng(), clean.rows), 0)) return;
+  }
+  std::printf("%llu steps aborted, %llu responses delayed, %llu returned after an abort had ended\n",
+              static_cast<unsigned long long>(aborted), static_cast<unsigned long long>(h.delayed_responses()),
+              static_cast<unsigned long long>(h.late_responses()));
+  h.report().check(aborted >= 20 && h.delayed_responses() > 1000 && h.late_responses() > 0,
+                   "%llu aborts, %llu delayed responses, %llu responses after an abort",
+                   static_cast<unsigned long long>(aborted), static_cast<unsigned long long>(h.delayed_responses()),
+                   static_cast<unsigned long long>(h.late_responses()));
+
+  h.ready_percent = 100;
+  h.long_stall_percent = 0;
+  h.extra_delay = 0;
+  h.ack_min = 3;
+  h.ack_max = 3;
+  for (int extra : {3, 8}) {
+    if (!h.bench().running()) return;
+    h.extra_fixed = extra;
+    const int hidden = 256;
+    const int rows = 512;
+    Step step = h.random_step(hidden, rows, false);
+    if (!run_checked(h, step, random_kinds(h.rng(), 16), 0)) return;
+    const Active* done = h.last_done();
+    if (!done) return;
+    int chunks_per_row = hidden / kChunk;
+    uint64_t start = done->write_cycles[rows / 4 * chunks_per_row];
+    uint64_t end = done->write_cycles[3 * rows / 4 * chunks_per_row];
+    double steady = static_cast<double>(rows / 2) * hidden / static_cast<double>(end - start);
+    std::printf("H=%d with responses %d cycles late: %.3f elements per cycle over rows %d to %d\n", hidden, extra,
+                steady, rows / 4, 3 * rows / 4);
+    h.report().check(steady >= 32.0, "H=%d sustains %.3f elements per cycle with responses %d cycles late", hidden,
+                     steady, extra);
+  }
+  h.extra_fixed = 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -868,6 +964,8 @@ int main(int argc, char** argv) {
     scenario_poison(h);
   } else if (scenario == "ties") {
     scenario_ties(h);
+  } else if (scenario == "buffered") {
+    scenario_buffered(h);
   } else if (scenario == "throughput") {
     scenario_throughput(h);
   } else {

@@ -7,7 +7,7 @@ ln_isqrt_FLAGS := -GTAG_W=24 -LDFLAGS -lz
 ln_isqrt_SEED := 41
 
 # the unit against the reference arithmetic, with a model of its scratchpad port
-LN_SCENARIOS := hidden extremes random inplace backtoback stalls abort reset poison throughput ties
+LN_SCENARIOS := hidden extremes random inplace backtoback stalls abort reset poison throughput ties buffered
 
 ln_TOP := smn_layernorm
 ln_RTL := -f rtl/smn_layernorm.f -f rtl/smn_ram.f -f rtl/smn_models.f rtl/checkers/smn_layernorm_chk.sv
@@ -32,3 +32,4 @@ ln_poison_SEED := 58
 ln_throughput_SEED := 59
 ln_backtoback_SEED := 60
 ln_ties_SEED := 61
+ln_buffered_SEED := 62

@@ -36,7 +36,8 @@ module smn_layernorm_chk (
     input logic [                  5:0] ack_count_reg,
     input logic [                  3:0] out_fill,
     input logic                         norm_start,
-    input logic [ `SMN_SPAD_RD_LAT-1:0] read_sent_reg
+    input logic [                  8:0] flight_reg,
+    input logic [                  8:0] dropped_reg
 );
 
   localparam LAT = `SMN_SPAD_RD_LAT;
@@ -45,6 +46,7 @@ module smn_layernorm_chk (
   localparam ACKS_MAX = 32;
   localparam OUT_DEPTH = 8;
   localparam PARAM_BYTES = 16384;
+  localparam PARAM_WORDS_MAX = 128;
 
   // step port
   step_held :
@@ -114,8 +116,33 @@ module smn_layernorm_chk (
   assert property (@(posedge clk) !rst_n |-> !lnm_req_valid && !ln_ready && !ln_done);
 
   // responses and acknowledgements
+  // responses in order, each no earlier than LAT cycles after its handshake
+  logic [LAT-1:0] read_sent_reg;
+  logic [    9:0] read_due_reg;
+  logic [    9:0] read_due;
+
+  assign read_due = read_due_reg + 10'(read_sent_reg[LAT-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_sent_reg <= '0;
+      read_due_reg  <= '0;
+    end else begin
+      read_sent_reg <= {read_sent_reg[LAT-2:0], lnm_req_valid && lnm_req_ready && !lnm_req_write};
+      read_due_reg  <= read_due - 10'(lnm_rsp_valid);
+    end
+  end
+
   response_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) lnm_rsp_valid == read_sent_reg[LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) lnm_rsp_valid |-> read_due != '0);
+
+  reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   10'(flight_reg) >= read_due && dropped_reg <= flight_reg &&
+                   32'(flight_reg) <= BUF_DEPTH + 2 * PARAM_WORDS_MAX);
+
+  dropped_only_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_reg != '0 |-> !step_active_reg);
 
   ack_matches_write :
   assert property (@(posedge clk) disable iff (!rst_n) lnm_wack |-> ack_count_reg != 0);
@@ -144,7 +171,7 @@ module smn_layernorm_chk (
 
   idle_means_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   idle |-> !lnm_req_valid && read_sent_reg == 0 && ack_count_reg == 0);
+                   idle |-> !lnm_req_valid && flight_reg == 0 && ack_count_reg == 0);
 
 endmodule
 
@@ -184,5 +211,6 @@ bind smn_layernorm smn_layernorm_chk u_layernorm_chk (
     .ack_count_reg  (ack_count_reg),
     .out_fill       (out_fill),
     .norm_start     (u_norm.start),
-    .read_sent_reg  (read_sent_reg)
+    .flight_reg     (flight_reg),
+    .dropped_reg    (dropped_reg)
 );
