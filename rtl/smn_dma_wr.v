@@ -65,7 +65,6 @@ module smn_dma_wr (
   localparam SAW = `SMN_SPAD_AW;
   localparam DW = `SMN_AXI_DW;
   localparam IDW = `SMN_AXI_IDW;
-  localparam LAT = `SMN_SPAD_RD_LAT;
   localparam [5:0] MAX_OUT = `SMN_MAX_OUTSTANDING;
 
   // write buffer of 64 beats, eight full bursts
@@ -128,10 +127,14 @@ module smn_dma_wr (
   reg  [     SAW-1:0] reader_spad_reg;
   reg  [         3:0] reader_left_reg;
   reg                 reader_last_reg;
-  reg  [     LAT-1:0] latency_reg;
-  reg  [     LAT-1:0] command_end_reg;
   wire                reader_handshake;
   wire                ring_room;
+
+  // reads in flight, matched to their responses in order
+  reg  [   PTR_W-1:0] flight_reg;
+  reg                 dropping_reg;
+  reg  [    RING-1:0] beat_end_reg;
+  wire [   PTR_W-1:0] flight_next;
 
   // issued beats survive an engine reset, gathered ones do not
   reg  [   PTR_W-1:0] send_ptr_reg;
@@ -276,7 +279,7 @@ module smn_dma_wr (
 
   // scratchpad reads, one slot of the ring reserved for each
   assign ring_room = ((reserve_ptr_reg - send_ptr_reg) != RING[PTR_W-1:0]);
-  assign spr_req_valid = eng_rst_n && reader_active_reg && ring_room && !abort;
+  assign spr_req_valid = eng_rst_n && reader_active_reg && ring_room && !abort && !dropping_reg;
   assign spr_req_addr = reader_spad_reg;
   assign reader_handshake = spr_req_valid && spr_req_ready;
   assign gen_take = gen_valid && pend_in_ready && !abort &&
@@ -285,14 +288,8 @@ module smn_dma_wr (
   always @(posedge clk) begin
     if (!eng_rst_n || abort) begin
       reader_active_reg <= 1'b0;
-      reader_left_reg <= 4'd0;
-      latency_reg <= {LAT{1'b0}};
-      command_end_reg <= {LAT{1'b0}};
+      reader_left_reg   <= 4'd0;
     end else begin
-      latency_reg <= {latency_reg[LAT-2:0], reader_handshake};
-      command_end_reg <= {
-        command_end_reg[LAT-2:0], reader_handshake && reader_last_reg && reader_left_reg == 4'd1
-      };
       if (gen_take) begin
         reader_active_reg <= 1'b1;
         reader_left_reg   <= gen_beats;
@@ -314,10 +311,32 @@ module smn_dma_wr (
     end
   end
 
-  assign beat_returns = latency_reg[LAT-1] && spr_rsp_valid;
+  // Reads accepted before an abort still return. Their data is dropped, and
+  // no new read is issued until the last of them is back, so the next
+  // response always belongs to the oldest read in flight.
+  assign flight_next = flight_reg + {{(PTR_W - 1) {1'b0}}, reader_handshake} -
+      {{(PTR_W - 1) {1'b0}}, spr_rsp_valid};
 
-  // the last beat of a store is out of the scratchpad
-  assign st_read_done = beat_returns && command_end_reg[LAT-1] && !abort;
+  always @(posedge clk) begin
+    if (!eng_rst_n) begin
+      flight_reg   <= {PTR_W{1'b0}};
+      dropping_reg <= 1'b0;
+    end else begin
+      flight_reg   <= flight_next;
+      dropping_reg <= (abort || dropping_reg) && (flight_next != {PTR_W{1'b0}});
+    end
+  end
+
+  assign beat_returns = spr_rsp_valid && !dropping_reg && !abort;
+
+  // last beat of a store, by ring slot
+  always @(posedge clk) begin
+    if (reader_handshake) begin
+      beat_end_reg[reserve_ptr_reg[RING_AW-1:0]] <= reader_last_reg && reader_left_reg == 4'd1;
+    end
+  end
+
+  assign st_read_done = beat_returns && beat_end_reg[return_ptr_reg[RING_AW-1:0]];
 
   smn_fifo #(
       .WIDTH(PEND_W),
@@ -685,7 +704,7 @@ module smn_dma_wr (
   assign ev_codes = {`SMN_EV_AXI_TIMEOUT, bev_decerr_reg ? `SMN_EV_WR_DECERR : `SMN_EV_WR_SLVERR};
   assign ev_addrs = {tmo_addr_reg, bev_addr_reg};
 
-  assign idle = !st_cmd_valid && !gen_busy && !pend_valid && !reader_active_reg && (latency_reg == {LAT{1'b0}}) &&
+  assign idle = !st_cmd_valid && !gen_busy && !pend_valid && !reader_active_reg && (flight_reg == {PTR_W{1'b0}}) &&
       (reserve_ptr_reg == issue_ptr_reg) && !(aw_valid_reg && !aw_cancel_reg) && (q_live == 2'd0) && !bev_valid_reg && !tmo_valid_reg;
 
 endmodule

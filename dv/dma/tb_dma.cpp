@@ -197,6 +197,12 @@ class Harness {
   // in order and one a cycle, with at most eight writes waiting
   unsigned wack_delay_min = 6;
   unsigned wack_delay_max = 6;
+  // ready is drawn in every cycle whatever the request, and in
+  // spad_extra_chance percent of the reads the scratchpad adds spad_extra_min
+  // to spad_extra_max cycles to the pipeline's latency, keeping its order
+  unsigned spad_extra_chance = 0;
+  unsigned spad_extra_min = 1;
+  unsigned spad_extra_max = 1;
   bool gate_open = true;
   bool abort = false;
   bool hold_wready = false;
@@ -277,6 +283,7 @@ class Harness {
   uint64_t records_done() const { return records_done_; }
   uint64_t writes_made() const { return writes_made_; }
   uint64_t loads_late_ack() const { return loads_late_ack_; }
+  uint64_t late_drops() const { return late_drops_; }
   uint64_t store_reads_done() const { return store_reads_done_; }
   uint64_t error_pairs() const { return error_pairs_; }
   uint64_t events_held() const { return events_held_; }
@@ -357,11 +364,22 @@ class Harness {
     unposted_.clear();
     for (auto& pending : aw_pending_orphan_) pending = true;
     spad_reads_.clear();
+    spad_dropped_ = 0;
     if (ar_presented_) ar_cancelled_ = true;
     if (aw_presented_) aw_cancelled_ = true;
     forget_commands();
     forget_writes();
     sweep_left_ = 64;
+  }
+
+  // A short abort. The commands it drops are forgotten, and the scratchpad
+  // reads still in flight come back afterwards and must be dropped.
+  void abort_pulse(unsigned cycles) {
+    spad_dropped_ = spad_reads_.size();
+    abort = true;
+    run(cycles);
+    abort = false;
+    forget_commands();
   }
 
   void power_reset() {
@@ -378,6 +396,7 @@ class Harness {
     aw_order_.clear();
     aw_pending_orphan_.clear();
     spad_reads_.clear();
+    spad_dropped_ = 0;
     r_valid_ = false;
     b_valid_ = false;
     ev_waiting_ = false;
@@ -579,8 +598,7 @@ class Harness {
     dut_->spw_wack = spad_up && !wack_due_.empty() && wack_due_.front() <= cycle();
     dut_->spr_req_ready = spad_up && random_.chance(spad_ready);
     dut_->spr_rsp_valid = 0;
-    while (!spad_reads_.empty() && spad_reads_.front().first < cycle()) spad_reads_.pop_front();
-    if (!spad_reads_.empty() && spad_reads_.front().first == cycle()) {
+    if (!spad_reads_.empty() && spad_reads_.front().first <= cycle()) {
       uint32_t address = spad_reads_.front().second;
       Beat beat;
       for (unsigned i = 0; i < kBeat; ++i) beat[i] = spad_[(address + i) & 0xfffff];
@@ -885,6 +903,10 @@ class Harness {
 
   void observe_scratchpad() {
     uint64_t now = cycle();
+    // a read accepted before an abort still returns, so the unit is not idle before
+    report_->check(!dut_->idle || spad_reads_.empty(),
+                   "idle with %zu scratchpad reads in flight at cycle %" PRIu64, spad_reads_.size(),
+                   now);
     if (dut_->spw_wack) {
       wack_due_.pop_front();
       ++writes_acked_;
@@ -908,11 +930,20 @@ class Harness {
       }
     }
     if (dut_->spr_req_valid && dut_->spr_req_ready) {
-      spad_reads_.push_back({now + kSpadLatency, dut_->spr_req_addr});
+      uint64_t due = now + kSpadLatency;
+      if (random_.chance(spad_extra_chance))
+        due += spad_extra_min + random_.below(spad_extra_max - spad_extra_min + 1);
+      if (!spad_reads_.empty()) due = std::max(due, spad_reads_.back().first + 1);
+      spad_reads_.push_back({due, dut_->spr_req_addr});
     }
-    if (!spad_reads_.empty() && spad_reads_.front().first == now) {
+    if (!spad_reads_.empty() && spad_reads_.front().first <= now) {
       spad_reads_.pop_front();
-      ++returned_beats_;
+      if (spad_dropped_ > 0) {
+        --spad_dropped_;
+        if (!abort) ++late_drops_;
+      } else {
+        ++returned_beats_;
+      }
     }
   }
 
@@ -1235,6 +1266,8 @@ class Harness {
   std::vector<uint8_t> param_;
   std::set<uint32_t> poison_;
   std::deque<std::pair<uint64_t, uint32_t>> spad_reads_;
+  size_t spad_dropped_ = 0;
+  uint64_t late_drops_ = 0;
   static constexpr size_t kWackMax = 8;
   std::deque<uint64_t> wack_due_;
   // number and cycle of the last write to each scratchpad address
@@ -2170,6 +2203,75 @@ void test_timeout_edge(Harness& harness) {
   harness.finish_checks();
 }
 
+// the scratchpad of the port contract: ready drawn in every cycle whatever
+// the request, read data in order after random extra delays, and late
+// acknowledgements of its writes
+void contract_spad(Harness& harness) {
+  harness.spad_ready = 60;
+  harness.spad_extra_chance = 40;
+  harness.spad_extra_min = 1;
+  harness.spad_extra_max = 30;
+  harness.wack_delay_min = 6;
+  harness.wack_delay_max = 80;
+}
+
+// every transfer against that scratchpad, then stores cut by short aborts
+// whose reads return after the abort has ended, then the rate with three
+// cycles more than the pipeline's latency
+void test_spad_contract(Harness& harness) {
+  Random& random = harness.random();
+  contract_spad(harness);
+  mixed_traffic(harness, 30, 30, 10, 20, 10, 25);
+  drain(harness, 400000);
+  harness.finish_checks();
+
+  Shapes shapes(random);
+  uint32_t store_next = 0;
+  for (unsigned round = 0; round < 6 && harness.running(); ++round) {
+    for (unsigned i = 0; i < 6; ++i)
+      harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+    harness.run(100 + random.below(600));
+    // the reads accepted up to the abort return long after it
+    harness.spad_extra_chance = 100;
+    harness.spad_extra_min = 40;
+    harness.spad_extra_max = 120;
+    harness.run(4);
+    harness.spad_extra_chance = 40;
+    harness.spad_extra_min = 1;
+    harness.spad_extra_max = 30;
+    uint64_t stores = harness.stores_done();
+    harness.abort_pulse(1 + random.below(3));
+    // new stores from the first cycle after the abort, exact despite the late reads
+    for (unsigned i = 0; i < 4; ++i)
+      harness.store(shapes.transfer(store_base(), kStoreSpad, 0x40000, store_next));
+    drain(harness, 100000);
+    harness.report().check(harness.stores_done() == stores + 4,
+                           "%" PRIu64 " stores done after the abort, expected 4",
+                           harness.stores_done() - stores);
+  }
+  std::printf("%" PRIu64 " scratchpad reads returned after their abort had ended\n",
+              harness.late_drops());
+  harness.report().check(harness.late_drops() >= 20, "only %" PRIu64 " reads returned after their abort",
+                         harness.late_drops());
+  harness.finish_checks();
+
+  harness.spad_ready = 100;
+  harness.spad_extra_chance = 100;
+  harness.spad_extra_min = 3;
+  harness.spad_extra_max = 3;
+  harness.slave = SlaveConfig{200, 200, 0, 0, 0, 0};
+  harness.store(LoadCommand{store_base(), kStoreSpad, 4096, 48, 4096, 4096});
+  harness.run(400);
+  uint64_t start = harness.cycle();
+  uint64_t w_start = harness.w_beats();
+  harness.run(4000);
+  double w_rate = double(harness.w_beats() - w_start) / double(harness.cycle() - start);
+  std::printf("scratchpad latency %u: write beats per cycle %.3f\n", kSpadLatency + 3, w_rate);
+  harness.report().check(w_rate >= 0.97, "write rate %.3f beats per cycle", w_rate);
+  drain(harness, 100000);
+  harness.finish_checks();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2196,6 +2298,7 @@ int main(int argc, char** argv) {
       {"events", test_events},
       {"timeout_edge", test_timeout_edge},
       {"load_wack", test_load_wack},
+      {"spad_contract", test_spad_contract},
   };
   harness.power_on();
   auto scenario = scenarios.find(test);

@@ -1,7 +1,8 @@
 # dma testbench: one build, every scenario on three seeds
 
 DMA_SCENARIOS := load store weight outstanding errors timeout poison reset \
-	load_stream store_stream load_priority store_release events timeout_edge load_wack
+	load_stream store_stream load_priority store_release events timeout_edge load_wack \
+	spad_contract
 DMA_SEEDS := 1 2 3
 
 dma_TOP := smn_dma

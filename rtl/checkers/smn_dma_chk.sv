@@ -73,6 +73,7 @@ module smn_dma_chk (
     input wire                    spr_req_valid,
     input wire                    spr_req_ready,
     input wire [`SMN_SPAD_AW-1:0] spr_req_addr,
+    input wire                    spr_rsp_valid,
     input wire [             2:0] rd_orphans,
     input wire [             1:0] wr_orphans,
     input wire                    wr_fence,
@@ -118,6 +119,7 @@ module smn_dma_chk (
   reg  [1:0] wr_orphans_reg;
   reg  [6:0] st_read_ahead_reg;
   reg  [4:0] wack_owed_reg;
+  reg  [6:0] reads_owed_reg;
 
   wire       ar_new = m_axi_arvalid && !ar_held_reg;
   wire       aw_new = m_axi_awvalid && !aw_held_reg;
@@ -127,6 +129,15 @@ module smn_dma_chk (
       wack_owed_reg <= 5'd0;
     end else begin
       wack_owed_reg <= wack_owed_reg + {4'd0, spw_req_valid && spw_req_ready} - {4'd0, spw_wack};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !engine_rst_n) begin
+      reads_owed_reg <= 7'd0;
+    end else begin
+      reads_owed_reg <= reads_owed_reg + {6'd0, spr_req_valid && spr_req_ready} -
+          {6'd0, spr_rsp_valid};
     end
   end
 
@@ -289,6 +300,15 @@ module smn_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
       wack_owed_reg <= 5'd8 && !(spw_wack && wack_owed_reg == 5'd0));
 
+  // every store read has a slot of the write buffer, and the unit is idle only
+  // once every read has returned and every write has been acknowledged
+  a_reads_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
+      reads_owed_reg <= 7'd64 && !(spr_rsp_valid && reads_owed_reg == 7'd0));
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
+      idle |-> reads_owed_reg == 7'd0 && wack_owed_reg == 5'd0);
+
   // stores never read the parameter store
   a_store_source :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -414,6 +434,7 @@ bind smn_dma smn_dma_chk u_dma_chk (
     .spr_req_valid   (spr_req_valid),
     .spr_req_ready   (spr_req_ready),
     .spr_req_addr    (spr_req_addr),
+    .spr_rsp_valid   (spr_rsp_valid),
     .rd_orphans      (rd_orphans),
     .wr_orphans      (wr_orphans),
     .wr_fence        (wr_fence),
