@@ -104,6 +104,7 @@ module smn_dma_rd (
   // load ends waiting for the acknowledgement of their last scratchpad write
   localparam ACK_W = 5;
   localparam END_DEPTH = 8;
+  localparam [ACK_W-1:0] WRITE_LIMIT = 5'd15;
 
   // event slots
   localparam EV_CRC = 2;
@@ -223,6 +224,8 @@ module smn_dma_rd (
   wire                 ld_wants;
   wire                 spw_owner;
   wire                 spw_handshake;
+  wire                 spw_accept;
+  wire                 write_room;
 
   // write acknowledgements
   reg  [    ACK_W-1:0] write_count_reg;
@@ -233,6 +236,7 @@ module smn_dma_rd (
   wire [    ACK_W-1:0] end_target;
   wire [    ACK_W-1:0] end_lead;
   wire                 end_reached;
+  wire [    ACK_W-1:0] write_count_next;
 
   assign eng_rst_n = rst_n && engine_rst_n;
 
@@ -283,7 +287,9 @@ module smn_dma_rd (
       .busy           (ld_busy)
   );
 
-  smn_dma_weight u_weight (
+  smn_dma_weight #(
+      .COUNT_W(ACK_W)
+  ) u_weight (
       .clk              (clk),
       .rst_n            (eng_rst_n),
       .abort            (abort),
@@ -307,6 +313,8 @@ module smn_dma_rd (
       .wr_ready         (wt_wr_ready),
       .wr_addr          (wt_wr_addr),
       .wr_data          (wt_wr_data),
+      .write_count      (write_count_next),
+      .ack_count        (ack_count_reg),
       .block_ok         (wt_block_ok),
       .done             (wt_done),
       .ev_valid         (wt_ev_valid),
@@ -505,16 +513,17 @@ module smn_dma_rd (
   assign ld_wants = ld_buf_valid && ld_buf_we && !ld_hold;
   assign spw_owner = spw_lock_reg ? spw_owner_reg :
       (ld_wants && wt_wr_valid) ? !spw_last_reg : wt_wr_valid;
-  assign spw_req_valid = eng_rst_n && (spw_owner ? wt_wr_valid : ld_wants);
+  assign spw_req_valid = eng_rst_n && write_room && (spw_owner ? wt_wr_valid : ld_wants);
   assign spw_req_addr = spw_owner ? wt_wr_addr :
       ld_buf_addr + {{(SAW - 5) {1'b0}}, param_word_reg, 3'd0};
   assign spw_req_wdata = spw_owner ? wt_wr_data :
       ld_buf_param ? {{(DW - 64) {1'b0}}, ld_buf_data[{1'b0, param_word_reg, 6'd0}+:64]} :
       ld_buf_data[DW-1:0];
+  assign spw_accept = spw_req_ready && write_room;
   assign spw_handshake = spw_req_valid && spw_req_ready;
-  assign wt_wr_ready = spw_owner && spw_req_ready;
+  assign wt_wr_ready = spw_owner && spw_accept;
   assign ld_buf_pop = ld_buf_valid && !ld_hold &&
-      (!ld_buf_we || (!spw_owner && spw_req_ready && (!ld_buf_param || param_word_reg == 2'd3)));
+      (!ld_buf_we || (!spw_owner && spw_accept && (!ld_buf_param || param_word_reg == 2'd3)));
 
   always @(posedge clk) begin
     if (!eng_rst_n || abort) begin
@@ -534,11 +543,13 @@ module smn_dma_rd (
     end
   end
 
-  // Writes and acknowledgements are counted modulo 32. A load end keeps the
-  // write count at its last beat and is done once the acknowledgements reach
-  // it, also when that beat was not written. With at most eight writes
-  // waiting, an end is never 16 ahead or behind.
-  wire [ACK_W-1:0] write_count_next = write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake};
+  // Writes and acknowledgements are counted modulo 32. A load end or a
+  // weight block keeps the write count at its last beat and is done once the
+  // acknowledgements reach it, also when that beat was not written. Writes
+  // stop while 15 wait for their acknowledgements, so an end is never 16
+  // ahead or behind.
+  assign write_count_next = write_count_reg + {{(ACK_W - 1) {1'b0}}, spw_handshake};
+  assign write_room = (write_count_reg - ack_count_reg) != WRITE_LIMIT;
 
   always @(posedge clk) begin
     if (!eng_rst_n) begin

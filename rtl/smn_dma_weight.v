@@ -1,6 +1,8 @@
 `include "smn_defs.vh"
 
-module smn_dma_weight (
+module smn_dma_weight #(
+    parameter COUNT_W = 5
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     // verilator lint_off SYMRSVDWORD
@@ -26,6 +28,8 @@ module smn_dma_weight (
     input  wire                    wr_ready,
     output wire [`SMN_SPAD_AW-1:0] wr_addr,
     output wire [ `SMN_AXI_DW-1:0] wr_data,
+    input  wire [     COUNT_W-1:0] write_count,
+    input  wire [     COUNT_W-1:0] ack_count,
     output wire                    block_ok,
     output wire                    done,
     output wire                    ev_valid,
@@ -44,6 +48,7 @@ module smn_dma_weight (
   localparam BUF_W = 2 + SAW + DW;
   localparam VERDICT_W = 4 + AW;
   localparam [3:0] VERDICT_ROOM = 4'd4;
+  localparam LANDED_DEPTH = 8;
 
   // command parameters for the data side
   wire                 cmdq_in_valid;
@@ -104,6 +109,16 @@ module smn_dma_weight (
   reg  [          3:0] landed_reg;
   reg  [          3:0] checks_reg;
 
+  // write acknowledgements of landed blocks
+  wire                 landed_push;
+  wire                 landed_ready;
+  wire                 landed_valid;
+  wire                 landed_acked;
+  wire [  COUNT_W-1:0] landed_target;
+  wire [  COUNT_W-1:0] landed_lead;
+  reg  [  COUNT_W-1:0] acked_lead_reg;
+  wire                 verdict_acked;
+
   // write buffer
   wire                 buf_in_valid;
   wire                 buf_in_ready;
@@ -124,6 +139,7 @@ module smn_dma_weight (
   wire                 unused_burst_last;
   wire                 unused_burst_busy;
   wire                 unused_verdict_ready;
+  wire [          3:0] unused_landed_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg                  ev_valid_reg;
@@ -286,7 +302,11 @@ module smn_dma_weight (
   );
 
   assign {verdict_ok, verdict_event, verdict_tag, verdict_last} = verdict_out[VERDICT_W-1:AW];
-  assign verdict_pop = verdict_valid && (landed_reg != 4'd0) && (!verdict_event || !ev_valid_reg);
+  // A passing block waits for the acknowledgement of its last write, so a
+  // tile read of another port cannot be granted ahead of a buffered write of
+  // the block. A failing block raises its event once it has landed.
+  assign verdict_pop = verdict_valid && (landed_reg != 4'd0) &&
+      (verdict_event ? !ev_valid_reg : (!verdict_ok || verdict_acked));
 
   // blocks whose last payload beat has left the buffer
   always @(posedge clk) begin
@@ -294,10 +314,47 @@ module smn_dma_weight (
       landed_reg <= 4'd0;
       checks_reg <= 4'd0;
     end else begin
-      landed_reg <= landed_reg + {3'd0, buf_pop && buf_block_end} - {3'd0, verdict_pop};
+      landed_reg <= landed_reg + {3'd0, landed_push} - {3'd0, verdict_pop};
       checks_reg <= checks_reg + {3'd0, take_beat && !is_header && is_last} - {3'd0, verdict_pop};
     end
   end
+
+  // Each landed block keeps the write count of its last beat until the
+  // acknowledgements reach it. The head is compared in every cycle, so the
+  // counts modulo 2^COUNT_W never drift apart by half their range.
+  assign landed_push = buf_pop && buf_block_end;
+
+  smn_fifo #(
+      .WIDTH(COUNT_W),
+      .DEPTH(LANDED_DEPTH)
+  ) u_landed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (landed_push),
+      .in_ready (landed_ready),
+      .in_data  (write_count),
+      .out_valid(landed_valid),
+      .out_ready(landed_acked),
+      .out_data (landed_target),
+      .count    (unused_landed_count)
+  );
+
+  assign landed_lead  = ack_count - landed_target;
+  assign landed_acked = landed_valid && !landed_lead[COUNT_W-1];
+
+  // acknowledged blocks ahead of the oldest verdict, negative while verdicts
+  // of failing blocks run ahead of their acknowledgements
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      acked_lead_reg <= {COUNT_W{1'b0}};
+    end else begin
+      acked_lead_reg <= acked_lead_reg + {{(COUNT_W - 1) {1'b0}}, landed_acked} -
+          {{(COUNT_W - 1) {1'b0}}, verdict_pop};
+    end
+  end
+
+  assign verdict_acked = !acked_lead_reg[COUNT_W-1] && (acked_lead_reg != {COUNT_W{1'b0}});
 
   assign block_ok = verdict_pop && verdict_ok && !abort;
   assign done = verdict_pop && verdict_last && !abort;
@@ -346,12 +403,12 @@ module smn_dma_weight (
 
   assign buf_we = buf_data[BUF_W-1];
   assign buf_block_end = buf_data[BUF_W-2];
-  assign wr_valid = buf_valid && buf_we;
   assign wr_addr = buf_data[DW+:SAW];
   assign wr_data = buf_data[DW-1:0];
-  assign buf_pop = buf_valid && (!buf_we || wr_ready);
+  assign wr_valid = buf_valid && buf_we && (!buf_block_end || landed_ready);
+  assign buf_pop = buf_valid && (!buf_block_end || landed_ready) && (!buf_we || wr_ready);
 
   assign busy = cmdq_valid || burst_valid || !gen_cmd_ready || buf_valid || verdict_valid ||
-      (checks_reg != 4'd0) || ev_valid_reg;
+      (checks_reg != 4'd0) || ev_valid_reg || landed_valid;
 
 endmodule

@@ -283,6 +283,7 @@ class Harness {
   uint64_t records_done() const { return records_done_; }
   uint64_t writes_made() const { return writes_made_; }
   uint64_t loads_late_ack() const { return loads_late_ack_; }
+  uint64_t blocks_late_ack() const { return blocks_late_ack_; }
   uint64_t late_drops() const { return late_drops_; }
   uint64_t store_reads_done() const { return store_reads_done_; }
   uint64_t error_pairs() const { return error_pairs_; }
@@ -1090,6 +1091,7 @@ class Harness {
               if (spad_byte(base + byte) != memory_.get(source + byte)) ++wrong;
             report_->check(wrong == 0, "weight block %u payload not in the scratchpad at its pulse",
                            block_index_);
+          check_block_acks(base, command.payload);
           }
           ++block_index_;
           ++blocks_ok_;
@@ -1156,6 +1158,26 @@ class Harness {
                    " (%" PRIu64 " acknowledged)",
                    cycle(), last, acked);
     if (last != 0 && cycle() > last_cycle + 8) ++loads_late_ack_;
+  }
+
+  // every write of a passing weight block is acknowledged before its pulse
+  void check_block_acks(uint32_t base, uint32_t payload) {
+    uint64_t acked = writes_acked_ - (dut_->spw_wack ? 1 : 0);
+    uint64_t last = 0;
+    uint64_t last_cycle = 0;
+    for (uint32_t beat = 0; beat < payload / kBeat; ++beat) {
+      auto found = last_write_.find(base + beat * kBeat);
+      if (found != last_write_.end() && found->second.first > last) {
+        last = found->second.first;
+        last_cycle = found->second.second;
+      }
+    }
+    report_->check(last != 0, "weight block at 0x%x has no scratchpad write", base);
+    report_->check(last <= acked,
+                   "wt_block_ok at cycle %" PRIu64 " before the acknowledgement of write %" PRIu64
+                   " (%" PRIu64 " acknowledged)",
+                   cycle(), last, acked);
+    if (last != 0 && cycle() > last_cycle + 8) ++blocks_late_ack_;
   }
 
   void check_fetch(bool valid, const VlWide<8>& data, bool last, bool err,
@@ -1275,6 +1297,7 @@ class Harness {
   uint64_t writes_made_ = 0;
   uint64_t writes_acked_ = 0;
   uint64_t loads_late_ack_ = 0;
+  uint64_t blocks_late_ack_ = 0;
   unsigned sweep_left_ = 0;
 
   std::map<unsigned, std::deque<ReadBurst>> reads_;
@@ -2272,6 +2295,41 @@ void test_spad_contract(Harness& harness) {
   harness.finish_checks();
 }
 
+// a weight block is ok only after the acknowledgement of its last write
+void test_weight_wack(Harness& harness) {
+  contract_spad(harness);
+  harness.wack_delay_max = 120;
+  mixed_traffic(harness, 10, 0, 20, 0, 0, 20);
+  drain(harness, 400000);
+  std::printf("%" PRIu64 " blocks ok, %" PRIu64 " more than 8 cycles after their last write\n",
+              harness.blocks_ok(), harness.blocks_late_ack());
+  harness.report().check(harness.blocks_late_ack() >= 20,
+                         "only %" PRIu64 " blocks met a late acknowledgement",
+                         harness.blocks_late_ack());
+
+  // a block whose writes are acknowledged 300 cycles late: its pulse follows
+  // the acknowledgement of the last one within two cycles
+  harness.spad_ready = 100;
+  harness.wack_delay_min = 300;
+  harness.wack_delay_max = 300;
+  uint64_t blocks = harness.blocks_ok();
+  uint64_t writes = harness.writes_made();
+  harness.weight(make_weights(harness, kWeightBase + 0x2000000, kWeightSpad, 1, 64, 0x0bad, 0));
+  harness.wait([&] { return harness.writes_made() == writes + 2; }, 2000,
+               "scratchpad writes of the held block");
+  uint64_t written = harness.cycle();
+  harness.wait([&] { return harness.blocks_ok() == blocks + 1; }, 2000, "held block ok");
+  uint64_t waited = harness.cycle() - written;
+  std::printf("block ok %" PRIu64 " cycles after its last write\n", waited);
+  harness.report().check(waited >= 300 && waited <= 303,
+                         "block ok %" PRIu64 " cycles after its last write, acknowledged after 300",
+                         waited);
+  harness.wack_delay_min = 6;
+  harness.wack_delay_max = 6;
+  drain(harness, 20000);
+  harness.finish_checks();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2299,6 +2357,7 @@ int main(int argc, char** argv) {
       {"timeout_edge", test_timeout_edge},
       {"load_wack", test_load_wack},
       {"spad_contract", test_spad_contract},
+      {"weight_wack", test_weight_wack},
   };
   harness.power_on();
   auto scenario = scenarios.find(test);
