@@ -105,7 +105,6 @@ module smn_errmgr #(
   reg                           gate_open_reg;
   reg                           job_restart_reg;
   reg                           resetting_reg;
-  reg                           reset_fault_reg;
   reg                           halted_reg;
   reg                           engine_rst_n_reg;
 
@@ -177,6 +176,8 @@ module smn_errmgr #(
   wire                          retry_allowed;
   wire                          any_engine_fault;
   wire                          reset_request;
+  wire                          sweeping;
+  wire                          reset_waiting;
   reg     [                2:0] event_cause;
   wire    [                2:0] run_cause;
   wire                          entering_run;
@@ -225,8 +226,8 @@ module smn_errmgr #(
       assign in_job_fault[s] = arrived && (event_class == `SMN_CLASS_JOB);
       assign in_final_fault[s] = arrived && (event_class == `SMN_CLASS_JOB_FINAL);
       assign in_engine_fault[s] = arrived && (event_class >= `SMN_CLASS_ENGINE);
-      // an engine fault during an engine reset is logged as a reset fault
-      assign logged_code = (resetting_reg && event_class >= `SMN_CLASS_ENGINE) ?
+      // an engine fault of the reset's own sweep is logged as a reset fault
+      assign logged_code = (sweeping && event_class >= `SMN_CLASS_ENGINE) ?
           `SMN_EV_RESET_FAULT : code;
       assign in_entry[s*ENTRY_W+:ENTRY_W] = {logged_code, unit, addr};
     end
@@ -242,6 +243,11 @@ module smn_errmgr #(
   assign attempt_number = attempt_count[8] ? 8'hff : attempt_count[7:0];
   assign any_engine_fault = |in_engine_fault;
   assign reset_request = sw_engine_reset && !resetting_reg;
+
+  // Until the engine reset is applied, every event belongs to the aborted
+  // attempt. It is logged as it came and never halts the engine.
+  assign sweeping = (state_reg == ST_RESET) || (state_reg == ST_SWEEP);
+  assign reset_waiting = resetting_reg && !sweeping;
 
   // events are taken while the queue has room for one more cycle of them
   assign room = (queue_count_reg != LOG_DEPTH[LOG_PTR_W:0]);
@@ -324,7 +330,7 @@ module smn_errmgr #(
       ST_DMA_WAIT: begin
         if (job_active) begin
           state_next = ST_DRAIN;
-        end else if (dma_idle && !events_held) begin
+        end else if (dma_idle && spad_idle && !events_held) begin
           state_next = ST_RESET;
         end
       end
@@ -419,22 +425,18 @@ module smn_errmgr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       resetting_reg    <= 1'b0;
-      reset_fault_reg  <= 1'b0;
       halted_reg       <= 1'b0;
       engine_rst_n_reg <= 1'b0;
     end else begin
       engine_rst_n_reg <= (state_next != ST_RESET);
       if (reset_request) begin
-        resetting_reg   <= 1'b1;
-        reset_fault_reg <= 1'b0;
+        resetting_reg <= 1'b1;
       end else if (state_reg == ST_SWEEP && sweep_done) begin
         resetting_reg <= 1'b0;
-      end else if (resetting_reg && any_engine_fault) begin
-        reset_fault_reg <= 1'b1;
       end
       if (state_reg == ST_RESET) begin
-        halted_reg <= reset_fault_reg || any_engine_fault;
-      end else if (any_engine_fault) begin
+        halted_reg <= any_engine_fault;
+      end else if (any_engine_fault && !reset_waiting) begin
         halted_reg <= 1'b1;
       end
     end

@@ -217,6 +217,7 @@ class Env {
   void drop_events(unsigned count) { drop_now_ = count; }
   void set_rewrite_backpressure(unsigned percent) { rewrite_backpressure_ = percent; }
   void set_spad_busy(unsigned percent) { spad_busy_percent_ = percent; }
+  void set_dma_busy(unsigned cycles) { dma_busy_ = cycles; }
   void set_backpressure(unsigned percent) { backpressure_ = percent; }
   void set_fetch_latency(unsigned cycles) { fetch_latency_ = cycles; }
   std::deque<uint32_t>& fetch_errors() { return fetch_errors_; }

@@ -804,6 +804,42 @@ void test_reset(Env& env) {
   env.check_reg(kFaultCount, 0, "FAULT_COUNT after engine resets");
 }
 
+// an engine reset waits for the DMA and the scratchpad, and the events of
+// the aborted attempt that arrive meanwhile are logged as they came,
+// secondary, and never halt the engine
+void test_reset_wait(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  uint32_t tag = next_tag(env);
+  run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+  check_retirement(env, 0, kOk, tag, 0, 0, 0, "job before the engine reset");
+
+  env.set_dma_busy(200);
+  env.set_spad_busy(100);
+  env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+  env.run(20);
+  env.inject_logged(3, kEccDouble, kUnitSpad, 0x12340, {kUnitSpad, 2, true, kEccDouble, 0, 0x12340, 0});
+  env.run(5);
+  env.inject_logged(2, kAxiTimeoutCode, kUnitDma, 0x5550000,
+                    {kUnitDma, 4, true, kAxiTimeoutCode, 0, 0x5550000, 0});
+  env.run(20);
+  env.check_reg(kStatus, kStatSweepDone | kStatResetting, "STATUS with events in the wait");
+  env.until([&] { return env.dut()->dma_idle != 0; }, 400, "DMA idle");
+  env.run(100);
+  report.check_eq(env.engine_resets(), 0, "engine resets while the scratchpad is busy");
+  env.check_reg(kStatus, kStatSweepDone | kStatResetting, "STATUS while the scratchpad is busy");
+
+  env.set_spad_busy(0);
+  env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 2000, "reset end");
+  report.check_eq(env.engine_resets(), 1, "engine resets after the wait");
+  env.check_reg(kStatus, kStatSweepDone, "STATUS after the engine reset");
+  env.check_log("events during the reset wait");
+
+  tag = next_tag(env);
+  run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+  check_retirement(env, 1, kOk, tag, 0, 0, 0, "job after the engine reset");
+}
+
 // random jobs with random faults against the expected outcome
 void test_random(Env& env) {
   smn::Report& report = env.report();
@@ -1460,6 +1496,8 @@ int main(int argc, char** argv) {
     test_drain(env);
   } else if (name == "ctrl_random_events") {
     test_random_events(env);
+  } else if (name == "ctrl_reset_wait") {
+    test_reset_wait(env);
   } else {
     report.fail("unknown test %s", name.c_str());
   }

@@ -130,7 +130,7 @@ module smn_errmgr_formal #(
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
   // events taken this cycle with the entry each is logged with; an engine
-  // fault taken during an engine reset is logged as a reset fault
+  // fault taken during the sweep of an engine reset is logged as a reset fault
   logic [SOURCES-1:0] taken;
   logic [ENTRY_W-1:0] entry [SOURCES];
 
@@ -139,7 +139,7 @@ module smn_errmgr_formal #(
       logic [CODE_W-1:0] code;
       code = ev_code[source*CODE_W+:CODE_W];
       taken[source] = ev_valid[source] && ev_ready[source] && (code[6:4] != `SMN_CLASS_CORRECTED);
-      if (engine_resetting && code[6:4] >= `SMN_CLASS_ENGINE) code = `SMN_EV_RESET_FAULT;
+      if (dut.sweeping && code[6:4] >= `SMN_CLASS_ENGINE) code = `SMN_EV_RESET_FAULT;
       entry[source] = {code, ev_unit[source*UNIT_W+:UNIT_W], ev_addr[source*AW+:AW]};
     end
     taken[NUM_EV] = dut.in_valid[NUM_EV];

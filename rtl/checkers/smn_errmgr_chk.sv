@@ -20,6 +20,10 @@ module smn_errmgr_chk #(
     input wire                     engine_abort,
     input wire                     write_gate_open,
     input wire                     engine_rst_n,
+    input wire                     engine_halted,
+    input wire                     reset_waiting,
+    input wire                     dma_idle,
+    input wire                     spad_idle,
     input wire                     retire_valid,
     input wire [`SMN_STATUS_W-1:0] retire_status,
     input wire                     retire_record,
@@ -114,6 +118,16 @@ module smn_errmgr_chk #(
   assert property (@(posedge clk) !rst_n |=> !engine_rst_n);
   engine_reset_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !engine_rst_n |=> engine_rst_n);
+  engine_reset_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      engine_rst_n
+  ) |-> $past(
+      dma_idle && spad_idle && ev_valid == '0
+  ));
+  waiting_never_halts :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_waiting |=> engine_halted == $past(
+      engine_halted
+  ));
 
   // fault log queue
   queue_never_overflows :
@@ -219,6 +233,10 @@ bind smn_errmgr smn_errmgr_chk #(
     .engine_abort          (engine_abort),
     .write_gate_open       (write_gate_open),
     .engine_rst_n          (engine_rst_n),
+    .engine_halted         (engine_halted),
+    .reset_waiting         (reset_waiting),
+    .dma_idle              (dma_idle),
+    .spad_idle             (spad_idle),
     .retire_valid          (retire_valid),
     .retire_status         (retire_status),
     .retire_record         (retire_record),
