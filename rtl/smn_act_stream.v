@@ -36,16 +36,18 @@ module smn_act_stream #(
 
   localparam HALF = PE_MULTS / 2;
   localparam SAW = `SMN_SPAD_AW;
-  localparam LAT = `SMN_SPAD_RD_LAT;
   localparam ROW_W = `SMN_PSUM_ROW_W + 1;
   localparam WORD_SHIFT = 32;
   localparam [5:0] HALF_BYTES = HALF[5:0];
   localparam [5:0] FULL_BYTES = PE_MULTS[5:0];
   // an entry keeps only the bytes a row can use
   localparam ENTRY_W = PE_MULTS * 8 > HALF * 8 + WORD_SHIFT ? PE_MULTS * 8 : HALF * 8 + WORD_SHIFT;
-  // four cycles of latency and two of bookkeeping, plus slack for lost grants
+  // every read reserves its entry, so the buffer also takes the responses
   localparam DEPTH = 8;
   localparam PTR_W = 3;
+  // tags of the reads in flight, kept through an abort that clears the buffer
+  localparam TAGS = 8;
+  localparam TAG_W = 3;
 
   // command waiting for the fetch side
   reg                          wait_valid_reg;
@@ -73,18 +75,20 @@ module smn_act_stream #(
   reg  [          DEPTH*6-1:0] k_valid_reg;
   reg  [    DEPTH*ENTRY_W-1:0] data_reg;
 
-  // reads in flight
-  reg  [              LAT-1:0] flight_valid_reg;
-  reg  [              LAT-1:1] flight_live_reg;
-  reg  [        LAT*PTR_W-1:0] flight_slot_reg;
+  // reads in flight, in request order
+  reg  [       TAGS*PTR_W-1:0] tag_slot_reg;
+  reg  [            TAG_W-1:0] tag_write_reg;
+  reg  [            TAG_W-1:0] tag_read_reg;
+  reg  [              TAG_W:0] tag_count_reg;
+  reg  [              TAG_W:0] tag_dropped_reg;
 
   wire                         room;
+  wire                         tag_room;
   wire                         row_read;
   wire                         allocate;
   wire                         handshake;
   wire                         fetch_last;
   wire                         fetch_load;
-  wire [              LAT-1:0] flight_live;
   wire                         rsp_live;
   wire [            PTR_W-1:0] rsp_slot;
   wire [          ENTRY_W-1:0] head_data;
@@ -97,8 +101,9 @@ module smn_act_stream #(
 
   // fetch side
   assign room = used_reg != DEPTH[PTR_W:0];
+  assign tag_room = tag_count_reg != TAGS[TAG_W:0];
   assign row_read = fetch_row_reg < fetch_rows_valid_reg;
-  assign str_req_valid = fetch_valid_reg && room && row_read && !abort;
+  assign str_req_valid = fetch_valid_reg && room && tag_room && row_read && !abort;
   assign str_req_addr = {fetch_addr_reg[SAW-1:3], 3'b000};
   assign handshake = str_req_valid && str_req_ready;
 
@@ -204,26 +209,39 @@ module smn_act_stream #(
     end
   endgenerate
 
-  // every read is answered exactly LAT cycles after its handshake
+  // Responses are matched to their reads in order, whatever their latency.
+  // An abort only marks the reads in flight as dropped, because each of them
+  // still returns once and must be counted out.
   always @(posedge clk) begin
     if (!rst_n) begin
-      flight_valid_reg <= {LAT{1'b0}};
-      flight_live_reg  <= {(LAT - 1) {1'b0}};
+      tag_write_reg   <= {TAG_W{1'b0}};
+      tag_read_reg    <= {TAG_W{1'b0}};
+      tag_count_reg   <= {(TAG_W + 1) {1'b0}};
+      tag_dropped_reg <= {(TAG_W + 1) {1'b0}};
     end else begin
-      flight_valid_reg <= {flight_valid_reg[LAT-2:0], handshake};
-      flight_live_reg  <= flight_live[LAT-2:0] & {(LAT - 1) {!abort}};
+      if (handshake) begin
+        tag_write_reg <= tag_write_reg + 1'b1;
+      end
+      if (str_rsp_valid) begin
+        tag_read_reg <= tag_read_reg + 1'b1;
+      end
+      tag_count_reg <= tag_count_reg + {{TAG_W{1'b0}}, handshake} - {{TAG_W{1'b0}}, str_rsp_valid};
+      if (abort) begin
+        tag_dropped_reg <= tag_count_reg - {{TAG_W{1'b0}}, str_rsp_valid};
+      end else if (str_rsp_valid && tag_dropped_reg != {(TAG_W + 1) {1'b0}}) begin
+        tag_dropped_reg <= tag_dropped_reg - 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    flight_slot_reg <= {flight_slot_reg[(LAT-1)*PTR_W-1:0], write_ptr_reg};
+    if (handshake) begin
+      tag_slot_reg[tag_write_reg*PTR_W+:PTR_W] <= write_ptr_reg;
+    end
   end
 
-  // The live chain starts at flight_valid_reg[0] instead of a register of its
-  // own, which synthesis would merge with it.
-  assign flight_live = {flight_live_reg, flight_valid_reg[0]};
-  assign rsp_live = str_rsp_valid && flight_live[LAT-1] && !abort;
-  assign rsp_slot = flight_slot_reg[(LAT-1)*PTR_W+:PTR_W];
+  assign rsp_live = str_rsp_valid && tag_dropped_reg == {(TAG_W + 1) {1'b0}} && !abort;
+  assign rsp_slot = tag_slot_reg[tag_read_reg*PTR_W+:PTR_W];
 
   // head row, duplicated onto both halves in the 8x8 modes
   assign head_ready = used_reg != {(PTR_W + 1) {1'b0}} && ready_reg[read_ptr_reg];
@@ -247,6 +265,6 @@ module smn_act_stream #(
   endgenerate
 
   assign idle = !wait_valid_reg && !fetch_valid_reg && used_reg == {(PTR_W + 1) {1'b0}}
-                && flight_valid_reg == {LAT{1'b0}};
+                && tag_count_reg == {(TAG_W + 1) {1'b0}};
 
 endmodule

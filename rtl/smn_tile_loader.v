@@ -39,7 +39,9 @@ module smn_tile_loader #(
 
   localparam HALF = PE_MULTS / 2;
   localparam SAW = `SMN_SPAD_AW;
-  localparam LAT = `SMN_SPAD_RD_LAT;
+  // the tile takes one response per cycle, so only the count bounds the reads
+  localparam FLIGHT = 16;
+  localparam FLIGHT_W = 5;
   localparam WIDE_BYTES = 2 * `SMN_BEAT_BYTES;
   localparam NARROW_W = 8 * `SMN_BEAT_BYTES;
   localparam TILE_BYTES = NUM_PE * PE_MULTS / 2;
@@ -64,72 +66,69 @@ module smn_tile_loader #(
   localparam [5:0] ROW_BYTES = NUM_PE[5:0];
 
   // command
-  reg                       loading_reg;
-  reg     [            5:0] n_valid_reg;
-  reg     [           15:2] pitch_reg;
-  reg     [        SAW-1:2] tile_addr_reg;
-  reg     [        SAW-1:2] bias_addr_reg;
-  reg     [    COUNT_W-1:0] tile_total_reg;
-  reg                       bias_en_reg;
-  reg     [    COUNT_W-1:0] tile_issued_reg;
-  reg     [    COUNT_W-1:0] bias_issued_reg;
-  reg     [      COUNT_W:0] received_reg;
-  reg                       loaded_reg;
+  reg                     loading_reg;
+  reg     [          5:0] n_valid_reg;
+  reg     [         15:2] pitch_reg;
+  reg     [      SAW-1:2] tile_addr_reg;
+  reg     [      SAW-1:2] bias_addr_reg;
+  reg     [  COUNT_W-1:0] tile_total_reg;
+  reg                     bias_en_reg;
+  reg     [  COUNT_W-1:0] tile_issued_reg;
+  reg     [  COUNT_W-1:0] bias_issued_reg;
+  reg     [    COUNT_W:0] received_reg;
+  reg                     loaded_reg;
 
   // shadow tile and biases
-  reg     [  TILE_BITS-1:0] tile_reg;
-  reg     [  TILE_BITS-1:0] tile_mask;
-  reg     [  TILE_BITS-1:0] tile_data;
-  reg     [  BIAS_BITS-1:0] bias_reg;
-  reg     [  BIAS_BITS-1:0] bias_mask;
-  reg     [  BIAS_BITS-1:0] bias_data;
-  integer                   element;
-  integer                   mult;
-  integer                   nibble;
-  integer                   lane;
-  integer                   high;
+  reg     [TILE_BITS-1:0] tile_reg;
+  reg     [TILE_BITS-1:0] tile_mask;
+  reg     [TILE_BITS-1:0] tile_data;
+  reg     [BIAS_BITS-1:0] bias_reg;
+  reg     [BIAS_BITS-1:0] bias_mask;
+  reg     [BIAS_BITS-1:0] bias_data;
+  integer                 element;
+  integer                 mult;
+  integer                 nibble;
+  integer                 lane;
+  integer                 high;
 
-  // reads in flight, one stage per cycle of latency
-  reg     [        LAT-1:0] flight_valid_reg;
-  reg     [        LAT-1:1] flight_live_reg;
-  reg     [        LAT-1:0] flight_bias_reg;
-  reg     [        LAT-1:0] flight_shift_reg;
-  reg     [LAT*COUNT_W-1:0] flight_index_reg;
+  // reads in flight, and the next read to be answered
+  reg     [ FLIGHT_W-1:0] flight_count_reg;
+  reg     [ FLIGHT_W-1:0] flight_dropped_reg;
+  reg                     rsp_bias_reg;
+  reg                     rsp_shift_reg;
+  reg     [  COUNT_W-1:0] rsp_index_reg;
 
-  wire                      mode_8x4;
-  wire                      mode_qk;
-  wire                      mode_av;
-  wire    [    COUNT_W-1:0] start_tile_total;
-  wire    [    COUNT_W-1:0] bias_total;
-  wire    [    COUNT_W-1:0] clip_n;
-  wire    [    COUNT_W-1:0] clip_k;
-  wire                      tile_pending;
-  wire                      bias_pending;
-  wire                      handshake;
-  wire    [        SAW-1:2] read_addr;
-  wire    [        LAT-1:0] flight_live;
-  wire                      rsp_live;
-  wire                      rsp_bias;
-  wire                      rsp_shift;
-  wire    [    COUNT_W-1:0] rsp_index;
+  wire                    mode_8x4;
+  wire                    mode_qk;
+  wire                    mode_av;
+  wire    [  COUNT_W-1:0] start_tile_total;
+  wire    [  COUNT_W-1:0] bias_total;
+  wire    [  COUNT_W-1:0] clip_n;
+  wire    [  COUNT_W-1:0] clip_k;
+  wire                    tile_pending;
+  wire                    bias_pending;
+  wire                    handshake;
+  wire    [      SAW-1:2] read_addr;
+  wire                    flight_room;
+  wire                    rsp_live;
   // small builds use only the low bytes of a shifted window
   // verilator lint_off UNUSEDSIGNAL
-  wire    [   NARROW_W-1:0] rsp_shifted;
+  wire    [ NARROW_W-1:0] rsp_shifted;
   // verilator lint_on UNUSEDSIGNAL
-  wire                      done;
-  wire    [           31:0] index_wide;
-  wire    [           31:0] k_valid_wide;
-  wire    [           31:0] n_valid_wide;
-  wire    [            5:0] row_bytes;
-  wire    [            6:0] row_end;
-  wire    [            5:0] elements;
-  wire    [           31:0] elements_wide;
-  wire    [           31:0] tile_word_wide;
-  wire    [           31:0] bias_element_wide;
-  wire    [           31:0] row_end_wide;
-  reg     [            7:0] read_lanes;
-  integer                   word;
-  integer                   first_nibble;
+  wire                    done;
+  wire    [         31:0] index_wide;
+  wire    [         31:0] k_valid_wide;
+  wire    [         31:0] n_valid_wide;
+  wire    [          5:0] row_bytes;
+  wire    [          6:0] row_end;
+  wire    [          5:0] elements;
+  wire    [         31:0] elements_wide;
+  wire    [         31:0] tile_word_wide;
+  wire    [         31:0] bias_element_wide;
+  wire    [         31:0] row_end_wide;
+  reg     [          7:0] read_lanes;
+  integer                 word;
+  integer                 first_nibble;
 
   assign mode_8x4 = mode == `SMN_MODE_8X4;
   assign mode_qk = mode == `SMN_MODE_QK;
@@ -146,7 +145,8 @@ module smn_tile_loader #(
   assign tile_pending = tile_issued_reg != tile_total_reg;
   assign bias_total = bias_en_reg ? BIAS_READS[COUNT_W-1:0] : {COUNT_W{1'b0}};
   assign bias_pending = bias_issued_reg != bias_total;
-  assign tld_req_valid = loading_reg && !abort && (tile_pending || bias_pending);
+  assign flight_room = flight_count_reg != FLIGHT[FLIGHT_W-1:0];
+  assign tld_req_valid = loading_reg && !abort && flight_room && (tile_pending || bias_pending);
   assign handshake = tld_req_valid && tld_req_ready;
   assign read_addr = tile_pending ? tile_addr_reg : bias_addr_reg;
   assign tld_req_addr = {read_addr[SAW-1:3], 3'b000};
@@ -228,36 +228,48 @@ module smn_tile_loader #(
     end
   end
 
-  // every read is answered exactly LAT cycles after its handshake
+  // Responses return in request order with no fixed latency. An abort only
+  // marks the reads in flight as dropped, because each of them still returns
+  // once and must be counted out.
   always @(posedge clk) begin
     if (!rst_n) begin
-      flight_valid_reg <= {LAT{1'b0}};
-      flight_live_reg  <= {(LAT - 1) {1'b0}};
+      flight_count_reg   <= {FLIGHT_W{1'b0}};
+      flight_dropped_reg <= {FLIGHT_W{1'b0}};
     end else begin
-      flight_valid_reg <= {flight_valid_reg[LAT-2:0], handshake};
-      flight_live_reg  <= flight_live[LAT-2:0] & {(LAT - 1) {!abort}};
+      flight_count_reg <= flight_count_reg + {{(FLIGHT_W - 1) {1'b0}}, handshake}
+                          - {{(FLIGHT_W - 1) {1'b0}}, tld_rsp_valid};
+      if (abort) begin
+        flight_dropped_reg <= flight_count_reg - {{(FLIGHT_W - 1) {1'b0}}, tld_rsp_valid};
+      end else if (tld_rsp_valid && flight_dropped_reg != {FLIGHT_W{1'b0}}) begin
+        flight_dropped_reg <= flight_dropped_reg - 1'b1;
+      end
     end
   end
 
+  assign rsp_live = tld_rsp_valid && flight_dropped_reg == {FLIGHT_W{1'b0}} && !abort;
+
+  // the reads of a load are issued tiles first, so the next response follows
+  // from the count of those answered, and a row read moves by the pitch
   always @(posedge clk) begin
-    flight_bias_reg <= {flight_bias_reg[LAT-2:0], !tile_pending};
-    flight_shift_reg <= {flight_shift_reg[LAT-2:0], read_addr[2]};
-    flight_index_reg <= {
-      flight_index_reg[(LAT-1)*COUNT_W-1:0], tile_pending ? tile_issued_reg : bias_issued_reg
-    };
+    if (start) begin
+      rsp_bias_reg  <= start_tile_total == {COUNT_W{1'b0}};
+      rsp_shift_reg <= start_w_addr[2];
+      rsp_index_reg <= {COUNT_W{1'b0}};
+    end else if (rsp_live) begin
+      if (!rsp_bias_reg && rsp_index_reg + 1'b1 == tile_total_reg) begin
+        rsp_bias_reg  <= 1'b1;
+        rsp_index_reg <= {COUNT_W{1'b0}};
+      end else begin
+        rsp_index_reg <= rsp_index_reg + 1'b1;
+      end
+      rsp_shift_reg <= rsp_shift_reg ^ (!mode_8x4 && pitch_reg[2]);
+    end
   end
 
-  // The live chain starts at flight_valid_reg[0] instead of a register of its
-  // own, which synthesis would merge with it.
-  assign flight_live = {flight_live_reg, flight_valid_reg[0]};
-  assign rsp_live = tld_rsp_valid && flight_live[LAT-1] && !abort;
-  assign rsp_bias = flight_bias_reg[LAT-1];
-  assign rsp_shift = flight_shift_reg[LAT-1];
-  assign rsp_index = flight_index_reg[(LAT-1)*COUNT_W+:COUNT_W];
-  assign index_wide = {{(32 - COUNT_W) {1'b0}}, rsp_index};
+  assign index_wide = {{(32 - COUNT_W) {1'b0}}, rsp_index_reg};
   assign k_valid_wide = {26'd0, k_valid};
   assign n_valid_wide = {26'd0, n_valid_reg};
-  assign rsp_shifted = rsp_shift ? tld_rsp_data[WORD_SHIFT+:NARROW_W] : tld_rsp_data[NARROW_W-1:0];
+  assign rsp_shifted = rsp_shift_reg ? tld_rsp_data[WORD_SHIFT+:NARROW_W] : tld_rsp_data[NARROW_W-1:0];
 
   assign done = loading_reg && !start && !tile_pending && !bias_pending
                 && received_reg + {{COUNT_W{1'b0}}, rsp_live}
@@ -299,7 +311,7 @@ module smn_tile_loader #(
     if (start) begin
       tile_reg <= {TILE_BITS{1'b0}};
       bias_reg <= {BIAS_BITS{1'b0}};
-    end else if (rsp_live && !rsp_bias) begin
+    end else if (rsp_live && !rsp_bias_reg) begin
       tile_reg <= (tile_reg & ~tile_mask) | (tile_data & tile_mask);
     end else if (rsp_live) begin
       bias_reg <= (bias_reg & ~bias_mask) | (bias_data & bias_mask);
@@ -309,6 +321,6 @@ module smn_tile_loader #(
   assign tile   = tile_reg;
   assign bias   = bias_reg;
   assign loaded = loaded_reg;
-  assign idle   = !loading_reg && !loaded_reg && flight_valid_reg == {LAT{1'b0}};
+  assign idle   = !loading_reg && !loaded_reg && flight_count_reg == {FLIGHT_W{1'b0}};
 
 endmodule

@@ -42,6 +42,8 @@ module smn_array_chk (
     input logic [                7:0] tld_req_lanes,
     input logic                       tld_rsp_valid,
     input logic [                3:0] stream_used,
+    input logic [                3:0] stream_reads,
+    input logic [                4:0] loader_reads,
     input logic                       stream_waiting,
     input logic                       loader_loading
 );
@@ -52,8 +54,10 @@ module smn_array_chk (
   logic           accept;
   logic           str_handshake;
   logic           tld_handshake;
-  logic [LAT-1:0] str_flight;
-  logic [LAT-1:0] tld_flight;
+  logic [    4:0] str_out;
+  logic [    4:0] tld_out;
+  logic [LAT-2:0] str_recent;
+  logic [LAT-2:0] tld_recent;
   logic [    1:0] owned;
   logic           unloaded;
   logic [    5:0] last_row;
@@ -63,19 +67,24 @@ module smn_array_chk (
   assign str_handshake = str_req_valid && str_req_ready;
   assign tld_handshake = tld_req_valid && tld_req_ready;
 
-  // reads in flight and bank ownership, as seen at the ports
+  // reads in flight, those accepted less than LAT cycles ago, and bank
+  // ownership, as seen at the ports
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      str_flight     <= '0;
-      tld_flight     <= '0;
+      str_out        <= '0;
+      tld_out        <= '0;
+      str_recent     <= '0;
+      tld_recent     <= '0;
       owned          <= '0;
       unloaded       <= 1'b0;
       last_row       <= '0;
       last_bank_free <= '0;
     end else begin
       last_bank_free <= bank_free;
-      str_flight <= {str_flight[LAT-2:0], str_handshake};
-      tld_flight <= {tld_flight[LAT-2:0], tld_handshake};
+      str_out <= str_out + 5'(str_handshake) - 5'(str_rsp_valid);
+      tld_out <= tld_out + 5'(tld_handshake) - 5'(tld_rsp_valid);
+      str_recent <= {str_recent[LAT-3:0], str_handshake};
+      tld_recent <= {tld_recent[LAT-3:0], tld_handshake};
       if (abort) begin
         owned    <= '0;
         unloaded <= 1'b0;
@@ -142,11 +151,23 @@ module smn_array_chk (
   tld_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) tld_req_valid |-> tld_req_addr[2:0] == 3'b000);
 
+  // every response answers the oldest read in flight, at least LAT cycles old
   str_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) str_rsp_valid == str_flight[LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) str_rsp_valid |-> 32'(str_out) > $countones(
+      str_recent
+  ));
 
   tld_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) tld_rsp_valid == tld_flight[LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) tld_rsp_valid |-> 32'(tld_out) > $countones(
+      tld_recent
+  ));
+
+  // the units count every read until it returns, aborted or not
+  str_reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(stream_reads) == str_out);
+
+  tld_reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_reads == tld_out);
 
   quiet_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -180,10 +201,13 @@ module smn_array_chk (
   // idle and abort
   idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !ac_valid && !busy && !str_req_valid && !tld_req_valid && tc_ready == !abort);
+    idle |-> !ac_valid && !busy && !str_req_valid && !tld_req_valid && tc_ready == !abort
+             && str_out == 5'd0 && tld_out == 5'd0);
 
+  // reads of the aborted work keep the array busy until they return
   abort_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) abort [* LAT + 2] |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort [* LAT + 2] ##0 str_out == 5'd0 && tld_out == 5'd0 |-> idle);
 
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -234,6 +258,8 @@ bind smn_array smn_array_chk u_array_chk (
     .tld_req_lanes (tld_req_lanes),
     .tld_rsp_valid (tld_rsp_valid),
     .stream_used   (u_stream.used_reg),
+    .stream_reads  (u_stream.tag_count_reg),
+    .loader_reads  (u_loader.flight_count_reg),
     .stream_waiting(u_stream.wait_valid_reg),
     .loader_loading(u_loader.loading_reg)
 );
