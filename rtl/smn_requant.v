@@ -67,12 +67,15 @@ module smn_requant #(
   localparam TABLE_W = `SMN_TABLE_BYTES * 8;
   localparam TABLE_WORDS = `SMN_TABLE_BYTES / 8;
   localparam TABLE_CNT_W = 6;
-  localparam RD_LAT = `SMN_SPAD_RD_LAT;
   localparam LANE_STAGES = 9;
   localparam SAT_STAGE = LANE_STAGES - 1;
 
   // residual buffer, four rows cover the read latency at one row per two cycles
   localparam RES_DEPTH = 4;
+
+  // reads in flight, enough for one table read per cycle
+  localparam TAGS = 8;
+  localparam TAG_W = 3;
 
   // output buffer, deeper than the rows in flight between issue and write
   localparam OUT_DEPTH = 8;
@@ -233,33 +236,29 @@ module smn_requant #(
   end
 
   // read requests, gelu table words and residual rows
-  reg [RD_LAT-1:0] read_sent_reg;
-  reg [RD_LAT-1:0] read_kept_reg;
+  reg [TAGS-1:0] tag_table_reg;
+  reg [TAG_W-1:0] tag_write_reg;
+  reg [TAG_W-1:0] tag_read_reg;
+  reg [TAG_W:0] tag_count_reg;
+  reg [TAG_W:0] tag_dropped_reg;
   reg rqr_valid_reg;
   reg [SAW-1:0] rqr_addr_reg;
   reg rqr_table_reg;
-  reg [RD_LAT-1:0] read_table_reg;
-  reg [2:0] reads_out;
   wire [2:0] res_held;
+
+  // reads issued and not yet answered, the one waiting at the port included
+  wire [TAG_W:0] reads_out = tag_count_reg + {{TAG_W{1'b0}}, rqr_valid_reg};
 
   wire rqr_fire = rqr_req_valid && rqr_req_ready;
   wire rqr_free = !rqr_valid_reg || rqr_req_ready;
+  wire read_room = reads_out < TAGS[TAG_W:0];
   wire table_want = (issue_state_reg == IS_TABLE) &&
                     (table_sent_reg != TABLE_WORDS[TABLE_CNT_W-1:0]);
   wire res_want = (issue_state_reg == IS_ROWS) && act_residual_reg &&
                   (res_count_reg != act_rows_reg) &&
-                  ({1'b0, res_held} + {1'b0, reads_out} < RES_DEPTH[3:0]);
-  wire table_send = rqr_free && table_want;
-  assign res_send = rqr_free && !table_want && res_want;
-
-  // reads issued and not yet answered, over every stage of the read latency
-  integer stage;
-  always @(*) begin
-    reads_out = {2'b00, rqr_valid_reg};
-    for (stage = 0; stage < RD_LAT; stage = stage + 1) begin
-      reads_out = reads_out + {2'b00, read_sent_reg[stage]};
-    end
-  end
+                  ({2'b00, res_held} + {1'b0, reads_out} < RES_DEPTH[4:0]);
+  wire table_send = rqr_free && read_room && table_want;
+  assign res_send = rqr_free && read_room && !table_want && res_want;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -291,25 +290,40 @@ module smn_requant #(
     end
   end
 
-  // responses return exactly RD_LAT cycles after the handshake, and reads in
-  // flight at an abort still return, to be dropped
+  // Responses are matched to their reads in order, whatever their latency.
+  // Reads in flight at an abort still return, so the abort only marks them
+  // as dropped and they are counted out as they arrive.
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_sent_reg <= {RD_LAT{1'b0}};
-      read_kept_reg <= {RD_LAT{1'b0}};
+      tag_write_reg   <= {TAG_W{1'b0}};
+      tag_read_reg    <= {TAG_W{1'b0}};
+      tag_count_reg   <= {(TAG_W + 1) {1'b0}};
+      tag_dropped_reg <= {(TAG_W + 1) {1'b0}};
     end else begin
-      read_sent_reg <= {read_sent_reg[RD_LAT-2:0], rqr_fire};
-      read_kept_reg <= abort ? {RD_LAT{1'b0}} : {read_kept_reg[RD_LAT-2:0], rqr_fire};
+      if (rqr_fire) begin
+        tag_write_reg <= tag_write_reg + 1'b1;
+      end
+      if (rqr_rsp_valid) begin
+        tag_read_reg <= tag_read_reg + 1'b1;
+      end
+      tag_count_reg <= tag_count_reg + {{TAG_W{1'b0}}, rqr_fire} - {{TAG_W{1'b0}}, rqr_rsp_valid};
+      if (abort) begin
+        tag_dropped_reg <= tag_count_reg - {{TAG_W{1'b0}}, rqr_rsp_valid};
+      end else if (rqr_rsp_valid && tag_dropped_reg != {(TAG_W + 1) {1'b0}}) begin
+        tag_dropped_reg <= tag_dropped_reg - 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    read_table_reg <= {read_table_reg[RD_LAT-2:0], rqr_table_reg};
+    if (rqr_fire) begin
+      tag_table_reg[tag_write_reg] <= rqr_table_reg;
+    end
   end
 
-  wire rsp_kept = rqr_rsp_valid && read_kept_reg[RD_LAT-1] && !abort;
-  assign table_rsp = rsp_kept && read_table_reg[RD_LAT-1];
-  wire       res_push = rsp_kept && !read_table_reg[RD_LAT-1];
+  wire rsp_kept = rqr_rsp_valid && tag_dropped_reg == {(TAG_W + 1) {1'b0}} && !abort;
+  assign table_rsp = rsp_kept && tag_table_reg[tag_read_reg];
+  wire       res_push = rsp_kept && !tag_table_reg[tag_read_reg];
 
   // a pass that read a poisoned residual row or uses a poisoned table never
   // completes, and the abort that follows the scratchpad's event discards it
@@ -737,7 +751,7 @@ module smn_requant #(
   assign pass_done = rst_n && pass_done_reg;
 
   assign idle = (slot_busy_reg == 2'b00) && (order_count_reg == 2'd0) &&
-                (issue_state_reg == IS_IDLE) && !rqr_valid_reg && (read_sent_reg == {RD_LAT{1'b0}}) &&
+                (issue_state_reg == IS_IDLE) && !rqr_valid_reg && (tag_count_reg == {(TAG_W + 1) {1'b0}}) &&
                 !lanes_busy && !stage_valid_reg[LANE_STAGES] && !out_valid &&
                 !rqw_valid_reg && !pass_done_reg && !wack_owed;
 

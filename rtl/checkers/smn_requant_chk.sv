@@ -4,49 +4,64 @@ module smn_requant_chk #(
     parameter NUM_PE    = 32,
     parameter SAT_INC_W = 8
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        abort,
-    input logic                        rc_valid,
-    input logic                        rc_ready,
-    input logic                        rc_bank,
-    input logic [    `SMN_SPAD_AW-1:0] rc_dst_addr,
-    input logic [                 2:0] rc_dst_pitch_low,
-    input logic [   `SMN_PSUM_ROW_W:0] rc_rows_valid,
-    input logic [                 5:0] rc_cols_valid,
-    input logic [                31:0] rc_factor,
-    input logic                        rc_residual,
-    input logic [                 2:0] rc_res_addr_low,
-    input logic [                 1:0] bank_full,
-    input logic                        ps_rd_valid,
-    input logic                        ps_rd_bank,
-    input logic                        rqr_req_valid,
-    input logic                        rqr_req_ready,
-    input logic [    `SMN_SPAD_AW-1:0] rqr_req_addr,
-    input logic                        rqr_rsp_valid,
-    input logic                        rqw_req_valid,
-    input logic                        rqw_req_ready,
-    input logic [    `SMN_SPAD_AW-1:0] rqw_req_addr,
-    input logic [   2*`SMN_AXI_DW-1:0] rqw_req_wdata,
-    input logic [ 2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
-    input logic [       SAT_INC_W-1:0] sat_inc,
-    input logic [                 1:0] order_count_reg,
-    input logic [                 1:0] slot_busy_reg,
-    input logic [                 2:0] res_fill,
-    input logic                        res_push,
-    input logic                        res_pop,
-    input logic [                 3:0] out_fill_reg,
-    input logic [                 3:0] rows_flight_reg,
-    input logic                        out_push,
-    input logic [`SMN_SPAD_RD_LAT-1:0] read_sent_reg,
-    input logic                        rqw_wack,
-    input logic                        pass_done,
-    input logic [                 3:0] wack_wait_reg
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       abort,
+    input logic                       idle,
+    input logic                       rc_valid,
+    input logic                       rc_ready,
+    input logic                       rc_bank,
+    input logic [   `SMN_SPAD_AW-1:0] rc_dst_addr,
+    input logic [                2:0] rc_dst_pitch_low,
+    input logic [  `SMN_PSUM_ROW_W:0] rc_rows_valid,
+    input logic [                5:0] rc_cols_valid,
+    input logic [               31:0] rc_factor,
+    input logic                       rc_residual,
+    input logic [                2:0] rc_res_addr_low,
+    input logic [                1:0] bank_full,
+    input logic                       ps_rd_valid,
+    input logic                       ps_rd_bank,
+    input logic                       rqr_req_valid,
+    input logic                       rqr_req_ready,
+    input logic [   `SMN_SPAD_AW-1:0] rqr_req_addr,
+    input logic                       rqr_rsp_valid,
+    input logic                       rqw_req_valid,
+    input logic                       rqw_req_ready,
+    input logic [   `SMN_SPAD_AW-1:0] rqw_req_addr,
+    input logic [  2*`SMN_AXI_DW-1:0] rqw_req_wdata,
+    input logic [2*`SMN_AXI_DW/8-1:0] rqw_req_wstrb,
+    input logic [      SAT_INC_W-1:0] sat_inc,
+    input logic [                1:0] order_count_reg,
+    input logic [                1:0] slot_busy_reg,
+    input logic [                2:0] res_fill,
+    input logic                       res_push,
+    input logic                       res_pop,
+    input logic [                3:0] out_fill_reg,
+    input logic [                3:0] rows_flight_reg,
+    input logic                       out_push,
+    input logic [                3:0] reads_counted,
+    input logic                       rqw_wack,
+    input logic                       pass_done,
+    input logic [                3:0] wack_wait_reg
 );
 
   localparam RES_DEPTH = 4;
   localparam OUT_DEPTH = 8;
   localparam LAT = `SMN_SPAD_RD_LAT;
+
+  // reads in flight at the port, and those accepted less than LAT cycles ago
+  logic [3:0] rqr_out;
+  logic [LAT-2:0] rqr_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rqr_out    <= '0;
+      rqr_recent <= '0;
+    end else begin
+      rqr_out    <= rqr_out + 4'(rqr_req_valid && rqr_req_ready) - 4'(rqr_rsp_valid);
+      rqr_recent <= {rqr_recent[LAT-3:0], rqr_req_valid && rqr_req_ready};
+    end
+  end
 
   // context port
   context_held :
@@ -92,8 +107,18 @@ module smn_requant_chk #(
   read_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) rqr_req_valid |-> rqr_req_addr[2:0] == 3'd0);
 
+  // every response answers the oldest read in flight, at least LAT cycles old
   response_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rqr_rsp_valid == read_sent_reg[LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) rqr_rsp_valid |-> 32'(rqr_out) > $countones(
+      rqr_recent
+  ));
+
+  // reads are counted until they return, aborted or not
+  reads_counted_out :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_counted == rqr_out && rqr_out <= 4'd8);
+
+  idle_without_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> rqr_out == 4'd0 && !rqr_req_valid);
 
   residual_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,6 +169,7 @@ bind smn_requant smn_requant_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .abort           (abort),
+    .idle            (idle),
     .rc_valid        (rc_valid),
     .rc_ready        (rc_ready),
     .rc_bank         (rc_bank),
@@ -175,7 +201,7 @@ bind smn_requant smn_requant_chk #(
     .out_fill_reg    (out_fill),
     .rows_flight_reg (rows_flight_reg),
     .out_push        (out_push),
-    .read_sent_reg   (read_sent_reg),
+    .reads_counted   (tag_count_reg),
     .rqw_wack        (rqw_wack),
     .pass_done       (pass_done),
     .wack_wait_reg   (wack_wait)
