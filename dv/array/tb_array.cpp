@@ -96,6 +96,30 @@ struct Options {
   bool fixed_rows = false;
   int fixed_chunks = 0;
   bool alternate_banks = true;
+  // scratchpad of request buffers: stalls of up to stall_run cycles, and
+  // responses rsp_extra to rsp_extra + rsp_spread cycles late, in order
+  unsigned stall_run = 0;
+  unsigned rsp_extra = 0;
+  unsigned rsp_spread = 0;
+};
+
+// ready of a port as a register of the scratchpad, never looking at valid
+class PortReady {
+ public:
+  bool next(smn::Random& random, unsigned percent, unsigned stall_run) {
+    if (stall_run == 0) return random.chance(percent);
+    if (stall_left_ > 0) {
+      --stall_left_;
+      return false;
+    }
+    if (random.chance(percent)) return true;
+    stall_left_ = random.below(stall_run);
+    return false;
+  }
+  void clear() { stall_left_ = 0; }
+
+ private:
+  unsigned stall_left_ = 0;
 };
 
 class ArrayBench {
@@ -120,6 +144,8 @@ class ArrayBench {
     idle_inputs();
     for (int i = 0; i < 4; ++i) bench_.tick();
     dut_->rst_n = 1;
+    str_ready_.clear();
+    tld_ready_.clear();
     drop_traffic();
   }
 
@@ -221,6 +247,9 @@ class ArrayBench {
       if (entry.first == bank && seen++ == index) return entry.second;
     return 0;
   }
+  // commands of aborted passes are accepted but never loaded
+  void reset_command_counts() { accepted_ = loaded_ = 0; }
+
   void reset_measurements() {
     rows_out_ = busy_cycles_ = real_rows_ = 0;
     first_row_cycle_ = last_row_cycle_ = 0;
@@ -618,8 +647,8 @@ class ArrayBench {
     dut_->bank_free = (bank_state_[0] == kFree ? 1 : 0) | (bank_state_[1] == kFree ? 2 : 0);
 
     // scratchpad
-    dut_->str_req_ready = random_.chance(options_.str_ready);
-    dut_->tld_req_ready = random_.chance(options_.tld_ready);
+    dut_->str_req_ready = str_ready_.next(random_, options_.str_ready, options_.stall_run);
+    dut_->tld_req_ready = tld_ready_.next(random_, options_.tld_ready, options_.stall_run);
     dut_->str_rsp_valid = 0;
     dut_->tld_rsp_valid = 0;
     if (!str_reads_.empty() && str_reads_.front().due == now) {
@@ -638,6 +667,16 @@ class ArrayBench {
     }
   }
 
+  // response cycle of a read accepted now, at least kLatency cycles later and
+  // after the reads ahead of it
+  uint64_t due(const std::deque<Read>& reads, uint64_t now) {
+    uint64_t when = now + kLatency;
+    if (options_.rsp_extra != 0 || options_.rsp_spread != 0)
+      when += options_.rsp_extra + random_.below(options_.rsp_spread + 1);
+    if (!reads.empty()) when = std::max(when, reads.back().due + 1);
+    return when;
+  }
+
   void sample() {
     uint64_t now = bench_.cycle();
     if (dut_->tc_valid && dut_->tc_ready) {
@@ -654,14 +693,14 @@ class ArrayBench {
     if (dut_->str_req_valid && dut_->str_req_ready) {
       unsigned lanes = dut_->str_req_lanes;
       check_read("str", str_expect_, dut_->str_req_addr, false, lanes);
-      str_reads_.push_back({now + kLatency, dut_->str_req_addr, 32, lanes});
+      str_reads_.push_back({due(str_reads_, now), dut_->str_req_addr, 32, lanes});
     }
     if (dut_->tld_req_valid && dut_->tld_req_ready) {
       unsigned lanes = dut_->tld_req_lanes & (dut_->tld_req_wide ? 0xffu : 0xfu);
       report_->check(lanes == dut_->tld_req_lanes, "tld narrow read of 0x%06x enables lanes 0x%02x",
                      dut_->tld_req_addr, dut_->tld_req_lanes);
       check_read("tld", tld_expect_, dut_->tld_req_addr, dut_->tld_req_wide, lanes);
-      tld_reads_.push_back({now + kLatency, dut_->tld_req_addr, dut_->tld_req_wide ? 64 : 32, lanes});
+      tld_reads_.push_back({due(tld_reads_, now), dut_->tld_req_addr, dut_->tld_req_wide ? 64 : 32, lanes});
     }
     if (dut_->busy) ++busy_cycles_;
     if (dut_->abort_port) return;
@@ -756,6 +795,8 @@ class ArrayBench {
   std::deque<Pass> active_passes_;
   std::deque<Read> str_reads_;
   std::deque<Read> tld_reads_;
+  PortReady str_ready_;
+  PortReady tld_ready_;
   std::deque<ExpectedRead> str_expect_;
   std::deque<ExpectedRead> tld_expect_;
   std::vector<uint32_t> fences_;
@@ -925,6 +966,59 @@ void test_heads(ArrayBench& bench, smn::Report& report) {
   report.check(bench.partial_reads() > 0, "no read left a lane off");
 }
 
+// a scratchpad with request buffers: ready stalls that ignore valid and
+// responses later than the minimum, in random traffic, around aborts and in
+// full passes at a fixed longer latency
+void test_latency(ArrayBench& bench, smn::Report& report) {
+  bench.options() = Options{70, 70, 6, 40, 0, 7, false, 0, false, 6, 0, 12};
+  feed(bench, 100, kPatterns, 3);
+  bench.run_until_drained(20000);
+  check_counts(bench, report);
+  report.check(bench.passes_checked() == 100, "%" PRIu64 " of 100 passes checked", bench.passes_checked());
+
+  for (int round = 0; round < 6 && bench.running(); ++round) {
+    bench.options() = Options{60, 60, 4, 20, 0, 7, false, 0, false, 4, 0, round % 2 ? 40u : 10u};
+    for (int pass = 0; pass < 3; ++pass) bench.add_pass(bench.random_mode(), kPatterns);
+    uint64_t stop = bench.cycle() + 20 + bench.random().below(200);
+    while (bench.running() && bench.cycle() < stop) bench.step();
+    bench.set_abort(true);
+    unsigned hold = 1 + bench.random().below(8);
+    for (unsigned i = 0; i < hold; ++i) bench.step();
+    bench.drop_traffic(true);
+    bench.set_abort(false);
+    uint64_t before = bench.passes_checked();
+    for (int pass = 0; pass < 2; ++pass) bench.add_pass(bench.random_mode(), kRandom);
+    bench.run_until_drained(20000);
+    report.check(bench.passes_checked() == before + 2, "round %d: passes after the abort were not all checked",
+                 round);
+  }
+
+  bench.reset_command_counts();
+
+  // Each stream row holds its buffer entry from the read until it is taken,
+  // two cycles past the response, so the eight entries give a row per cycle
+  // up to a latency of six and eight rows per latency plus two beyond.
+  const char* names[] = {"8x4", "qk", "av"};
+  for (unsigned extra = 1; extra <= 3 && bench.running(); ++extra) {
+    for (int mode = 0; mode < 3; ++mode) {
+      bench.options() = Options{100, 100, 0, 0, 0, 1 << mode, true, 4, true, 0, extra, 0};
+      for (int pass = 0; pass < 6; ++pass) bench.add_pass(mode, kRandom);
+      bench.reset_measurements();
+      bench.run_until_drained(20000);
+      uint64_t span = bench.last_row_cycle() - bench.first_row_cycle() + 1;
+      double rate = double(bench.rows_out()) / double(span);
+      double floor = std::min(1.0, 8.0 / double(kLatency + extra + 2));
+      std::printf("latency %u, %s: %" PRIu64 " rows in %" PRIu64 " cycles, %.3f rows per cycle\n",
+                  kLatency + extra, names[mode], bench.rows_out(), span, rate);
+      report.check(bench.rows_out() == 6 * 4 * kRows, "latency %u, %s: %" PRIu64 " rows out", kLatency + extra,
+                   names[mode], bench.rows_out());
+      report.check(rate >= floor * 0.98, "latency %u, %s: %.3f rows per cycle, expected at least %.3f",
+                   kLatency + extra, names[mode], rate, floor);
+    }
+  }
+  check_counts(bench, report);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -950,6 +1044,8 @@ int main(int argc, char** argv) {
     test_abort(bench, report);
   } else if (test == "heads") {
     test_heads(bench, report);
+  } else if (test == "latency") {
+    test_latency(bench, report);
   } else {
     report.fail("unknown scenario %s", test.c_str());
   }

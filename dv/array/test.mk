@@ -1,7 +1,7 @@
 # one build per (NUM_PE, PE_MULTS) pair
 
 ARRAY_SIZES := 8_8 16_16 32_32 8_32 32_8 8_16 16_8 16_32 32_16
-ARRAY_SCENARIOS := random extremes throughput pending_bias abort heads
+ARRAY_SCENARIOS := random extremes throughput pending_bias abort heads latency
 
 array_size_name = pe$(word 1,$(subst _, ,$(1)))_m$(word 2,$(subst _, ,$(1)))
 
