@@ -326,6 +326,13 @@ class Harness {
     read_ready_ = read;
     write_ready_ = write;
   }
+  // scratchpad of request buffers: ready stalls of up to stall_run cycles that
+  // ignore valid, and read responses extra to extra + spread cycles late
+  void set_buffered(unsigned stall_run, unsigned extra, unsigned spread) {
+    stall_run_ = stall_run;
+    read_extra_ = extra;
+    read_spread_ = spread;
+  }
   void set_context_early(unsigned percent) { context_early_ = percent; }
   void set_same_bank(unsigned percent) { same_bank_ = percent; }
   void set_ack_slow(unsigned percent) { ack_slow_ = percent; }
@@ -714,8 +721,8 @@ class Harness {
     context_first_ = false;
 
     // scratchpad
-    dut_->rqr_req_ready = rng_.chance(read_ready_);
-    dut_->rqw_req_ready = rng_.chance(write_ready_);
+    dut_->rqr_req_ready = port_ready(&read_stall_, read_ready_);
+    dut_->rqw_req_ready = port_ready(&write_stall_, write_ready_);
     dut_->rqr_rsp_valid = 0;
     dut_->rqr_rsp_poison = 0;
     for (int i = 0; i < 8; ++i) dut_->rqr_rsp_data[i] = static_cast<uint32_t>(rng_.next());
@@ -754,6 +761,18 @@ class Harness {
       last_ack_[acks_.front().pass] = now;
       acks_.pop_front();
     }
+  }
+
+  // ready of a port as a register of the scratchpad, never looking at valid
+  bool port_ready(unsigned* stall_left, unsigned percent) {
+    if (stall_run_ == 0) return rng_.chance(percent);
+    if (*stall_left > 0) {
+      --*stall_left;
+      return false;
+    }
+    if (rng_.chance(percent)) return true;
+    *stall_left = rng_.below(stall_run_);
+    return false;
   }
 
   void observe() {
@@ -839,7 +858,10 @@ class Harness {
       if (addr & kParamBit) {
         report_->check((addr & 0xfffff) < 256, "table read at 0x%x", addr);
       }
-      responses_.push_back({now + kReadLatency, addr});
+      uint64_t when = now + kReadLatency;
+      if (read_extra_ != 0 || read_spread_ != 0) when += read_extra_ + rng_.below(read_spread_ + 1);
+      if (!responses_.empty()) when = std::max(when, responses_.back().cycle + 1);
+      responses_.push_back({when, addr});
     }
 
     // output writes
@@ -1031,6 +1053,11 @@ class Harness {
 
   unsigned read_ready_ = 100;
   unsigned write_ready_ = 100;
+  unsigned stall_run_ = 0;
+  unsigned read_extra_ = 0;
+  unsigned read_spread_ = 0;
+  unsigned read_stall_ = 0;
+  unsigned write_stall_ = 0;
   unsigned context_early_ = 50;
   unsigned same_bank_ = 10;
 
@@ -1281,6 +1308,55 @@ void test_abort(Harness& h, smn::Report& report) {
 
 // a pass whose residual row or table came back poisoned never completes,
 // even once all its writes are acknowledged, and the abort clears it
+// a scratchpad with request buffers: ready stalls that ignore valid and late
+// read responses, in mixed traffic, in every style and around aborts
+void test_latency(Harness& h, smn::Report& report) {
+  int bank = 0;
+  const unsigned settings[][5] = {{100, 100, 4, 1, 6}, {70, 50, 6, 0, 12}, {50, 80, 3, 3, 30}, {90, 30, 8, 0, 3}};
+  for (const auto& setting : settings) {
+    if (!h.running()) break;
+    h.set_ready(setting[0], setting[1]);
+    h.set_buffered(setting[2], setting[3], setting[4]);
+    h.set_context_early(h.rng().below(100));
+    h.set_same_bank(h.rng().below(30));
+    batch(h, 16, &bank, true);
+    h.drain(200000);
+  }
+  report.check(h.passes_done() == 64, "%u passes done, expected 64", h.passes_done());
+
+  h.set_same_bank(0);
+  h.set_buffered(5, 0, 20);
+  for (Style style : kAllStyles) {
+    if (!h.running()) break;
+    batch(h, 2, &bank, false, style);
+    h.drain(50000);
+  }
+  report.check(h.passes_done() == 64u + 2u * kStyles, "%u passes done, expected %d", h.passes_done(),
+               64 + 2 * kStyles);
+
+  unsigned aborted = 0;
+  for (int round = 0; round < 8 && h.running(); ++round) {
+    h.set_ready(40 + h.rng().below(61), 30 + h.rng().below(71));
+    h.set_buffered(1 + h.rng().below(8), h.rng().below(4), round % 2 ? 40 : 10);
+    batch(h, 5, &bank, true);
+    unsigned target = h.writes_seen() + 1 + h.rng().below(150);
+    uint64_t until = h.cycle() + 3000;
+    while (h.running() && h.writes_seen() < target && h.cycle() < until) {
+      h.run(1);
+      if (round % 2 && h.rng().chance(1)) break;
+    }
+    h.abort(1 + h.rng().below(10));
+    ++aborted;
+    unsigned done = h.passes_done();
+    batch(h, 2, &bank, true);
+    h.drain(50000);
+    report.check(h.passes_done() == done + 2, "round %d: %u passes done after the abort, expected 2", round,
+                 h.passes_done() - done);
+  }
+  report.check(aborted == 8, "aborted %u times", aborted);
+  report.check(h.events().empty(), "parity event on clean traffic");
+}
+
 void test_poison(Harness& h, smn::Report& report) {
   int bank = 0;
   h.set_ready(80, 70);
@@ -1361,6 +1437,8 @@ int main(int argc, char** argv) {
     test_reset(h, report);
   } else if (name == "requant_poison") {
     test_poison(h, report);
+  } else if (name == "requant_latency") {
+    test_latency(h, report);
   } else if (name.rfind("requant_", 0) == 0) {
     test_traffic(h, report);
     if (name != "requant_traffic") test_arith(h, report);

@@ -17,7 +17,8 @@ requant_pe16_RTL := $(REQUANT_RTL)
 requant_pe16_CPP := $(REQUANT_CPP)
 requant_pe16_FLAGS := -GNUM_PE=16 -LDFLAGS -lz
 
-REQUANT_TESTS := requant_arith requant_traffic requant_parity requant_parity_pair requant_abort requant_reset requant_poison
+REQUANT_TESTS := requant_arith requant_traffic requant_parity requant_parity_pair requant_abort requant_reset requant_poison \
+	requant_latency
 TESTS += $(REQUANT_TESTS) requant_pe8 requant_pe16
 $(foreach test,$(REQUANT_TESTS),$(eval $(test)_MODEL := requant))
 requant_arith_SEED := 11
@@ -27,5 +28,6 @@ requant_parity_pair_SEED := 18
 requant_abort_SEED := 14
 requant_reset_SEED := 15
 requant_poison_SEED := 18
+requant_latency_SEED := 19
 requant_pe8_SEED := 16
 requant_pe16_SEED := 17
