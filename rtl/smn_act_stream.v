@@ -42,12 +42,14 @@ module smn_act_stream #(
   localparam [5:0] FULL_BYTES = PE_MULTS[5:0];
   // an entry keeps only the bytes a row can use
   localparam ENTRY_W = PE_MULTS * 8 > HALF * 8 + WORD_SHIFT ? PE_MULTS * 8 : HALF * 8 + WORD_SHIFT;
-  // every read reserves its entry, so the buffer also takes the responses
-  localparam DEPTH = 8;
-  localparam PTR_W = 3;
+  // Every read reserves its entry, and a row holds it for two cycles past its
+  // response, so LAT + 3 reads in flight at one per cycle need LAT + 5 entries.
+  localparam DEPTH = `SMN_SPAD_RD_LAT + 5;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam [PTR_W-1:0] LAST = DEPTH - 1;
   // tags of the reads in flight, kept through an abort that clears the buffer
-  localparam TAGS = 8;
-  localparam TAG_W = 3;
+  localparam TAGS = 16;
+  localparam TAG_W = 4;
 
   // command waiting for the fetch side
   reg                          wait_valid_reg;
@@ -177,10 +179,10 @@ module smn_act_stream #(
       ready_reg     <= {DEPTH{1'b0}};
     end else begin
       if (allocate) begin
-        write_ptr_reg <= write_ptr_reg + 1'b1;
+        write_ptr_reg <= write_ptr_reg == LAST ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
       end
       if (pop) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
+        read_ptr_reg <= read_ptr_reg == LAST ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
       end
       used_reg <= used_reg + {{PTR_W{1'b0}}, allocate} - {{PTR_W{1'b0}}, pop};
       ready_reg <= (ready_reg

@@ -996,10 +996,12 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
   bench.reset_command_counts();
 
   // Each stream row holds its buffer entry from the read until it is taken,
-  // two cycles past the response, so the eight entries give a row per cycle
-  // up to a latency of six and eight rows per latency plus two beyond.
+  // two cycles past the response, so the buffer of kLatency + 5 entries gives
+  // a row per cycle up to a latency of kLatency + 3, and as many rows per
+  // latency plus two as it has entries beyond.
   const char* names[] = {"8x4", "qk", "av"};
-  for (unsigned extra = 1; extra <= 3 && bench.running(); ++extra) {
+  const double entries = kLatency + 5;
+  for (unsigned extra = 1; extra <= 5 && bench.running(); ++extra) {
     for (int mode = 0; mode < 3; ++mode) {
       bench.options() = Options{100, 100, 0, 0, 0, 1 << mode, true, 4, true, 0, extra, 0};
       for (int pass = 0; pass < 6; ++pass) bench.add_pass(mode, kRandom);
@@ -1007,7 +1009,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
       bench.run_until_drained(20000);
       uint64_t span = bench.last_row_cycle() - bench.first_row_cycle() + 1;
       double rate = double(bench.rows_out()) / double(span);
-      double floor = std::min(1.0, 8.0 / double(kLatency + extra + 2));
+      double floor = std::min(1.0, entries / double(kLatency + extra + 2));
       std::printf("latency %u, %s: %" PRIu64 " rows in %" PRIu64 " cycles, %.3f rows per cycle\n",
                   kLatency + extra, names[mode], bench.rows_out(), span, rate);
       report.check(bench.rows_out() == 6 * 4 * kRows, "latency %u, %s: %" PRIu64 " rows out", kLatency + extra,

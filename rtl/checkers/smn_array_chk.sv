@@ -41,15 +41,15 @@ module smn_array_chk (
     input logic                       tld_req_wide,
     input logic [                7:0] tld_req_lanes,
     input logic                       tld_rsp_valid,
-    input logic [                3:0] stream_used,
-    input logic [                3:0] stream_reads,
+    input logic [                4:0] stream_used,
+    input logic [                4:0] stream_reads,
     input logic [                4:0] loader_reads,
     input logic                       stream_waiting,
     input logic                       loader_loading
 );
 
   localparam LAT = `SMN_SPAD_RD_LAT;
-  localparam STREAM_DEPTH = 8;
+  localparam STREAM_DEPTH = LAT + 5;
 
   logic           accept;
   logic           str_handshake;
@@ -164,7 +164,7 @@ module smn_array_chk (
 
   // the units count every read until it returns, aborted or not
   str_reads_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) 5'(stream_reads) == str_out);
+  assert property (@(posedge clk) disable iff (!rst_n) stream_reads == str_out);
 
   tld_reads_counted :
   assert property (@(posedge clk) disable iff (!rst_n) loader_reads == tld_out);
