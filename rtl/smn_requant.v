@@ -73,9 +73,9 @@ module smn_requant #(
   // residual buffer, four rows cover the read latency at one row per two cycles
   localparam RES_DEPTH = 4;
 
-  // reads in flight, enough for one table read per cycle
-  localparam TAGS = 8;
-  localparam TAG_W = 3;
+  // reads in flight, enough for one table read per cycle well past the latency
+  localparam TAGS = 16;
+  localparam TAG_W = 4;
 
   // output buffer, deeper than the rows in flight between issue and write
   localparam OUT_DEPTH = 8;
@@ -256,7 +256,7 @@ module smn_requant #(
                     (table_sent_reg != TABLE_WORDS[TABLE_CNT_W-1:0]);
   wire res_want = (issue_state_reg == IS_ROWS) && act_residual_reg &&
                   (res_count_reg != act_rows_reg) &&
-                  ({2'b00, res_held} + {1'b0, reads_out} < RES_DEPTH[4:0]);
+                  ({3'b000, res_held} + {1'b0, reads_out} < RES_DEPTH[5:0]);
   wire table_send = rqr_free && read_room && table_want;
   assign res_send = rqr_free && read_room && !table_want && res_want;
 

@@ -39,7 +39,7 @@ module smn_requant_chk #(
     input logic [                3:0] out_fill_reg,
     input logic [                3:0] rows_flight_reg,
     input logic                       out_push,
-    input logic [                3:0] reads_counted,
+    input logic [                4:0] reads_counted,
     input logic                       rqw_wack,
     input logic                       pass_done,
     input logic [                3:0] wack_wait_reg
@@ -50,7 +50,7 @@ module smn_requant_chk #(
   localparam LAT = `SMN_SPAD_RD_LAT;
 
   // reads in flight at the port, and those accepted less than LAT cycles ago
-  logic [3:0] rqr_out;
+  logic [4:0] rqr_out;
   logic [LAT-2:0] rqr_recent;
 
   always_ff @(posedge clk) begin
@@ -58,7 +58,7 @@ module smn_requant_chk #(
       rqr_out    <= '0;
       rqr_recent <= '0;
     end else begin
-      rqr_out    <= rqr_out + 4'(rqr_req_valid && rqr_req_ready) - 4'(rqr_rsp_valid);
+      rqr_out    <= rqr_out + 5'(rqr_req_valid && rqr_req_ready) - 5'(rqr_rsp_valid);
       rqr_recent <= {rqr_recent[LAT-3:0], rqr_req_valid && rqr_req_ready};
     end
   end
@@ -115,10 +115,10 @@ module smn_requant_chk #(
 
   // reads are counted until they return, aborted or not
   reads_counted_out :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_counted == rqr_out && rqr_out <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_counted == rqr_out && rqr_out <= 5'd16);
 
   idle_without_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> rqr_out == 4'd0 && !rqr_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> rqr_out == 5'd0 && !rqr_req_valid);
 
   residual_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
