@@ -183,6 +183,7 @@ class ArrayBench {
 
   size_t passes_in_flight() const { return queued_passes_.size() + active_passes_.size(); }
   size_t commands_waiting() const { return pending_commands_.size(); }
+  size_t reads_in_flight() const { return str_reads_.size() + tld_reads_.size(); }
   uint64_t passes_checked() const { return passes_checked_; }
 
   // one clock cycle of every model
@@ -976,6 +977,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
   check_counts(bench, report);
   report.check(bench.passes_checked() == 100, "%" PRIu64 " of 100 passes checked", bench.passes_checked());
 
+  size_t late_reads = 0;
   for (int round = 0; round < 6 && bench.running(); ++round) {
     bench.options() = Options{60, 60, 4, 20, 0, 7, false, 0, false, 4, 0, round % 2 ? 40u : 10u};
     for (int pass = 0; pass < 3; ++pass) bench.add_pass(bench.random_mode(), kPatterns);
@@ -984,6 +986,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
     bench.set_abort(true);
     unsigned hold = 1 + bench.random().below(8);
     for (unsigned i = 0; i < hold; ++i) bench.step();
+    late_reads += bench.reads_in_flight();
     bench.drop_traffic(true);
     bench.set_abort(false);
     uint64_t before = bench.passes_checked();
@@ -992,6 +995,8 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
     report.check(bench.passes_checked() == before + 2, "round %d: passes after the abort were not all checked",
                  round);
   }
+  std::printf("reads returned after their abort %zu\n", late_reads);
+  report.check(late_reads > 0, "no read of an aborted pass returned after the abort");
 
   bench.reset_command_counts();
 

@@ -344,6 +344,7 @@ class Harness {
   }
   unsigned poisoned() const { return poisoned_; }
   bool acks_pending() const { return !acks_.empty(); }
+  size_t reads_pending() const { return responses_.size(); }
   unsigned acked(int pass) { return acked_[pass]; }
   unsigned written(int pass) { return written_[pass]; }
 
@@ -1335,6 +1336,7 @@ void test_latency(Harness& h, smn::Report& report) {
                64 + 2 * kStyles);
 
   unsigned aborted = 0;
+  size_t dropped = 0;
   for (int round = 0; round < 8 && h.running(); ++round) {
     h.set_ready(40 + h.rng().below(61), 30 + h.rng().below(71));
     h.set_buffered(1 + h.rng().below(8), h.rng().below(4), round % 2 ? 40 : 10);
@@ -1345,6 +1347,7 @@ void test_latency(Harness& h, smn::Report& report) {
       h.run(1);
       if (round % 2 && h.rng().chance(1)) break;
     }
+    dropped += h.reads_pending();
     h.abort(1 + h.rng().below(10));
     ++aborted;
     unsigned done = h.passes_done();
@@ -1354,6 +1357,8 @@ void test_latency(Harness& h, smn::Report& report) {
                  h.passes_done() - done);
   }
   report.check(aborted == 8, "aborted %u times", aborted);
+  std::printf("reads in flight at an abort %zu\n", dropped);
+  report.check(dropped > 0, "no read was in flight at an abort");
   report.check(h.events().empty(), "parity event on clean traffic");
 }
 
