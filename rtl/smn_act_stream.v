@@ -52,54 +52,59 @@ module smn_act_stream #(
   localparam TAG_W = 4;
 
   // command waiting for the fetch side
-  reg                          wait_valid_reg;
-  reg  [              SAW-1:2] wait_addr_reg;
-  reg  [                 15:2] wait_pitch_reg;
+  reg                             wait_valid_reg;
+  reg     [              SAW-1:2] wait_addr_reg;
+  reg     [                 15:2] wait_pitch_reg;
 
   // command being fetched
-  reg                          fetch_valid_reg;
-  reg  [      `SMN_MODE_W-1:0] fetch_mode_reg;
-  reg  [              SAW-1:2] fetch_addr_reg;
-  reg  [                 15:2] fetch_pitch_reg;
-  reg  [            ROW_W-1:0] fetch_row_reg;
-  reg  [            ROW_W-1:0] fetch_rows_reg;
-  reg  [            ROW_W-1:0] fetch_rows_valid_reg;
-  reg  [                  5:0] fetch_k_valid_reg;
+  reg                             fetch_valid_reg;
+  reg     [      `SMN_MODE_W-1:0] fetch_mode_reg;
+  reg     [              SAW-1:2] fetch_addr_reg;
+  reg     [                 15:2] fetch_pitch_reg;
+  reg     [            ROW_W-1:0] fetch_row_reg;
+  reg     [            ROW_W-1:0] fetch_rows_reg;
+  reg     [            ROW_W-1:0] fetch_rows_valid_reg;
+  reg     [                  5:0] fetch_k_valid_reg;
 
   // row buffer, an entry is reserved when its read is issued
-  reg  [            PTR_W-1:0] write_ptr_reg;
-  reg  [            PTR_W-1:0] read_ptr_reg;
-  reg  [              PTR_W:0] used_reg;
-  reg  [            DEPTH-1:0] ready_reg;
-  reg  [            DEPTH-1:0] zero_reg;
-  reg  [            DEPTH-1:0] shift_reg;
-  reg  [DEPTH*`SMN_MODE_W-1:0] mode_reg;
-  reg  [          DEPTH*6-1:0] k_valid_reg;
-  reg  [    DEPTH*ENTRY_W-1:0] data_reg;
+  reg     [            PTR_W-1:0] write_ptr_reg;
+  reg     [            DEPTH-1:0] head_select_reg;
+  reg     [              PTR_W:0] used_reg;
+  reg     [            DEPTH-1:0] ready_reg;
+  reg     [            DEPTH-1:0] zero_reg;
+  reg     [            DEPTH-1:0] shift_reg;
+  reg     [DEPTH*`SMN_MODE_W-1:0] mode_reg;
+  reg     [          DEPTH*6-1:0] k_valid_reg;
+  reg     [    DEPTH*ENTRY_W-1:0] data_reg;
 
   // reads in flight, in request order
-  reg  [       TAGS*PTR_W-1:0] tag_slot_reg;
-  reg  [            TAG_W-1:0] tag_write_reg;
-  reg  [            TAG_W-1:0] tag_read_reg;
-  reg  [              TAG_W:0] tag_count_reg;
-  reg  [              TAG_W:0] tag_dropped_reg;
+  reg     [       TAGS*PTR_W-1:0] tag_slot_reg;
+  reg     [            TAG_W-1:0] tag_write_reg;
+  reg     [            TAG_W-1:0] tag_read_reg;
+  reg     [              TAG_W:0] tag_count_reg;
+  reg     [              TAG_W:0] tag_dropped_reg;
 
-  wire                         room;
-  wire                         tag_room;
-  wire                         row_read;
-  wire                         allocate;
-  wire                         handshake;
-  wire                         fetch_last;
-  wire                         fetch_load;
-  wire                         rsp_live;
-  wire [            PTR_W-1:0] rsp_slot;
-  wire [          ENTRY_W-1:0] head_data;
-  wire [           HALF*8-1:0] head_shifted;
-  wire [      `SMN_MODE_W-1:0] head_mode;
-  wire [                  5:0] head_k_valid;
-  wire                         fetch_wide;
-  wire [                  5:0] row_bytes;
-  wire [                  6:0] row_end;
+  wire                            room;
+  wire                            tag_room;
+  wire                            row_read;
+  wire                            allocate;
+  wire                            handshake;
+  wire                            fetch_last;
+  wire                            fetch_load;
+  wire                            rsp_live;
+  wire    [            PTR_W-1:0] rsp_slot;
+  wire    [            DEPTH-1:0] filled;
+  reg     [          ENTRY_W-1:0] head_data;
+  reg     [      `SMN_MODE_W-1:0] head_mode;
+  reg     [                  5:0] head_k_valid;
+  reg                             head_shift;
+  reg                             head_zero;
+  reg                             head_filled;
+  integer                         entry;
+  wire    [           HALF*8-1:0] head_shifted;
+  wire                            fetch_wide;
+  wire    [                  5:0] row_bytes;
+  wire    [                  6:0] row_end;
 
   // fetch side
   assign room = used_reg != DEPTH[PTR_W:0];
@@ -173,22 +178,22 @@ module smn_act_stream #(
   // buffer pointers
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      write_ptr_reg <= {PTR_W{1'b0}};
-      read_ptr_reg  <= {PTR_W{1'b0}};
-      used_reg      <= {(PTR_W + 1) {1'b0}};
-      ready_reg     <= {DEPTH{1'b0}};
+      write_ptr_reg   <= {PTR_W{1'b0}};
+      head_select_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      used_reg        <= {(PTR_W + 1) {1'b0}};
+      ready_reg       <= {DEPTH{1'b0}};
     end else begin
       if (allocate) begin
         write_ptr_reg <= write_ptr_reg == LAST ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
       end
       if (pop) begin
-        read_ptr_reg <= read_ptr_reg == LAST ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
+        head_select_reg <= {head_select_reg[DEPTH-2:0], head_select_reg[DEPTH-1]};
       end
       used_reg <= used_reg + {{PTR_W{1'b0}}, allocate} - {{PTR_W{1'b0}}, pop};
       ready_reg <= (ready_reg
                     | ({{(DEPTH - 1) {1'b0}}, allocate && !row_read} << write_ptr_reg)
-                    | ({{(DEPTH - 1) {1'b0}}, rsp_live} << rsp_slot))
-                   & ~({{(DEPTH - 1) {1'b0}}, pop} << read_ptr_reg);
+                    | filled)
+                   & ~(head_select_reg & {DEPTH{pop}});
     end
   end
 
@@ -197,6 +202,10 @@ module smn_act_stream #(
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
       localparam [PTR_W-1:0] SLOT = e;
+
+      // a tag is unknown until its first read, so the slot is compared only with a response
+      assign filled[e] = rsp_live && rsp_slot == SLOT;
+
       always @(posedge clk) begin
         if (allocate && write_ptr_reg == SLOT) begin
           zero_reg[e]                          <= !row_read;
@@ -204,7 +213,7 @@ module smn_act_stream #(
           mode_reg[e*`SMN_MODE_W+:`SMN_MODE_W] <= fetch_mode_reg;
           k_valid_reg[e*6+:6]                  <= fetch_k_valid_reg;
         end
-        if (rsp_live && rsp_slot == SLOT) begin
+        if (filled[e]) begin
           data_reg[e*ENTRY_W+:ENTRY_W] <= str_rsp_data[ENTRY_W-1:0];
         end
       end
@@ -245,12 +254,29 @@ module smn_act_stream #(
   assign rsp_live = str_rsp_valid && tag_dropped_reg == {(TAG_W + 1) {1'b0}} && !abort;
   assign rsp_slot = tag_slot_reg[tag_read_reg*PTR_W+:PTR_W];
 
+  // The read pointer is one-hot and the head is an and-or of the entries,
+  // which keeps a pointer decode off the path into the array.
+  always @(*) begin
+    head_data    = {ENTRY_W{1'b0}};
+    head_mode    = {`SMN_MODE_W{1'b0}};
+    head_k_valid = 6'd0;
+    head_shift   = 1'b0;
+    head_zero    = 1'b0;
+    head_filled  = 1'b0;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      head_data = head_data | (data_reg[entry*ENTRY_W+:ENTRY_W] & {ENTRY_W{head_select_reg[entry]}});
+      head_mode = head_mode
+                  | (mode_reg[entry*`SMN_MODE_W+:`SMN_MODE_W] & {`SMN_MODE_W{head_select_reg[entry]}});
+      head_k_valid = head_k_valid | (k_valid_reg[entry*6+:6] & {6{head_select_reg[entry]}});
+      head_shift = head_shift | (shift_reg[entry] && head_select_reg[entry]);
+      head_zero = head_zero | (zero_reg[entry] && head_select_reg[entry]);
+      head_filled = head_filled | (ready_reg[entry] && head_select_reg[entry]);
+    end
+  end
+
   // head row, duplicated onto both halves in the 8x8 modes
-  assign head_ready = used_reg != {(PTR_W + 1) {1'b0}} && ready_reg[read_ptr_reg];
-  assign head_data = data_reg[read_ptr_reg*ENTRY_W+:ENTRY_W];
-  assign head_shifted = shift_reg[read_ptr_reg] ? head_data[WORD_SHIFT+:HALF*8] : head_data[HALF*8-1:0];
-  assign head_mode = mode_reg[read_ptr_reg*`SMN_MODE_W+:`SMN_MODE_W];
-  assign head_k_valid = k_valid_reg[read_ptr_reg*6+:6];
+  assign head_ready = used_reg != {(PTR_W + 1) {1'b0}} && head_filled;
+  assign head_shifted = head_shift ? head_data[WORD_SHIFT+:HALF*8] : head_data[HALF*8-1:0];
   assign head_wide = head_mode != `SMN_MODE_8X4;
   assign head_signed = head_mode != `SMN_MODE_AV;
 
@@ -260,7 +286,7 @@ module smn_act_stream #(
       localparam [5:0] LANE = m;
       localparam integer PAIR_INDEX = m % HALF;
       localparam [5:0] PAIR = PAIR_INDEX[5:0];
-      wire keep = !zero_reg[read_ptr_reg] && (head_wide ? PAIR < head_k_valid : LANE < head_k_valid);
+      wire keep = !head_zero && (head_wide ? PAIR < head_k_valid : LANE < head_k_valid);
       assign head_act[m*8+:8] = !keep ? 8'd0 :
                                 head_wide ? head_shifted[(m%HALF)*8+:8] : head_data[m*8+:8];
     end
