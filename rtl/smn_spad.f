@@ -10,3 +10,5 @@ rtl/smn_spad_events.v
 rtl/smn_spad_port.v
 rtl/smn_spad_wack.v
 rtl/smn_spad_grant.v
+rtl/smn_spad_buffer.v
+rtl/smn_spad_room.v

@@ -234,31 +234,17 @@ module smn_spad #(
   assign sweep_done = sweep_done_reg;
 
   // request decode
-  wire [             NUM_PORTS-1:0] port_param;
-  wire [             NUM_PORTS-1:0] port_carry;
-  wire [       NUM_PORTS*BANKS-1:0] port_banks;
-  wire [           NUM_PORTS*3-1:0] port_group;
-  // the write-only DMA port has no return path and leaves some bits unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [           NUM_PORTS*3-1:0] port_lane;
-  wire [           NUM_PORTS*8-1:0] port_slots;
-  wire [           NUM_PORTS*3-1:0] port_inflight;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [          NUM_PORTS*11-1:0] port_row;
-  wire [       NUM_PORTS*LANES-1:0] port_lanes;
-  wire [NUM_PORTS*LANES*WORD_W-1:0] port_lane_wdata;
-  wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
-  wire [       NUM_PORTS*LANES-1:0] port_merge;
-  wire [       NUM_PORTS*LANES-1:0] port_partial;
-  wire [             NUM_PORTS-1:0] port_room;
-  wire [             NUM_PORTS-1:0] port_eligible;
-  wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
-  // the scrubber takes its room from the count itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   NUM_SRC*EVQ_COUNT_W-1:0] evq_count_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [         (NUM_SRC-1)*3-1:0] port_inflight_next;
-  wire [             NUM_PORTS-1:0] wack_room_next;
+  wire [      NUM_PORTS-1:0] port_param;
+  wire [      NUM_PORTS-1:0] port_carry;
+  wire [NUM_PORTS*BANKS-1:0] port_banks;
+  wire [    NUM_PORTS*3-1:0] port_group;
+  wire [    NUM_PORTS*3-1:0] port_lane;
+  wire [    NUM_PORTS*8-1:0] port_slots;
+  wire [   NUM_PORTS*11-1:0] port_row;
+  wire [   NUM_PORTS*11-1:0] port_next_row;
+  wire [NUM_PORTS*LANES-1:0] port_lanes;
+  wire [NUM_PORTS*LANES-1:0] port_merge;
+  wire [NUM_PORTS*LANES-1:0] port_partial;
 
   genvar port;
   genvar lane;
@@ -306,6 +292,7 @@ module smn_spad #(
       assign port_lane[port*3+:3] = param ? 3'd0 : start;
       assign port_slots[port*8+:8] = slots;
       assign port_row[port*11+:11] = row;
+      assign port_next_row[port*11+:11] = param ? row : carry ? 11'd0 : row + 11'd1;
 
       // lanes in bank order; lanes below the start lane fall in the next row
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -331,217 +318,259 @@ module smn_spad #(
         assign port_banks[port*BANKS+group*LANES+:LANES] = port_lanes[port*LANES+:LANES] &
             (({LANES{home}} & ~carried) | ({LANES{next}} & carried));
       end
+    end
+  endgenerate
 
-      // A reservation covers this cycle and the next, so a port reserves
-      // only with room in its event queue for two more requests. The room is
-      // registered from the counts of the next cycle, so the grant and the
-      // ready outputs read it from a register.
-      reg  room_reg;
-      wire room_next;
+  // request buffers
+  localparam E_PARAM = 0;
+  localparam E_WRITE = 1;
+  localparam E_CARRY = 2;
+  localparam E_GROUP = 3;
+  localparam E_START = 6;
+  localparam E_SLOTS = 9;
+  localparam E_LANES = 17;
+  localparam E_MERGE = 25;
+  localparam E_ROW = 33;
+  localparam E_NEXT_ROW = 44;
+  localparam E_BANKS = 55;
+  localparam ENTRY_W = E_BANKS + BANKS;
 
-      if (port < NUM_SRC - 1) begin : g_credit
-        wire [EVQ_COUNT_W:0] pending_next;
+  wire                           open_now;
+  wire                           open_next;
+  wire [          NUM_PORTS-1:0] port_ready;
+  wire [          NUM_PORTS-1:0] head_valid;
+  wire [          NUM_PORTS-1:0] head_param;
+  wire [          NUM_PORTS-1:0] head_write;
+  // the ports without a return path read no group, carry or slots, and
+  // the read ports no data
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          NUM_PORTS-1:0] head_carry;
+  wire [        NUM_PORTS*3-1:0] head_group;
+  wire [        NUM_PORTS*8-1:0] head_slots;
+  wire [   NUM_PORTS*WIDE_W-1:0] head_wdata;
+  wire [ NUM_PORTS*WIDE_W/8-1:0] head_wstrb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        NUM_PORTS*3-1:0] head_start;
+  wire [    NUM_PORTS*LANES-1:0] head_lanes;
+  wire [    NUM_PORTS*LANES-1:0] head_merge;
+  wire [       NUM_PORTS*11-1:0] head_row;
+  wire [       NUM_PORTS*11-1:0] head_next_row;
+  wire [    NUM_PORTS*BANKS-1:0] head_banks;
+  wire [        NUM_PORTS*2-1:0] buffer_count;
+  wire [          NUM_PORTS-1:0] port_room;
+  wire [          NUM_PORTS-1:0] port_hold;
+  wire [          NUM_PORTS-1:0] port_grant;
+  wire [          NUM_PORTS-1:0] param_grant;
+  wire [NUM_SRC*EVQ_COUNT_W-1:0] evq_count;
+  // the scrubber takes its room from the count itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SRC*EVQ_COUNT_W-1:0] evq_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        NUM_PORTS*3-1:0] port_inflight;
+  wire [      (NUM_SRC-1)*3-1:0] port_inflight_next;
+  wire [          NUM_PORTS-1:0] wack_room_next;
 
-        assign pending_next = {1'b0, evq_count_next[port*EVQ_COUNT_W+:EVQ_COUNT_W]} +
-            {{(EVQ_COUNT_W - 2) {1'b0}}, port_inflight_next[port*3+:3]};
-        assign room_next = (pending_next < EVQ_DEPTH - 1) && wack_room_next[port];
-      end else begin : g_no_credit
-        assign room_next = wack_room_next[port];
-      end
+  assign open_now = rst_n && sweep_done_reg;
+  assign open_next = sweep_done_reg || (sweep_active_reg &&
+      (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]));
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          room_reg <= 1'b1;
-        end else begin
-          room_reg <= room_next;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_buffer
+      localparam DATA_W = !WRITE_PORTS[port] || (port == P_ERW) ? 0 :
+          ((port == P_RQW) || (port == P_LNM)) ? WIDE_W : `SMN_AXI_DW;
+      localparam STRB_W = MERGE_PORTS[port] ? DATA_W / 8 : 0;
+      localparam WIDTH = ENTRY_W + DATA_W + STRB_W;
+
+      wire [ENTRY_W-1:0] control;
+      wire [  WIDTH-1:0] push_entry;
+      wire [  WIDTH-1:0] entry;
+
+      assign control = {
+        port_banks[port*BANKS+:BANKS],
+        port_next_row[port*11+:11],
+        port_row[port*11+:11],
+        port_merge[port*LANES+:LANES],
+        port_lanes[port*LANES+:LANES],
+        port_slots[port*8+:8],
+        port_lane[port*3+:3],
+        port_group[port*3+:3],
+        port_carry[port],
+        port_write[port],
+        port_param[port]
+      };
+
+      // write data and strobes stay in request order until the grant
+      if (DATA_W == 0) begin : g_control
+        assign push_entry = control;
+        assign head_wdata[port*WIDE_W+:WIDE_W] = {WIDE_W{1'b0}};
+      end else if (STRB_W == 0) begin : g_data
+        assign push_entry = {port_wdata[port*WIDE_W+:DATA_W], control};
+        assign head_wdata[port*WIDE_W+:WIDE_W] = {
+          {(WIDE_W - DATA_W) {1'b0}}, entry[ENTRY_W+:DATA_W]
+        };
+      end else begin : g_strobes
+        assign push_entry = {
+          port_wstrb[port*WIDE_W/8+:STRB_W], port_wdata[port*WIDE_W+:DATA_W], control
+        };
+        if (DATA_W < WIDE_W) begin : g_narrow
+          assign head_wdata[port*WIDE_W+:WIDE_W] = {
+            {(WIDE_W - DATA_W) {1'b0}}, entry[ENTRY_W+:DATA_W]
+          };
+        end else begin : g_wide
+          assign head_wdata[port*WIDE_W+:WIDE_W] = entry[ENTRY_W+:DATA_W];
         end
       end
 
-      assign port_room[port] = room_reg;
+      if (STRB_W == 0) begin : g_fixed_strobes
+        assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = port_wstrb[port*WIDE_W/8+:WIDE_W/8];
+      end else if (STRB_W < WIDE_W / 8) begin : g_narrow_strobes
+        assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = {
+          {(WIDE_W / 8 - STRB_W) {1'b0}}, entry[ENTRY_W+DATA_W+:STRB_W]
+        };
+      end else begin : g_wide_strobes
+        assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = entry[ENTRY_W+DATA_W+:STRB_W];
+      end
+
+      smn_spad_buffer #(
+          .WIDTH(WIDTH)
+      ) u_buffer (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .open_next (open_next),
+          .push_valid(port_valid[port]),
+          .push_ready(port_ready[port]),
+          .push_entry(push_entry),
+          .pop       (port_grant[port]),
+          .head_valid(head_valid[port]),
+          .head_entry(entry),
+          .count     (buffer_count[port*2+:2])
+      );
+
+      assign head_param[port] = entry[E_PARAM];
+      assign head_write[port] = entry[E_WRITE];
+      assign head_carry[port] = entry[E_CARRY];
+      assign head_group[port*3+:3] = entry[E_GROUP+:3];
+      assign head_start[port*3+:3] = entry[E_START+:3];
+      assign head_slots[port*8+:8] = entry[E_SLOTS+:8];
+      assign head_lanes[port*LANES+:LANES] = entry[E_LANES+:LANES];
+      assign head_merge[port*LANES+:LANES] = entry[E_MERGE+:LANES];
+      assign head_row[port*11+:11] = entry[E_ROW+:11];
+      assign head_next_row[port*11+:11] = entry[E_NEXT_ROW+:11];
+      assign head_banks[port*BANKS+:BANKS] = entry[E_BANKS+:BANKS];
+
+      // A head is granted only with room in its event queue for the
+      // events of every request of its port still in the bank pipeline and
+      // of one more. The room is registered from the counts of the next
+      // cycle, so the grant reads it from a register.
+      if (port < NUM_SRC - 1) begin : g_credit
+        smn_spad_room #(
+            .DEPTH  (EVQ_DEPTH),
+            .COUNT_W(EVQ_COUNT_W)
+        ) u_room (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .count_next   (evq_count_next[port*EVQ_COUNT_W+:EVQ_COUNT_W]),
+            .inflight_next(port_inflight_next[port*3+:3]),
+            .other_room   (wack_room_next[port]),
+            .room         (port_room[port])
+        );
+      end else begin : g_no_credit
+        reg room_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            room_reg <= 1'b1;
+          end else begin
+            room_reg <= wack_room_next[port];
+          end
+        end
+
+        assign port_room[port] = room_reg;
+      end
     end
   endgenerate
+
+  assign str_req_ready  = port_ready[P_STR];
+  assign tld_req_ready  = port_ready[P_TLD];
+  assign rqr_req_ready  = port_ready[P_RQR];
+  assign rqw_req_ready  = port_ready[P_RQW];
+  assign smx_req_ready  = port_ready[P_SMX];
+  assign lnm_req_ready  = port_ready[P_LNM];
+  assign dmar_req_ready = port_ready[P_DMAR];
+  assign dmaw_req_ready = port_ready[P_DMAW];
+  assign erw_req_ready  = port_ready[P_ERW];
 
   // grants
-  wire [           BANKS-1:0] bank_busy_next;
-  wire [NUM_PORTS*GROUPS-1:0] group_grant;
-  wire [       NUM_PORTS-1:0] param_grant;
-  wire                        param_busy_next;
-  wire [       NUM_PORTS-1:0] port_grant;
-  wire                        scrub_req;
-  wire                        scrub_fix;
-  wire [     PARAM_ROW_W-1:0] scrub_row;
-  wire                        scrub_grant;
-  wire [       NUM_PORTS-1:0] stay_param;
-  // the ports without a return path read no group of the grant
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     NUM_PORTS*3-1:0] stay_group;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [     NUM_PORTS*3-1:0] stay_start;
-  wire [ NUM_PORTS*LANES-1:0] stay_lanes;
-  wire [ NUM_PORTS*BANKS-1:0] stay_banks;
-  wire [ NUM_PORTS*LANES-1:0] stay_merges;
+  wire [      BANKS-1:0] bank_busy;
+  wire                   param_busy;
+  wire                   scrub_req;
+  wire                   scrub_fix;
+  wire [PARAM_ROW_W-1:0] scrub_row;
+  wire                   scrub_grant;
+
+  assign port_hold = head_valid & port_room & {NUM_PORTS{open_now}};
 
   smn_spad_grant #(
-      .NUM_PORTS  (NUM_PORTS),
-      .GROUPS     (GROUPS),
-      .LANES      (LANES),
-      .MERGE_PORTS(MERGE_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .GROUPS   (GROUPS),
+      .LANES    (LANES)
   ) u_grant (
-      .clk(clk),
-      .rst_n(rst_n),
-      .open_now(rst_n && sweep_done_reg),
-      .open_next      (sweep_done_reg || (sweep_active_reg &&
-          (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]))),
-      .port_valid(port_valid),
-      .port_room(port_room),
-      .port_param(port_param),
-      .port_carry(port_carry),
-      .port_group(port_group),
-      .port_start(port_lane),
-      .port_lanes(port_lanes),
-      .port_merge(port_merge),
-      .port_slots(port_slots),
-      .port_partial(port_partial),
-      .bank_busy_next(bank_busy_next),
-      .param_busy_next(param_busy_next),
-      .scrub_req(scrub_req),
-      .scrub_fix(scrub_fix),
-      .port_grant(port_grant),
-      .group_grant(group_grant),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_hold  (port_hold),
+      .port_param (head_param),
+      .port_banks (head_banks),
+      .bank_busy  (bank_busy),
+      .param_busy (param_busy),
+      .scrub_req  (scrub_req),
+      .port_grant (port_grant),
       .param_grant(param_grant),
-      .scrub_grant(scrub_grant),
-      .port_eligible(port_eligible),
-      .stay_param(stay_param),
-      .stay_group(stay_group),
-      .stay_start(stay_start),
-      .stay_lanes(stay_lanes),
-      .stay_banks(stay_banks),
-      .stay_merges(stay_merges)
+      .scrub_grant(scrub_grant)
   );
 
-  assign str_req_ready  = port_grant[P_STR];
-  assign tld_req_ready  = port_grant[P_TLD];
-  assign rqr_req_ready  = port_grant[P_RQR];
-  assign rqw_req_ready  = port_grant[P_RQW];
-  assign smx_req_ready  = port_grant[P_SMX];
-  assign lnm_req_ready  = port_grant[P_LNM];
-  assign dmar_req_ready = port_grant[P_DMAR];
-  assign dmaw_req_ready = port_grant[P_DMAW];
-  assign erw_req_ready  = port_grant[P_ERW];
+  // lane operations and rows of the heads, for the banks
+  wire [         NUM_PORTS-1:0] bank_grant;
+  wire [ NUM_PORTS*LANES*3-1:0] head_lane_op;
+  wire [NUM_PORTS*LANES*11-1:0] head_lane_row;
 
-  // Requests as accepted, one cycle ahead of the banks. The param flag,
-  // group, start lane, lanes, banks and merged lanes are the grant's own
-  // request registers, which are not kept twice.
-  reg  [         NUM_PORTS-1:0] request_valid_reg;
-  reg  [         NUM_PORTS-1:0] request_param_reg;
-  wire [         NUM_PORTS-1:0] request_carry;
-  reg  [      NUM_PORTS*11-1:0] request_row_reg;
-  reg                           request_scrub_reg;
-  reg                           request_scrub_fix_reg;
-  reg  [       PARAM_ROW_W-1:0] request_scrub_row_reg;
-  wire [         NUM_PORTS-1:0] request_write;
-  wire [ NUM_PORTS*LANES*3-1:0] request_lane_op;
-  wire [NUM_PORTS*LANES*11-1:0] request_lane_row;
+  assign bank_grant = port_grant & ~param_grant;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      request_valid_reg <= {NUM_PORTS{1'b0}};
-      request_param_reg <= {NUM_PORTS{1'b0}};
-      request_scrub_reg <= 1'b0;
-    end else begin
-      request_valid_reg <= port_grant & ~param_grant;
-      request_param_reg <= param_grant;
-      request_scrub_reg <= scrub_grant;
-    end
-  end
-
-  always @(posedge clk) begin
-    request_row_reg       <= port_row;
-    request_scrub_fix_reg <= scrub_fix;
-    request_scrub_row_reg <= scrub_row;
-  end
-
-  // Lanes below the start lane fall in the next row, or in row 0 of the
-  // next group for a carried request. The rows of the lanes are formed after
-  // the request register, which keeps their muxes off the address inputs.
   generate
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_request
-      wire [10:0] row;
-      wire [10:0] next_row;
-      wire [ 7:0] wraps;
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_head
+      wire [7:0] wraps;
 
-      assign row = request_row_reg[port*11+:11];
-      assign wraps = ~(8'hff << stay_start[port*3+:3]);
-      assign next_row = request_carry[port] ? 11'd0 : row + 11'd1;
+      assign wraps = ~(8'hff << head_start[port*3+:3]);
 
-      // a single word never wraps, so the word port keeps no carry
-      if (WORD_PORTS[port]) begin : g_word
-        assign request_carry[port] = 1'b0;
-      end else begin : g_window
-        reg carry_reg;
-
-        always @(posedge clk) begin
-          carry_reg <= port_carry[port];
-        end
-
-        assign request_carry[port] = carry_reg;
-      end
-
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_row
-        assign request_lane_row[(port*LANES+lane)*11+:11] =
-            (stay_param[port] || !wraps[lane]) ? row : next_row;
-      end
-
-      if (READ_PORTS[port] && WRITE_PORTS[port]) begin : g_both
-        reg write_reg;
-
-        always @(posedge clk) begin
-          write_reg <= port_write[port];
-        end
-
-        assign request_write[port] = write_reg;
-      end else begin : g_one
-        assign request_write[port] = WRITE_PORTS[port];
-      end
-
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_op
-        assign request_lane_op[(port*LANES+lane)*3+:3] =
-            !stay_lanes[port*LANES+lane] ? OP_IDLE :
-            !request_write[port] ? OP_READ :
-            stay_merges[port*LANES+lane] ? OP_MERGE : OP_WRITE;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign head_lane_row[(port*LANES+lane)*11+:11] = wraps[lane] ?
+            head_next_row[port*11+:11] : head_row[port*11+:11];
+        assign head_lane_op[(port*LANES+lane)*3+:3] =
+            !head_lanes[port*LANES+lane] ? OP_IDLE :
+            !head_write[port] ? OP_READ :
+            head_merge[port*LANES+lane] ? OP_MERGE : OP_WRITE;
       end
     end
   endgenerate
 
-  // Write data is registered per port as it arrives, follows its request
-  // through the request register and is turned into lane order on its way
-  // to the second register, which feeds the banks. Only the bytes a port can
-  // drive are kept, and fixed strobes are not kept.
+  // Write data is turned into lane order as its request is granted and
+  // reaches the banks with them in the next cycle. Fixed strobes are not
+  // kept.
+  wire [NUM_PORTS*LANES*WORD_W-1:0] port_lane_wdata;
+  wire [     NUM_PORTS*LANES*8-1:0] port_lane_wstrb;
+
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_wdata
       if (port == P_ERW) begin : g_zero
         assign port_lane_wdata[port*LANES*WORD_W+:LANES*WORD_W] = {LANES * WORD_W{1'b0}};
         assign port_lane_wstrb[port*LANES*8+:LANES*8] = {LANES * 8{1'b1}};
       end else if (WRITE_PORTS[port]) begin : g_write
-        localparam DATA_W = ((port == P_RQW) || (port == P_LNM)) ? WIDE_W : `SMN_AXI_DW;
-
-        reg  [DATA_W-1:0] wdata_reg;
         wire [WIDE_W-1:0] wdata;
         wire [       2:0] start;
 
-        assign start = stay_start[port*3+:3];
+        assign wdata = head_wdata[port*WIDE_W+:WIDE_W];
+        assign start = head_start[port*3+:3];
 
         // loaded in every cycle, so the grant does not drive the enables
-        always @(posedge clk) begin
-          wdata_reg <= port_wdata[port*WIDE_W+:DATA_W];
-        end
-
-        if (DATA_W < WIDE_W) begin : g_narrow
-          assign wdata = {{(WIDE_W - DATA_W) {1'b0}}, wdata_reg};
-        end else begin : g_wide
-          assign wdata = wdata_reg;
-        end
-
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
           wire [       2:0] slot;
           reg  [WORD_W-1:0] wdata1_reg;
@@ -556,18 +585,9 @@ module smn_spad #(
         end
 
         if (MERGE_PORTS[port]) begin : g_strobes
-          reg  [DATA_W/8-1:0] wstrb_reg;
           wire [WIDE_W/8-1:0] wstrb;
 
-          always @(posedge clk) begin
-            wstrb_reg <= port_wstrb[port*WIDE_W/8+:DATA_W/8];
-          end
-
-          if (DATA_W < WIDE_W) begin : g_narrow
-            assign wstrb = {{(WIDE_W - DATA_W) / 8{1'b0}}, wstrb_reg};
-          end else begin : g_wide
-            assign wstrb = wstrb_reg;
-          end
+          assign wstrb = head_wstrb[port*WIDE_W/8+:WIDE_W/8];
 
           for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
             wire [2:0] slot;
@@ -588,7 +608,7 @@ module smn_spad #(
             start1_reg <= start;
           end
 
-          // fixed strobes are turned by the start lane of the second stage
+          // fixed strobes are turned by the start lane of the bank stage
           for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
             wire [2:0] slot;
 
@@ -626,11 +646,11 @@ module smn_spad #(
         wire    [          2:0] rd_op;
         wire                    rd_single;
         wire    [    ROW_W-1:0] late_row;
-        wire                    busy_next;
         /* verilator lint_on UNUSEDSIGNAL */
-        reg                     busy_next_reg;
+        wire                    locked;
+        reg                     busy_reg;
 
-        // request register
+        // the granted heads, one owner a bank
         integer                 source;
         always @(*) begin
           op_next = OP_IDLE;
@@ -641,9 +661,9 @@ module smn_spad #(
             row_next = sweep_row_reg;
           end else begin
             for (source = 0; source < NUM_PORTS; source = source + 1) begin
-              if (request_valid_reg[source] && stay_banks[source*BANKS+group*LANES+lane]) begin
-                op_next = op_next | request_lane_op[(source*LANES+lane)*3+:3];
-                row_next = row_next | request_lane_row[(source*LANES+lane)*11+:11];
+              if (bank_grant[source] && head_banks[source*BANKS+group*LANES+lane]) begin
+                op_next = op_next | head_lane_op[(source*LANES+lane)*3+:3];
+                row_next = row_next | head_lane_row[(source*LANES+lane)*11+:11];
                 owner_next[source] = 1'b1;
               end
             end
@@ -658,17 +678,18 @@ module smn_spad #(
           end
         end
 
-        // The bank's busy flag for the next cycle is registered here from the
-        // request and the first stage, so the grant reads it from a register.
+        // A read-modify-write granted now holds the bank for the next three
+        // cycles. The flag is registered from the grant and the first two
+        // bank stages, so the grant reads it from a register.
         always @(posedge clk) begin
           if (!rst_n) begin
-            busy_next_reg <= 1'b0;
+            busy_reg <= 1'b0;
           end else begin
-            busy_next_reg <= op_locks(op_next) || op_locks(op1_reg);
+            busy_reg <= op_locks(op_next) || locked;
           end
         end
 
-        assign bank_busy_next[group*LANES+lane] = busy_next_reg;
+        assign bank_busy[group*LANES+lane] = busy_reg;
 
         always @(posedge clk) begin
           row1_reg   <= row_next[ROW_W-1:0];
@@ -695,7 +716,7 @@ module smn_spad #(
             .row1     (row1_reg),
             .wdata1   (wdata1),
             .wstrb1   (wstrb1),
-            .busy_next(busy_next),
+            .busy_next(locked),
             .rd_op    (rd_op),
             .rd_row   (rd_row),
             .late_row (late_row),
@@ -719,14 +740,13 @@ module smn_spad #(
   reg     [  NUM_PORTS-1:0] param_owner1_reg;
   reg     [     WORD_W-1:0] param_wdata1;
   reg     [            7:0] param_wstrb1;
-  reg                       param_busy_next_reg;
+  reg                       param_busy_reg;
   wire    [            2:0] param_rd_op;
-  // the count of corrections reads the row one cycle later, and the grant
-  // the busy flag registered above
+  // the count of corrections reads the row one cycle later
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [PARAM_ROW_W-1:0] param_rd_row;
-  wire                      param_bank_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                      param_locked;
   wire    [PARAM_ROW_W-1:0] param_late_row;
   wire    [     WORD_W-1:0] param_data;
   wire                      param_single;
@@ -741,14 +761,14 @@ module smn_spad #(
     if (sweep_active_reg) begin
       param_op_next  = OP_WRITE;
       param_row_next = sweep_row_reg;
-    end else if (request_scrub_reg) begin
-      param_op_next  = request_scrub_fix_reg ? OP_FIX : OP_CHECK;
-      param_row_next = request_scrub_row_reg;
+    end else if (scrub_grant) begin
+      param_op_next  = scrub_fix ? OP_FIX : OP_CHECK;
+      param_row_next = scrub_row;
     end else begin
       for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
-        if (request_param_reg[param_source]) begin
-          param_op_next = param_op_next | request_lane_op[(param_source*LANES)*3+:3];
-          param_row_next = param_row_next | request_row_reg[param_source*11+:PARAM_ROW_W];
+        if (param_grant[param_source]) begin
+          param_op_next = param_op_next | head_lane_op[(param_source*LANES)*3+:3];
+          param_row_next = param_row_next | head_row[param_source*11+:PARAM_ROW_W];
           param_owner_next[param_source] = 1'b1;
         end
       end
@@ -765,13 +785,13 @@ module smn_spad #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      param_busy_next_reg <= 1'b0;
+      param_busy_reg <= 1'b0;
     end else begin
-      param_busy_next_reg <= op_locks(param_op_next) || op_locks(param_op1_reg);
+      param_busy_reg <= op_locks(param_op_next) || param_locked;
     end
   end
 
-  assign param_busy_next = param_busy_next_reg;
+  assign param_busy = param_busy_reg;
 
   always @(posedge clk) begin
     param_row1_reg   <= param_row_next;
@@ -798,7 +818,7 @@ module smn_spad #(
       .row1     (param_row1_reg),
       .wdata1   (param_wdata1),
       .wstrb1   (param_wstrb1),
-      .busy_next(param_bank_busy),
+      .busy_next(param_locked),
       .rd_op    (param_rd_op),
       .rd_row   (param_rd_row),
       .late_row (param_late_row),
@@ -807,7 +827,6 @@ module smn_spad #(
       .rd_double(param_double),
       .corr     (param_corr)
   );
-
   // scrubber
   wire                     scrub_ev_push;
   wire [          SAW-1:0] scrub_ev_addr;
@@ -855,15 +874,9 @@ module smn_spad #(
       wire [DATA_W-1:0] rsp_data;
       wire [ SLOTS-1:0] request_slots;
 
-      // the slots of the request register, which only the port reads
+      // only the ports with strobes or lane enables read their slots
       if (SHAPED_PORTS[port]) begin : g_slots
-        reg [SLOTS-1:0] request_slots_reg;
-
-        always @(posedge clk) begin
-          request_slots_reg <= port_slots[port*8+:SLOTS];
-        end
-
-        assign request_slots = request_slots_reg;
+        assign request_slots = head_slots[port*8+:SLOTS];
       end else begin : g_fixed_slots
         assign request_slots = {SLOTS{1'b0}};
       end
@@ -877,13 +890,13 @@ module smn_spad #(
           .clk          (clk),
           .rst_n        (rst_n),
           .accept       (port_grant[port]),
-          .request_read (!request_write[port]),
+          .request_read (!head_write[port]),
           .request_slots(request_slots),
-          .request_param(stay_param[port]),
-          .request_group(stay_group[port*3+:3]),
-          .request_carry(request_carry[port]),
-          .request_lane (stay_start[port*3+:3]),
-          .request_row  (request_row_reg[port*11+:11]),
+          .request_param(head_param[port]),
+          .request_group(head_group[port*3+:3]),
+          .request_carry(head_carry[port]),
+          .request_lane (head_start[port*3+:3]),
+          .request_row  (head_row[port*11+:11]),
           .bank_data    (bank_data),
           .bank_double  (bank_double),
           .param_data   (param_data),
@@ -962,7 +975,7 @@ module smn_spad #(
       ) u_wack (
           .clk             (clk),
           .rst_n           (rst_n),
-          .accept          (port_grant[WPORT] && port_write[WPORT]),
+          .accept          (port_grant[WPORT] && head_write[WPORT]),
           .posted          (ev_posted_next),
           .taken           (ev_taken),
           .wack            (wack[writer]),
@@ -971,7 +984,7 @@ module smn_spad #(
       );
 
       assign wack_room_next[WPORT] =
-          wack_outstanding_next[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH - 1;
+          wack_outstanding_next[writer*WACK_COUNT_W+:WACK_COUNT_W] < WACK_DEPTH;
     end
 
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_no_wack
@@ -1025,9 +1038,9 @@ module smn_spad #(
       .ecc_corr_addr (ecc_corr_addr)
   );
 
-  // nothing queued, checked or waiting for its acknowledgement
+  // nothing buffered, queued, checked or waiting for its acknowledgement
   assign idle = !ev_valid && (evq_count == {NUM_SRC * EVQ_COUNT_W{1'b0}}) &&
-      (port_inflight == {NUM_PORTS * 3{1'b0}}) &&
+      (buffer_count == {NUM_PORTS * 2{1'b0}}) && (port_inflight == {NUM_PORTS * 3{1'b0}}) &&
       (wack_outstanding == {NUM_WACK * WACK_COUNT_W{1'b0}});
 
 endmodule

@@ -34,17 +34,21 @@ module smn_spad_arb #(
     end
   end
 
-  // a requester that is not waiting falls behind every one that is, and
-  // two that start waiting in the same cycle keep the order of their index
+  // A requester that is granted or not waiting falls behind every one that
+  // still waits, so the next request of a port that asks in every cycle
+  // starts at the back. Two that start waiting in the same cycle keep the
+  // order of their index.
+  wire [NUM_REQ-1:0] waiting = req & ~grant;
+
   always @(*) begin
     for (requester = 0; requester < NUM_REQ; requester = requester + 1) begin
       for (other = 0; other < NUM_REQ; other = other + 1) begin
         if (other == requester) begin
           older_next[other*NUM_REQ+requester] = 1'b0;
-        end else if (req[other] && req[requester]) begin
+        end else if (waiting[other] && waiting[requester]) begin
           older_next[other*NUM_REQ+requester] = older_reg[other*NUM_REQ+requester];
-        end else if (req[other] || req[requester]) begin
-          older_next[other*NUM_REQ+requester] = req[other];
+        end else if (waiting[other] || waiting[requester]) begin
+          older_next[other*NUM_REQ+requester] = waiting[other];
         end else begin
           older_next[other*NUM_REQ+requester] = other < requester;
         end

@@ -40,7 +40,7 @@ module smn_spad_port #(
   localparam [LANES-1:0] SLOT_MASK = {LANES{1'b1}} >> (LANES - SLOTS);
   localparam GROUP_BITS = LANES * 64;
 
-  reg  [             4:0] valid_reg;
+  reg  [             3:0] valid_reg;
   reg  [             2:0] param_reg;
   reg  [             8:0] group_reg;
   reg  [             2:0] carry_reg;
@@ -71,13 +71,14 @@ module smn_spad_port #(
   genvar bank_lane;
   genvar slot;
 
-  // request information, four stages to the check stage and one more to
-  // the event queue; the first stage is the request register outside
+  // request information, three stages from the grant to the check stage
+  // and one more to the event queue; the first stage is the buffer head
+  // outside
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 5'd0;
+      valid_reg <= 4'd0;
     end else begin
-      valid_reg <= {valid_reg[3:0], accept};
+      valid_reg <= {valid_reg[2:0], accept};
     end
   end
 
@@ -179,7 +180,7 @@ module smn_spad_port #(
     if (!rst_n) begin
       ev_push_reg <= 1'b0;
     end else begin
-      ev_push_reg <= valid_reg[3] && any_double;
+      ev_push_reg <= valid_reg[2] && any_double;
     end
   end
 
@@ -213,13 +214,13 @@ module smn_spad_port #(
           rsp_valid_reg  <= 1'b0;
           rsp_poison_reg <= 1'b0;
         end else begin
-          rsp_valid_reg  <= valid_reg[3] && read4;
-          rsp_poison_reg <= valid_reg[3] && read4 && any_double;
+          rsp_valid_reg  <= valid_reg[2] && read4;
+          rsp_poison_reg <= valid_reg[2] && read4 && any_double;
         end
       end
 
       always @(posedge clk) begin
-        if (valid_reg[3] && read4) begin
+        if (valid_reg[2] && read4) begin
           rsp_data_reg <= slot_data;
         end
       end
@@ -233,9 +234,9 @@ module smn_spad_port #(
       assign rsp_poison = 1'b0;
     end
   endgenerate
-  assign inflight   = {2'b00, valid_reg[0]} + {2'b00, valid_reg[1]} + {2'b00, valid_reg[2]} +
-      {2'b00, valid_reg[3]} + {2'b00, valid_reg[4]};
+  assign inflight = {2'b00, valid_reg[0]} + {2'b00, valid_reg[1]} + {2'b00, valid_reg[2]} +
+      {2'b00, valid_reg[3]};
   assign inflight_next = {2'b00, accept} + {2'b00, valid_reg[0]} + {2'b00, valid_reg[1]} +
-      {2'b00, valid_reg[2]} + {2'b00, valid_reg[3]};
+      {2'b00, valid_reg[2]};
 
 endmodule

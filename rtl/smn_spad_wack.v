@@ -15,9 +15,9 @@ module smn_spad_wack #(
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
 
-  // the read half of a read-modify-write posts its event five cycles
-  // after the handshake, when its write half reaches the macro
-  localparam STAGES = 5;
+  // the read half of a read-modify-write posts its event four cycles
+  // after the grant, when its write half reaches the macro
+  localparam STAGES = 4;
 
   reg  [ STAGES-1:0] stage_reg;
   reg  [  SEQ_W-1:0] entry_reg         [0:DEPTH-1];
@@ -70,8 +70,7 @@ module smn_spad_wack #(
     end
   end
 
-  // the pop itself is the acknowledgement, which keeps it six cycles after
-  // the handshake as the requesters count on
+  // the pop itself is the acknowledgement, five cycles after the grant
   assign wack = pop;
   assign outstanding = outstanding_reg;
   assign outstanding_next = outstanding_after;

@@ -30,13 +30,13 @@ module smn_spad_arb_formal (
   always_ff @(posedge clk) if (init_reg) assume (!rst_n);
 
   // age order kept apart from the design, by how long each requester has
-  // waited; two requesters that both waited WAIT_MAX cycles or more are not
-  // compared
+  // waited since it asked or was last granted; two requesters that both
+  // waited WAIT_MAX cycles or more are not compared
   logic [2:0] waited_reg[NUM_REQ];
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < NUM_REQ; index++) begin
-      if (!rst_n || !req[index]) waited_reg[index] <= '0;
+      if (!rst_n || !req[index] || grant[index]) waited_reg[index] <= '0;
       else if (waited_reg[index] != WAIT_MAX) waited_reg[index] <= waited_reg[index] + 1'b1;
     end
   end

@@ -3,7 +3,9 @@
 module smn_spad_events_formal (
     input logic       clk,
     input logic       rst_n,
-    input logic [1:0] push,
+    input logic       grant,
+    input logic [7:0] lane_double,
+    input logic       scrub_push,
     input logic [5:0] push_lane,
     input logic [3:0] push_words,
     input logic [1:0] push_carry,
@@ -27,6 +29,11 @@ module smn_spad_events_formal (
     `SMN_EV_SCRUB_DOUBLE, `SMN_EV_ECC_DOUBLE
   };
 
+  logic [        NUM_SRC-1:0] push;
+  logic                       port_push;
+  logic [                2:0] inflight_next;
+  logic                       room;
+  logic [NUM_SRC*COUNT_W-1:0] count_next;
   logic [    NUM_SRC*SAW-1:0] push_addr;
   logic [  NUM_SRC*LANES-1:0] push_mask;
   logic [NUM_SRC*COUNT_W-1:0] count;
@@ -51,6 +58,7 @@ module smn_spad_events_formal (
       .push_mask (push_mask),
       .push_carry(push_carry),
       .count     (count),
+      .count_next(count_next),
       .posted    (posted),
       .taken     (taken),
       .ev_valid  (ev_valid),
@@ -59,6 +67,63 @@ module smn_spad_events_formal (
       .ev_unit   (ev_unit),
       .ev_addr   (ev_addr)
   );
+
+  // The first source is a read port, which pushes an entry four cycles
+  // after a grant whose words found double-bit errors, and is granted only
+  // with room. The second stands for the scrubber, which pushes only with
+  // room in its queue.
+  logic                       rsp_valid;
+  logic [              255:0] rsp_data;
+  logic                       rsp_poison;
+  logic [                2:0] inflight;
+  logic [            SAW-1:0] port_addr;
+  logic [          LANES-1:0] port_mask;
+  logic                       port_carry;
+
+  smn_spad_port #(
+      .DATA_W(256),
+      .READS (1),
+      .WRITES(0),
+      .SHAPED(1)
+  ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (grant),
+      .request_read (1'b1),
+      .request_slots(4'hf),
+      .request_param(1'b0),
+      .request_group(3'd0),
+      .request_carry(1'b0),
+      .request_lane (3'd0),
+      .request_row  (11'd0),
+      .bank_data    ('0),
+      .bank_double  ({`SMN_SPAD_GROUPS{lane_double}}),
+      .param_data   (64'd0),
+      .param_double (1'b0),
+      .rsp_valid    (rsp_valid),
+      .rsp_data     (rsp_data),
+      .rsp_poison   (rsp_poison),
+      .inflight     (inflight),
+      .inflight_next(inflight_next),
+      .ev_push      (port_push),
+      .ev_addr      (port_addr),
+      .ev_mask      (port_mask),
+      .ev_carry     (port_carry)
+  );
+
+  smn_spad_room #(
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
+  ) u_room (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_next   (count_next[0+:COUNT_W]),
+      .inflight_next(inflight_next),
+      .other_room   (1'b1),
+      .room         (room)
+  );
+
+  assign push = {scrub_push, port_push};
 
   // reset first
   logic init_reg = 1'b1;
@@ -76,12 +141,10 @@ module smn_spad_events_formal (
       };
       assign push_mask[source*LANES+:LANES] = {{(LANES - 2) {1'b0}}, push_words[source*2+:2]};
 
-      // only into a queue with room, at least one word, and carried when a
-      // word lies past lane 7; the port may also carry an entry whose words
-      // stay in the row
+      // at least one word, and carried when a word lies past lane 7; the
+      // port may also carry an entry whose words stay in the row
       always_ff @(posedge clk) begin
         if (push[source]) begin
-          assume (count[source*COUNT_W+:COUNT_W] < DEPTH);
           assume (push_words[source*2+:2] != '0);
           if (push_lane[source*3+:3] == 3'd7 && push_words[source*2+1]) assume (push_carry[source]);
         end
@@ -101,6 +164,11 @@ module smn_spad_events_formal (
     end
     return word;
   endfunction
+
+  always_ff @(posedge clk) begin
+    if (grant) assume (room && rst_n);
+    if (scrub_push) assume (count[COUNT_W+:COUNT_W] < DEPTH);
+  end
 
   wire              take = ev_valid && ev_ready;
   wire              queued = count != '0;
@@ -180,6 +248,7 @@ module smn_spad_events_formal (
            ev_unit == watched_unit && ev_code == watched_code));
       a_kept : assert (!armed_reg || watched_seq_reg - taken < held);
       a_no_stall : assert (!free_queued_reg || ev_valid);
+      a_room_kept : assert (!port_push || count[0+:COUNT_W] < DEPTH);
     end
   end
 

@@ -4,7 +4,9 @@ module tb_spad_events;
 
   logic       clk = 1'b0;
   logic       rst_n = 1'b0;
-  logic [1:0] push = '0;
+  logic       grant = 1'b0;
+  logic [7:0] lane_double = '0;
+  logic       scrub_push = 1'b0;
   logic [5:0] push_lane = '0;
   logic [3:0] push_words = '0;
   logic [1:0] push_carry = '0;
@@ -23,8 +25,10 @@ module tb_spad_events;
     rst_n = 1'b1;
     repeat (20000) begin
       @(negedge clk);
+      grant = $urandom_range(1) == 0 && u_formal.room;
+      lane_double = $urandom_range(2) == 0 ? 8'($urandom) : '0;
+      scrub_push = $urandom_range(2) == 0 && u_formal.count[2+:2] < 2;
       for (int source = 0; source < 2; source++) begin
-        push[source] = $urandom_range(2) == 0 && u_formal.count[source*2+:2] < 2;
         push_lane[source*3+:3] = 3'($urandom_range(7));
         push_words[source*2+:2] = 2'($urandom_range(1, 3));
         push_carry[source] = (push_lane[source*3+:3] == 3'd7 && push_words[source*2+1]) ||

@@ -77,7 +77,8 @@ module smn_spad_tb #(
     output logic idle,
     output logic [1:0] scrub_state,
     output logic [10:0] scrub_word,
-    output logic [3:0] evq_most
+    output logic [3:0] evq_most,
+    output logic [8:0] grant
 );
 
   smn_spad #(
@@ -160,6 +161,11 @@ module smn_spad_tb #(
   // scrubber position, used only to time stimulus
   assign scrub_state = u_dut.u_scrubber.state_reg;
   assign scrub_word  = u_dut.u_scrubber.word_reg;
+
+  // The grants of the buffer heads, which fix the order in which requests
+  // of different ports meet the banks. The reference applies each request
+  // at its grant.
+  assign grant = u_dut.port_grant;
 
   // fullest event queue, used only to show that a test filled one
   always_comb begin

@@ -32,6 +32,12 @@ namespace {
 
 constexpr int kReadLatency = 5;
 constexpr int kArbBound = 32;
+// a request is granted within this many cycles of its handshake: a head
+// waits at most 20 cycles, and a request behind another head of its port
+// waits for that one first
+constexpr int kEntryBound = 41;
+// cycles from a grant to its response
+constexpr int kGrantToData = 4;
 constexpr int kSweepCycles = 2048;
 constexpr uint64_t kEventDeadline = 200;
 constexpr uint64_t kQuietCycles = 8;
@@ -99,9 +105,17 @@ struct Traffic {
 };
 
 struct Expected {
+  uint64_t earliest;
   uint64_t due;
   Request request;
   Outcome outcome;
+};
+
+// an accepted request waiting in its port's buffer
+struct Buffered {
+  Request request;
+  uint64_t accepted;
+  int unexcused = 0;
 };
 
 struct PendingEvent {
@@ -113,7 +127,9 @@ struct PendingEvent {
 // a write awaiting its acknowledgement
 struct PendingWack {
   uint64_t accepted;
+  uint64_t granted;
   bool merged;
+  std::vector<uint32_t> dma_words;
   // events alike are interchangeable, so a write waits for a number of
   // takes of each kind: its unit's events, and every event
   std::vector<std::pair<uint64_t, uint64_t>> waits_for;
@@ -412,10 +428,13 @@ class Bench {
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     for (int port = 0; port < kNumPorts; ++port) {
       if (!active_[port] && generate && top_->rst_n && unit(rng_) < traffic_.start[port]) {
-        pending_[port] = random_request(port);
-        active_[port] = true;
-        waited_[port] = 0;
-        unexcused_[port] = 0;
+        // a tile read never meets a DMA write that is not yet acknowledged,
+        // as the requesters keep to at the top level
+        for (int attempt = 0; attempt < 4 && !active_[port]; ++attempt) {
+          Request request = random_request(port);
+          if (hazard(request)) continue;
+          hold_port(port, request);
+        }
       }
       drive(port, active_[port] ? &pending_[port] : nullptr);
     }
@@ -425,14 +444,33 @@ class Bench {
     context_->timeInc(1);
     take_event();
 
+    // grants of the heads buffered in earlier cycles, then the handshakes
     for (int port = 0; port < kNumPorts; ++port) {
-      bool granted = ready(port);
-      if (granted && !top_->sweep_done) fail(std::string(kPortName[port]) + " ready before sweep_done");
-      if (granted && !top_->rst_n) fail(std::string(kPortName[port]) + " ready in reset");
-      if (!active_[port]) {
-        if (granted) fail(std::string(kPortName[port]) + " ready without valid");
+      bool head = (top_->grant >> port) & 1;
+      if (!head) {
+        for (Buffered& entry : buffered_[port]) {
+          bool excused = cycle_ < event_quiet_until_ || !events_.empty() || !top_->rst_n;
+          entry.unexcused = excused ? 0 : entry.unexcused + 1;
+          if (entry.unexcused > kEntryBound)
+            fail(std::string(kPortName[port]) + " request of cycle " + std::to_string(entry.accepted) +
+                 " not granted in " + std::to_string(entry.unexcused) + " cycles");
+        }
         continue;
       }
+      if (!top_->rst_n) continue;
+      if (buffered_[port].empty()) fail(std::string(kPortName[port]) + " granted with nothing buffered");
+      grant(port);
+    }
+
+    for (int port = 0; port < kNumPorts; ++port) {
+      bool granted = ready(port);
+      // ready comes from a register, so it falls in the cycle after a reset
+      // starts, and a handshake in the reset's first cycle is void
+      bool settled = top_->rst_n || reset_last_;
+      if (granted && settled && !top_->sweep_done) fail(std::string(kPortName[port]) + " ready before sweep_done");
+      if (granted && settled && !top_->rst_n) fail(std::string(kPortName[port]) + " ready in reset");
+      if (!active_[port]) continue;
+      if (!top_->rst_n) continue;
       if (!granted) {
         if (top_->sweep_done && top_->rst_n) {
           ++waited_[port];
@@ -448,9 +486,11 @@ class Bench {
       accept(port);
     }
 
-    // the writes of this cycle wait for the events known by its end
+    reset_last_ = !top_->rst_n;
+
+    // the writes granted in this cycle wait for the events known by its end
     for (int port = 0; port < kNumPorts; ++port) {
-      if (wacks_[port].empty() || wacks_[port].back().accepted != cycle_) continue;
+      if (wacks_[port].empty() || wacks_[port].back().granted != cycle_) continue;
       PendingWack& entry = wacks_[port].back();
       std::unordered_map<uint64_t, uint64_t> wanted;
       for (const auto& item : events_) ++wanted[key_of(item.event)];
@@ -468,35 +508,79 @@ class Bench {
     if (context_->gotError()) fail("assertion failed at cycle " + std::to_string(cycle_));
     if (top_->rst_n && top_->idle && !events_.empty())
       fail("idle high with " + std::to_string(events_.size()) + " events still to be reported");
+    for (int port = 0; port < kNumPorts; ++port) {
+      if (top_->rst_n && top_->idle && !buffered_[port].empty())
+        fail(std::string("idle high with a request of ") + kPortName[port] + " buffered");
+    }
     check_outputs();
     if (traffic_.flip_rate > 0 && unit(rng_) < traffic_.flip_rate) random_flip();
   }
 
+  // the handshake puts the request into its port's buffer
   void accept(int port) {
-    const Request& request = pending_[port];
     ++handshakes_;
     if (first_grant_cycle_ == 0 && top_->sweep_done) first_grant_cycle_ = cycle_;
+    buffered_[port].push_back({pending_[port], cycle_});
+    active_[port] = false;
+    accepted_[port] = true;
+  }
+
+  // the reference applies a request when its head is granted
+  void grant(int port) {
+    Buffered entry = buffered_[port].front();
+    buffered_[port].pop_front();
+    const Request& request = entry.request;
+    granted_[port] = true;
     bool carried = false;
-    for (uint32_t word : model_.words_of(request)) {
+    std::vector<uint32_t> words = model_.words_of(request);
+    for (uint32_t word : words) {
       last_touch_[word] = cycle_;
       recent_words_[recent_next_++ % recent_words_.size()] = word;
       carried = carried || (!spad_ref::is_param(word) && (word >> 17) != ((request.addr >> 17) & 7));
     }
+    if (port == spad_ref::kTld) forget_words(tile_words_, words);
     if (carried) ++carried_;
     if (!request.write && request.lanes != 0xff) ++masked_;
     Outcome outcome = model_.apply(request);
     for (const Event& event : outcome.events)
       if (carried && (event.addr >> 17) != ((request.addr >> 17) & 7)) ++carry_events_;
-    if (!request.write) expected_[port].push_back({cycle_ + kReadLatency, request, outcome});
+    if (!request.write)
+      expected_[port].push_back({entry.accepted + kReadLatency, cycle_ + kGrantToData, request, outcome});
     for (const Event& event : outcome.events) {
       events_.push_back({event, next_event_id_++, ready_cycles_});
       event_quiet_until_ = cycle_ + 64;
     }
-    if (request.write && has_wack(port)) wacks_[port].push_back({cycle_, outcome.merged, {}, {}});
+    if (request.write && has_wack(port)) {
+      PendingWack wack{entry.accepted, cycle_, outcome.merged, {}, {}, {}};
+      if (port == spad_ref::kDmaw) wack.dma_words = words;
+      wacks_[port].push_back(wack);
+    }
     corr_expected_ += outcome.corrections;
     for (uint32_t word : outcome.corrected_words) recent_corr_[word] = cycle_;
-    active_[port] = false;
-    accepted_[port] = true;
+  }
+
+  // words of tile reads not yet granted and of DMA writes not yet
+  // acknowledged
+  static void note_words(std::unordered_map<uint32_t, int>& map, const std::vector<uint32_t>& words) {
+    for (uint32_t word : words) ++map[word];
+  }
+
+  static void forget_words(std::unordered_map<uint32_t, int>& map, const std::vector<uint32_t>& words) {
+    for (uint32_t word : words) {
+      auto found = map.find(word);
+      if (found != map.end() && --found->second == 0) map.erase(found);
+    }
+  }
+
+  bool hazard(const Request& request) const {
+    const std::unordered_map<uint32_t, int>* other = nullptr;
+    if (request.port == spad_ref::kTld) other = &dma_words_;
+    if (request.port == spad_ref::kDmaw) other = &tile_words_;
+    if (!other) return false;
+    for (uint32_t word : model_.words_of(request)) {
+      if (other->count(word)) return true;
+    }
+    return false;
   }
 
   void check_outputs() {
@@ -513,6 +597,10 @@ class Bench {
       if (queue.empty() || queue.front().due != cycle_)
         fail(std::string(kPortName[port]) + " unexpected response at cycle " + std::to_string(cycle_));
       const Expected& expect = queue.front();
+      if (cycle_ < expect.earliest)
+        fail(std::string(kPortName[port]) + " response less than " + std::to_string(kReadLatency) +
+             " cycles after its handshake");
+      latency_min_[port] = std::min<uint64_t>(latency_min_[port], cycle_ - (expect.earliest - kReadLatency));
       if (poison != expect.outcome.poison)
         fail(std::string(kPortName[port]) + " poison " + std::to_string(poison) + " for " +
              hex(expect.request.addr));
@@ -616,7 +704,8 @@ class Bench {
         if (queue.empty()) fail(std::string(kPortName[port]) + "_wack with no write outstanding");
         const PendingWack& head = queue.front();
         if (cycle_ <= head.accepted) fail(std::string(kPortName[port]) + "_wack in the cycle of its handshake");
-        if (head.merged && cycle_ < head.accepted + kReadLatency)
+        if (cycle_ <= head.granted) fail(std::string(kPortName[port]) + "_wack before its write was granted");
+        if (head.merged && cycle_ < head.granted + kGrantToData)
           fail(std::string(kPortName[port]) + "_wack of a read-modify-write before its read returned");
         for (const auto& [key, count] : head.waits_for) {
           if (taken_count_[key] < count)
@@ -624,11 +713,12 @@ class Bench {
                  std::to_string(head.accepted) + " before event " + hex(key) + " of its unit was taken");
         }
         ++wacks_seen_;
+        forget_words(dma_words_, head.dma_words);
         queue.pop_front();
       }
       if (!queue.empty()) {
         const PendingWack& head = queue.front();
-        uint64_t since = head.accepted;
+        uint64_t since = head.granted;
         bool waiting = false;
         for (const auto& [key, count] : head.waits_all) {
           if (taken_count_[key] < count) {
@@ -692,6 +782,9 @@ class Bench {
   void forget_in_flight() {
     for (auto& queue : expected_) queue.clear();
     for (auto& queue : wacks_) queue.clear();
+    for (auto& queue : buffered_) queue.clear();
+    tile_words_.clear();
+    dma_words_.clear();
     events_.clear();
     held_valid_ = false;
     for (int port = 0; port < kNumPorts; ++port) active_[port] = false;
@@ -712,6 +805,8 @@ class Bench {
     active_[port] = true;
     waited_[port] = 0;
     unexcused_[port] = 0;
+    if (port == spad_ref::kTld) note_words(tile_words_, model_.words_of(request));
+    if (port == spad_ref::kDmaw) note_words(dma_words_, model_.words_of(request));
   }
 
   bool port_busy(int port) const { return active_[port]; }
@@ -721,6 +816,15 @@ class Bench {
     accepted_[port] = false;
     return value;
   }
+
+  bool take_granted(int port) {
+    bool value = granted_[port];
+    granted_[port] = false;
+    return value;
+  }
+
+  uint64_t latency_min(int port) const { return latency_min_[port]; }
+  size_t buffered(int port) const { return buffered_[port].size(); }
 
   uint64_t first_grant_cycle() const { return first_grant_cycle_; }
   uint64_t carried() const { return carried_; }
@@ -733,13 +837,15 @@ class Bench {
     for (int guard = 0; guard < 2000; ++guard) {
       bool busy = false;
       for (int port = 0; port < kNumPorts; ++port)
-        busy = busy || active_[port] || !expected_[port].empty() || !wacks_[port].empty();
+        busy = busy || active_[port] || !buffered_[port].empty() || !expected_[port].empty() ||
+               !wacks_[port].empty();
       if (!busy && events_.empty()) break;
       step(false);
     }
     idle(32);
     for (int port = 0; port < kNumPorts; ++port) {
       if (active_[port]) fail(std::string(kPortName[port]) + " request never accepted");
+      if (!buffered_[port].empty()) fail(std::string(kPortName[port]) + " request never granted");
       if (!expected_[port].empty()) fail(std::string(kPortName[port]) + " responses missing at the end");
       if (!wacks_[port].empty()) fail(std::string(kPortName[port]) + "_wack missing at the end");
     }
@@ -768,7 +874,7 @@ class Bench {
   void quiesce() {
     for (int guard = 0; guard < 5000; ++guard) {
       bool busy = false;
-      for (int port = 0; port < kNumPorts; ++port) busy = busy || active_[port];
+      for (int port = 0; port < kNumPorts; ++port) busy = busy || active_[port] || !buffered_[port].empty();
       if (!busy) break;
       step(false);
     }
@@ -789,6 +895,12 @@ class Bench {
   Request pending_[kNumPorts];
   bool active_[kNumPorts] = {};
   bool accepted_[kNumPorts] = {};
+  bool granted_[kNumPorts] = {};
+  bool reset_last_ = false;
+  uint64_t latency_min_[kNumPorts] = {~0ull, ~0ull, ~0ull, ~0ull, ~0ull, ~0ull, ~0ull, ~0ull, ~0ull};
+  std::deque<Buffered> buffered_[kNumPorts];
+  std::unordered_map<uint32_t, int> tile_words_;
+  std::unordered_map<uint32_t, int> dma_words_;
   int waited_[kNumPorts] = {};
   int unexcused_[kNumPorts] = {};
   int max_wait_[kNumPorts] = {};
@@ -992,6 +1104,7 @@ void test_words(Bench& bench);
 void test_erw(Bench& bench);
 void test_stream(Bench& bench);
 void test_carry(Bench& bench, uint64_t cycles);
+void test_rate(Bench& bench);
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
@@ -1027,6 +1140,8 @@ int main(int argc, char** argv) {
     test_erw(bench);
   } else if (kind == "spad_stream") {
     test_stream(bench);
+  } else if (kind == "spad_rate") {
+    test_rate(bench);
   } else if (kind == "spad_carry") {
     test_carry(bench, 60000);
   } else {
@@ -1042,6 +1157,7 @@ namespace {
 
 constexpr int kScrubCheckWait = 1;
 constexpr int kScrubFix = 2;
+constexpr int kScrubFixWait = 3;
 
 uint32_t param_word(uint32_t index) { return (1u << 20) | (index << 3); }
 
@@ -1086,7 +1202,12 @@ void test_scrub(Bench& bench) {
     ++scrub_events[seen.addr];
     return true;
   };
+  uint32_t race_fixed = 0;
   bench.scrub_correction_filter = [&](uint32_t addr) {
+    if (race_fixed != 0 && addr == race_fixed) {
+      race_fixed = 0;
+      return true;
+    }
     if (!singles.count(addr) || fixed.count(addr)) return false;
     fixed.insert(addr);
     return true;
@@ -1175,9 +1296,26 @@ void test_scrub(Bench& bench) {
     blocker.port = spad_ref::kRqr;
     blocker.addr = param_word((target_index + 100) % spad_ref::kParamWords);
     bench.hold_port(spad_ref::kRqr, blocker);
-    bench.step(false);
-    if (!bench.take_accepted(request.port)) bench.step(false);
+    // The scrubber may take the store while the write is on its way to the
+    // head of its buffer. Its fix then corrects the word before the write
+    // reaches it.
+    bool fix_first = false;
+    bench.take_granted(request.port);
+    auto step_watched = [&]() {
+      int state = bench.top()->scrub_state;
+      bench.step(false);
+      bool waiting = bench.port_busy(request.port) || bench.buffered(request.port) != 0;
+      if (state == kScrubFix && bench.top()->scrub_state == kScrubFixWait && waiting && !fix_first) {
+        fix_first = true;
+        model.clear_flips(target);
+        bench.expect_corrections(1);
+        race_fixed = target;
+      }
+    };
+    step_watched();
+    if (!bench.take_accepted(request.port)) step_watched();
     if (bench.top()->scrub_word == target_index) ++races;
+    for (int guard = 0; guard < 64 && !bench.take_granted(request.port); ++guard) step_watched();
     bench.drain();
     Request check;
     check.port = spad_ref::kDmar;
@@ -1185,7 +1323,7 @@ void test_scrub(Bench& bench) {
     bench.hold_port(spad_ref::kDmar, check);
     bench.drain();
     uint64_t counted = bench.corrections_seen() - corrections_before;
-    uint64_t allowed = request.port == spad_ref::kLnm ? 1 : 0;
+    uint64_t allowed = (request.port == spad_ref::kLnm || fix_first) ? 1 : 0;
     if (counted != allowed)
       fail("race on " + hex(target) + " counted " + std::to_string(counted) + " corrections, expected " +
            std::to_string(allowed));
@@ -1382,6 +1520,9 @@ struct Stream {
   int sent = 0;
   uint64_t first = 0;
   uint64_t last = 0;
+  int granted = 0;
+  uint64_t first_grant = 0;
+  uint64_t last_grant = 0;
 };
 
 // runs the streams together, one request a cycle per port as long as the
@@ -1396,6 +1537,10 @@ void run_streams(Bench& bench, std::vector<Stream>& streams) {
       if (bench.take_accepted(stream.port)) {
         if (stream.first == 0) stream.first = bench.cycle() - 1;
         stream.last = bench.cycle() - 1;
+      }
+      if (bench.take_granted(stream.port)) {
+        if (stream.granted++ == 0) stream.first_grant = bench.cycle() - 1;
+        stream.last_grant = bench.cycle() - 1;
       }
       if (!bench.port_busy(stream.port) && stream.sent < stream.count) {
         Request request;
@@ -1415,13 +1560,37 @@ void run_streams(Bench& bench, std::vector<Stream>& streams) {
         }
         bench.hold_port(stream.port, request);
       }
-      busy = busy || stream.sent < stream.count || bench.port_busy(stream.port);
+      busy = busy || stream.sent < stream.count || bench.port_busy(stream.port) ||
+             bench.buffered(stream.port) != 0;
     }
     if (!busy) break;
     bench.step(false);
     if (bench.cycle() - start > 100000) fail("streams did not finish");
   }
+  for (Stream& stream : streams) {
+    if (bench.take_granted(stream.port)) {
+      if (stream.granted++ == 0) stream.first_grant = bench.cycle() - 1;
+      stream.last_grant = bench.cycle() - 1;
+    }
+  }
   bench.drain();
+}
+
+// one handshake and one grant a cycle
+void expect_full_rate(const Stream& stream, const char* what) {
+  uint64_t span = stream.last - stream.first + 1;
+  uint64_t grant_span = stream.last_grant - stream.first_grant + 1;
+  std::printf("%-44s %d requests: handshakes in %llu cycles, grants in %llu cycles\n", what, stream.count,
+              static_cast<unsigned long long>(span), static_cast<unsigned long long>(grant_span));
+  if (stream.granted != stream.count)
+    fail(std::string(what) + ": " + std::to_string(stream.granted) + " grants for " + std::to_string(stream.count) +
+         " requests");
+  if (span != static_cast<uint64_t>(stream.count))
+    fail(std::string(what) + ": " + std::to_string(stream.count) + " handshakes took " + std::to_string(span) +
+         " cycles");
+  if (grant_span != static_cast<uint64_t>(stream.count))
+    fail(std::string(what) + ": " + std::to_string(stream.count) + " grants took " + std::to_string(grant_span) +
+         " cycles");
 }
 
 void expect_rate(const Stream& stream, const char* what) {
@@ -1678,6 +1847,102 @@ void test_words(Bench& bench) {
   bench.traffic().ev_hold = 0;
   bench.drain();
   std::printf("full queue drained, %llu events in all\n", static_cast<unsigned long long>(bench.events_seen()));
+}
+
+// A port that asks in every cycle gets one request a cycle, measured on the
+// stream, the tile loader, the requantizer's writes and the DMA, each alone,
+// all four at once, and the stream again behind a backlog of events.
+void test_rate(Bench& bench) {
+  bench.reset_and_sweep(3);
+  const uint32_t g1 = 1u << 17;
+  const uint32_t g3 = 3u << 17;
+  const uint32_t g5 = 5u << 17;
+  const uint32_t g6 = 6u << 17;
+  const uint32_t param = 1u << 20;
+  const int count = std::min(SPAD_DEPTH, 512);
+
+  struct Single {
+    Stream stream;
+    const char* name;
+  };
+  std::vector<Single> singles = {
+      {{spad_ref::kStr, g1, 32, 2 * count, false, false, 0}, "str 32-byte reads"},
+      {{spad_ref::kTld, g3, 64, count, false, true, 0}, "tld 64-byte reads"},
+      {{spad_ref::kTld, g3 + 0x20, 32, 2 * count - 1, false, false, 0}, "tld 32-byte reads from lane 4"},
+      {{spad_ref::kRqw, g5, 64, count, true, true, ~0ull}, "rqw 64-byte writes"},
+      {{spad_ref::kRqw, g5 + 0x08, 128, count / 2, true, true, 0x00ffffffffffff00ull}, "rqw writes at a pitch"},
+      {{spad_ref::kDmaw, g6, 32, 2 * count, true, false, 0xffffffffull}, "dmaw beats"},
+      {{spad_ref::kDmaw, param, 8, count, true, false, 0xffull}, "dmaw parameter words"},
+  };
+  for (Single& single : singles) {
+    std::vector<Stream> streams = {single.stream};
+    run_streams(bench, streams);
+    expect_full_rate(streams[0], single.name);
+  }
+
+  // the four ports together, each on banks of its own
+  std::vector<Stream> together = {
+      {spad_ref::kStr, g1, 64, count, false, false, 0},
+      {spad_ref::kTld, g3, 64, count, false, true, 0},
+      {spad_ref::kRqw, g5, 64, count, true, true, ~0ull},
+      {spad_ref::kDmaw, g1 + 0x20, 64, count, true, false, 0xffffffffull},
+  };
+  run_streams(bench, together);
+  expect_full_rate(together[0], "str beside tld, rqw and dmaw");
+  expect_full_rate(together[1], "tld beside str, rqw and dmaw");
+  expect_full_rate(together[2], "rqw beside str, tld and dmaw");
+  expect_full_rate(together[3], "dmaw beside str, tld and rqw");
+
+  // Three requests with a double-bit error each stay queued as events with
+  // ev_ready low, and the stream behind them keeps its rate.
+  bench.quiesce();
+  for (int index = 0; index < 3; ++index) {
+    Request request;
+    request.port = spad_ref::kStr;
+    request.addr = g1 + 0x40 * static_cast<uint32_t>(index);
+    plant_slots(bench, request, {1});
+  }
+  bench.stop_events(true);
+  std::vector<Stream> backlog = {{spad_ref::kStr, g1, 64, count, false, false, 0}};
+  uint64_t start = bench.cycle();
+  for (Stream& stream = backlog[0];;) {
+    if (bench.take_accepted(stream.port)) {
+      if (stream.first == 0) stream.first = bench.cycle() - 1;
+      stream.last = bench.cycle() - 1;
+    }
+    if (bench.take_granted(stream.port)) {
+      if (stream.granted++ == 0) stream.first_grant = bench.cycle() - 1;
+      stream.last_grant = bench.cycle() - 1;
+    }
+    if (!bench.port_busy(stream.port) && stream.sent < stream.count) {
+      Request request;
+      request.port = stream.port;
+      request.addr = stream.addr + stream.stride * static_cast<uint32_t>(stream.sent++);
+      bench.hold_port(stream.port, request);
+    }
+    if (stream.sent == stream.count && !bench.port_busy(stream.port) && bench.buffered(stream.port) == 0) break;
+    bench.step(false);
+    if (bench.cycle() - start > 10000) fail("the stream behind the backlog did not finish");
+  }
+  bench.step(false);
+  if (bench.take_granted(spad_ref::kStr)) {
+    backlog[0].granted++;
+    backlog[0].last_grant = bench.cycle() - 1;
+  }
+  if (bench.events_due() != 3) fail(std::to_string(bench.events_due()) + " events queued, expected 3");
+  if (!bench.top()->ev_valid || bench.top()->evq_most < 2)
+    fail("the backlog was not held, " + std::to_string(bench.top()->evq_most) + " entries queued");
+  expect_full_rate(backlog[0], "str behind three queued events");
+  bench.stop_events(false);
+  bench.drain();
+
+  for (int port : {spad_ref::kStr, spad_ref::kTld}) {
+    std::printf("%s shortest latency %llu cycles\n", kPortName[port],
+                static_cast<unsigned long long>(bench.latency_min(port)));
+    if (bench.latency_min(port) != kReadLatency)
+      fail(std::string(kPortName[port]) + " shortest latency " + std::to_string(bench.latency_min(port)) +
+           ", expected " + std::to_string(kReadLatency));
+  }
 }
 
 // windows that wrap from the last row of a group into row 0 of the next,

@@ -2,10 +2,11 @@
 
 SPAD_RTL := +incdir+rtl dv/spad/smn_spad_tb.sv \
 	rtl/smn_spad.v rtl/smn_spad_bank.v rtl/smn_spad_arb.v rtl/smn_spad_port.v \
-	rtl/smn_spad_events.v rtl/smn_spad_corr.v rtl/smn_spad_wack.v rtl/smn_spad_grant.v rtl/smn_scrubber.v rtl/smn_secded_enc.v rtl/smn_secded_dec.v \
+	rtl/smn_spad_events.v rtl/smn_spad_corr.v rtl/smn_spad_wack.v rtl/smn_spad_grant.v rtl/smn_spad_buffer.v rtl/smn_spad_room.v rtl/smn_scrubber.v rtl/smn_secded_enc.v rtl/smn_secded_dec.v \
 	rtl/smn_ram_sp.v rtl/models/fakeram7_2048x39.v \
-	rtl/checkers/smn_spad_chk.sv rtl/checkers/smn_spad_bank_chk.sv
-SPAD_TESTS := random contention sweep reset scrub events words erw stream carry
+	rtl/checkers/smn_spad_chk.sv rtl/checkers/smn_spad_bank_chk.sv rtl/checkers/smn_spad_grant_chk.sv \
+	rtl/checkers/smn_spad_arb_chk.sv
+SPAD_TESTS := random contention sweep reset scrub events words erw stream carry rate
 
 spad_d2048_TOP := smn_spad_tb
 spad_d2048_RTL := $(SPAD_RTL)

@@ -332,7 +332,7 @@ bind smn_npu_top smn_npu_top_chk #(
     .dma_event_hold    (u_dma.event_hold),
     // the read ports' queues and pipelines, without the scrubber's queue
     .spad_evq_count    (u_spad.evq_count[27:0]),
-    .spad_inflight     (u_spad.port_inflight[13:0]),
+    .spad_inflight     ({13'd0, (u_spad.port_inflight != 27'd0) || (u_spad.buffer_count != 18'd0)}),
     .smx_req_valid     (u_spad.smx_req_valid),
     .smx_req_ready     (u_spad.smx_req_ready),
     .smx_req_write     (u_spad.smx_req_write),

@@ -11,7 +11,7 @@ module smn_spad_arb_chk #(
 );
 
   // age order kept apart from the design, by the cycle in which each
-  // requester started to wait
+  // requester started to wait; a grant ends the wait
   int                 cycle_reg;
   int                 since_reg [NUM_REQ];
   logic               older     [NUM_REQ] [NUM_REQ];
@@ -23,7 +23,7 @@ module smn_spad_arb_chk #(
   always_ff @(posedge clk) begin
     cycle_reg <= cycle_reg + 1;
     for (int index = 0; index < NUM_REQ; index++) begin
-      if (!rst_n || !req[index]) since_reg[index] <= cycle_reg + 1;
+      if (!rst_n || !req[index] || grant[index]) since_reg[index] <= cycle_reg + 1;
     end
   end
 
