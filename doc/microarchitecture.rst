@@ -61,9 +61,8 @@ bits [5:3], and a 64-byte request covers eight. Lanes past lane 7 wrap to
 lane 0 of the next row in address order, which for the last row of a group
 is row 0 of the next group. Byte ``i`` of the data bus is the byte at the
 request address plus ``i``. A request is granted on all its lanes in one
-cycle, and ``*_req_ready`` may depend on ``*_req_valid`` in the same cycle.
-No enabled lane of a request lies past the last row of group 7 or of the
-parameter store.
+cycle. No enabled lane of a request lies past the last row of group 7 or of
+the parameter store.
 
 The array's two read ports carry a lane enable (``str_req_lanes``, four bits,
 and ``tld_req_lanes``, eight bits, bit ``i`` for the lane that holds bytes
@@ -73,103 +72,139 @@ its bytes return zero. The stream and the tile loader enable only the lanes
 that hold bytes of the rows and head slices of their step, so a double-bit
 error in a word that the step does not use raises no fault.
 
-Read data returns exactly five cycles after the handshake
-(``SMN_SPAD_RD_LAT``), so ``*_rsp_valid`` is the handshake delayed by five
-cycles. ``*_rsp_poison`` is set when any lane of the response held a
-double-bit error. The scratchpad reports the error itself, so a requester only
-needs the flag where data could leave the block (the DMA).
+Handshake
+~~~~~~~~~
+
+Each port has a request buffer of two entries. ``*_req_ready`` is a register
+output. It is high when the buffer will have a free entry in this cycle,
+whatever arrives, and it can be high while ``*_req_valid`` is low. A request
+is accepted in every cycle in which ``*_req_valid`` and ``*_req_ready`` are
+both high. A requester raises ``*_req_valid`` without waiting for ready and
+holds it with the address, data, strobes and lane enables unchanged until the
+request is accepted. No output of the scratchpad depends on any of its inputs
+in the same cycle.
+
+Ports are not ready while the initialization sweep runs. ``sweep_done`` rises
+when every bank and the parameter store hold zero with valid check bits, and
+stays high until the next engine reset. Ready falls in the cycle after
+``engine_rst_n`` falls, so a handshake in the first cycle of a reset is lost
+together with the requester's own state, which the same reset clears.
+
+A request is decoded into its group, its lanes in bank order, its wrap into
+the next row or group and its merged lanes as it enters the buffer. The head
+of the buffer holds the decoded request and feeds the banks in the cycle of
+its grant, so a request that enters an empty buffer can be granted in the
+cycle after its handshake.
+
+Responses and acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read data returns on ``*_rsp_valid`` exactly once for every accepted read, in
+request order per port, four cycles after the grant. The shortest delay from
+the handshake is therefore five cycles (``SMN_SPAD_RD_LAT``), and the delay
+grows with every cycle that the request waits in its buffer. There is no
+upper latency and no backpressure on responses. A requester matches each
+response to its request in order and presents a read only when its own
+return buffer has room for the data of every read it has outstanding.
+``*_rsp_poison`` is set when any lane of the response held a double-bit
+error. The scratchpad reports the error itself, so a requester only needs the
+flag where data could leave the block (the DMA).
 
 A write lane whose eight strobes are all set is written directly. A lane with
 some strobes set is merged by an atomic read-modify-write inside the bank
 controller. A lane with no strobe set is not part of the request at all, so
-it is neither granted nor wrapped into the next row. A requester holds
-``*_req_valid`` and its address, data and strobes until the request is
-accepted. An eligible request is accepted within 32 cycles. If the read half of a
+it is neither granted nor wrapped into the next row. If the read half of a
 read-modify-write finds a double-bit error, the bank raises the event for the
 requester and still writes the word, with the new bytes, zeros in the other
-bytes and valid check bits. The retry then finds a clean word.
+bytes and valid check bits. The retry then finds a clean word. Each write
+port pulses ``*_wack`` once for every accepted write, in request order, after
+the write has reached its banks, as described under write acknowledgements.
+
+Requests of one port reach the banks in the order of their handshakes.
+Requests of different ports are ordered only by their grants, so a request
+accepted on one port can reach a word ahead of a request accepted earlier on
+another port. A requester that relies on such an order waits for the write's
+acknowledgement. The DMA makes a weight block readable only after the
+acknowledgement of the block's last write for this reason.
+
+The scratchpad does not see an abort, and an accepted request is never
+withdrawn. After an abort the buffered reads are still granted, return their
+data, which the requester drops, and report their double-bit errors as events
+like those of any other read. The buffered writes are written and
+acknowledged. A requester may drop ``*_req_valid`` on an abort only for a
+request that was not yet accepted.
 
 Addresses with bit 20 set go to the parameter store, which is one bank of
 2,048 words. A parameter-store request moves one 64-bit word, at bytes 0 to 7
 of the data bus, and uses only strobes 0 to 7. The DMA writes a 32-byte beat
 into the parameter store as four word requests.
 
-Ports are not ready while ``engine_rst_n`` is low or the initialization sweep
-runs. ``sweep_done`` rises when every bank and the parameter store hold zero
-with valid check bits, and stays high until the next engine reset.
-
 Each cycle the scratchpad reports how many single-bit errors it corrected
 (``ecc_corr_inc``) and the byte address of one of them (``ecc_corr_addr``).
 
-Each port has a request register, which takes the accepted request with
-its decode, and the banks take their requests from these registers in the
-next cycle. A request that arrives is accepted in the same cycle only when it
-fits the banks guessed for its port in the previous cycle. Any other request
-waits at least one cycle and is then granted from a registered copy of its
-decode. The decode of a new request therefore reaches only ``*_req_ready``
-and registers, and ``*_req_ready`` of a new request depends only on the
-port's own request and registers.
+Grant
+~~~~~
 
-In each cycle the scratchpad grants the waiting requests, oldest first, and
-guesses the next request of every port that it serves in this cycle,
-assuming that the next request moves by as many lanes as the last one did.
-A guess reserves its banks for the next cycle. Guesses are made from
-registers alone, so a port that holds a guess is taken to be served by it.
-When the port was not served, the guess is dropped in the next cycle and
-its banks are free for the waiting requests. A port that asks in every cycle
-with a steady stride in one group is served in every cycle. A guess lies in
-one group, so a request whose window wraps into the next group always waits
-a cycle and is then granted on the banks of both groups at once. A guess
-counts as a read-modify-write on all its banks when the last request of its
-port merged lanes, and otherwise a request that merges does not fit it. A
-port without room (see the event queues below) gets no guess, and its
-waiting request is not granted.
+In each cycle the scratchpad grants the buffer heads, oldest first. A head is
+eligible while its port has room (see the event queues below) and the ports
+are open. An eligible head is granted unless a read-modify-write holds one of
+its banks or an older eligible head uses one of them. A read-modify-write
+holds its banks for the three cycles after its grant. The bank controllers
+register this from the grant and their first two stages, so the grant reads
+only registers: the heads, their age order, the busy flags of the banks and
+the room of the ports.
 
-A waiting request joins the age order in the cycle after it arrives, behind
-every request already there. Requests that join in the same cycle are
-ordered by port number. A waiting request is granted unless a
-read-modify-write holds one of its banks, a guess reserved one of them, or
-an older waiting request uses one of them. It leaves the order when it is
-granted. It also leaves when its port loses room, and then joins again at
-the back. A guess keeps off every bank of a waiting request. The guesses
-made in the cycle in which a request arrives do not see it, so they may take
-its banks in the cycle after.
+A head joins the age order in the cycle in which it becomes the head, behind
+every head already there. Heads that join in the same cycle are ordered by
+port number. A head leaves the order when it is granted, so the next request
+of a port that asks in every cycle joins at the back. A head also leaves
+when its port loses room, and then joins again at the back. The parameter
+store is granted by the same rule. The scrubber takes the store only in a
+cycle in which no eligible head asks for it.
 
-A request is eligible while it is valid, its port has room and the ports are
-open. Its bound of 32 cycles follows from the age order:
+A port that asks in every cycle, and whose heads find their banks free, is
+granted in every cycle and keeps one request a cycle, because a granted head
+is replaced in the next cycle by the request accepted with it.
 
-- Every request that joins after it is younger, and from the second cycle
-  after its arrival no guess reserves its banks, so only older requests and
-  read-modify-writes granted up to the cycle after its arrival can hold
-  them.
-- In every cycle the oldest of it and the requests ahead of it is granted,
-  unless a read-modify-write holds one of that request's banks.
-- A read-modify-write holds its banks for the three cycles after its grant.
-  Those granted in the cycle of the arrival or the one after hold them for
-  at most the four cycles after the arrival.
+The wait bound follows from the age order. Consider a head and the eligible
+heads ahead of it when it joins:
 
-A request with ``n`` requests ahead of it, ``m`` of them read-modify-writes,
-therefore waits at most ``5 + 3m + n`` cycles while eligible and is accepted
-in the cycle after. The parameter store is served by the same rule, with the
-scrubber's corrections counted among the writes granted before, since the
-scrubber takes the store only when no port asks for it. Of the nine ports,
-only ``rqw``, ``smx`` and ``lnm`` issue read-modify-writes, so ``n`` is at
-most 8 and ``m`` at most 3, and a request waits at most 22 cycles. The
-bound of 32 cycles leaves 10 to spare. A request that loses room while it
-waits starts again at the back, so the count starts again as well.
+- Every head that joins later is younger and never takes a bank of an older
+  waiting head, so only the heads ahead of it and the read-modify-writes
+  granted before it joined can hold its banks.
+- In every cycle the oldest of it and the heads ahead of it is granted,
+  unless a read-modify-write holds one of that head's banks.
+- A read-modify-write granted before the head joined holds its banks for at
+  most the first three cycles, and each one ahead of it for three cycles
+  after its grant.
+
+A head with ``n`` heads ahead of it, ``m`` of them read-modify-writes,
+therefore waits at most ``3 + 3m + n`` cycles while eligible and is granted
+in the cycle after. The scrubber's corrections count among the
+read-modify-writes granted before, since the scrubber never takes the store
+from an eligible head. Of the nine ports, only ``rqw``, ``smx`` and ``lnm``
+issue read-modify-writes, so ``n`` is at most 8 and ``m`` at most 3, and a
+head waits at most 20 cycles. A request that enters a buffer behind another
+head waits for that head first, so a request waits at most 40 cycles from
+its handshake to its grant, and a requester waits at most 21 cycles for
+ready. A port that loses room while a request waits starts the count again.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the
 scrubber, and presents their events oldest first. An entry holds one request
 with the mask of its lanes that found a double-bit error, and is presented as
-one event for each of those words, lowest address first. A port gets a reservation
-only while its queue has room for an event of every request of that port
-still in the bank pipeline and of two more, and the scrubber issues a check
+one event for each of those words, lowest address first. A head is granted
+only while its port's queue has room for an event of every request of that
+port still in the bank pipeline and of one more. The room is registered from
+the counts of the next cycle, which include the grant of this cycle. A port
+that asks in every cycle has four requests in the pipeline, so it keeps its
+rate while its queue holds up to three entries. The scrubber issues a check
 only with room in its queue. An event is therefore never dropped, and a port
-whose events are not taken stalls. ``idle`` is high when no event is queued
-or presented, no request of a port is in the bank pipeline or about to post
-its event, and every write has been acknowledged. The scrubber's checks do not count,
-because the scrubber never stops, and its events are of class 1.
+whose events are not taken stalls. ``idle`` is high when no request is
+buffered, no event is queued or presented, no request of a port is in the
+bank pipeline or about to post its event, and every write has been
+acknowledged. The scrubber's checks do not count, because the scrubber never
+stops, and its events are of class 1.
 
 Event ports
 -----------
