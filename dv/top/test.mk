@@ -35,7 +35,7 @@ TOP_CASES += $(FAULT_CASES)
 GEMM_CHECK := python3 $(CURDIR)/dv/scripts/check_gemm.py gemm_*.txt
 
 top_default_TOP := smn_npu_top
-top_default_RTL := -f rtl/build_default.f -f rtl/smn_models.f -f rtl/smn_checkers.f
+top_default_RTL := -f rtl/build_default.f -f rtl/smn_models.f -f rtl/smn_checkers.f dv/top/smn_grant_trace.sv
 top_default_CPP := $(TOP_CPP)
 top_default_FLAGS := $(DV_CFLAGS)
 
@@ -79,7 +79,7 @@ top_unused_words_mid_group_ARGS := +case=unused_words +group_end=0 $(SRAM_SCOPES
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top
-top_d256_RTL := -f rtl/build_pe8_m8_d256.f -f rtl/smn_models.f -f rtl/smn_checkers.f
+top_d256_RTL := -f rtl/build_pe8_m8_d256.f -f rtl/smn_models.f -f rtl/smn_checkers.f dv/top/smn_grant_trace.sv
 top_d256_CPP := $(TOP_CPP)
 top_d256_FLAGS := $(DV_CFLAGS) -CFLAGS -DSMN_NUM_PE=8 -CFLAGS -DSMN_PE_MULTS=8 -CFLAGS -DSMN_SPAD_DEPTH=256
 
@@ -190,3 +190,19 @@ COLLATERAL_CASES := collateral_layer collateral_heads collateral_spill
 top_default_CPP += dv/top/collateral_cases.cpp
 TESTS += $(addprefix top_,$(COLLATERAL_CASES))
 $(foreach case,$(COLLATERAL_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +max_cycles=12000000 $(SRAM_SCOPES)))
+
+# the scratchpad's request rules, seen by the grant monitor: tile reads of
+# a weight half beside the DMA's writes of its next block
+top_default_CPP += dv/top/spad_rule_cases.cpp
+top_d256_CPP += dv/top/spad_rule_cases.cpp
+SPAD_RULE_CASES := weight_blocks
+TESTS += $(addprefix top_,$(SPAD_RULE_CASES))
+$(foreach case,$(SPAD_RULE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace $(SRAM_SCOPES)))
+# tile reads only after the acknowledgement of the weight writes to their words
+TESTS += top_weight_block_acks
+top_weight_block_acks_MODEL := top_default
+top_weight_block_acks_ARGS := +case=weight_blocks +check_acks=1 +grant_trace $(SRAM_SCOPES)
+# 32-byte tile reads, which can share a cycle with a weight write of their half
+TESTS += top_d256_weight_blocks
+top_d256_weight_blocks_MODEL := top_d256
+top_d256_weight_blocks_ARGS := +case=weight_blocks +same_cycle=1 +grant_trace

@@ -1,0 +1,255 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <iterator>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "smn_cases.h"
+#include "smn_fault_env.h"
+#include "smn_grants.h"
+#include "smn_regs.h"
+
+namespace smn {
+namespace {
+
+using namespace fault;
+
+// weight blocks
+
+// cycles between a tile read and a weight write that count as beside each other
+constexpr uint64_t kNear = 4;
+// a weight half is a group, of which a smaller build has the lower rows only
+constexpr uint32_t kGroupBytes = 0x20000;
+
+struct MemoryPace {
+  const char* name;
+  unsigned read_min, read_max, ar_stall, r_gap, interleave;
+};
+
+// Each round runs a GEMM whose sub-stages hold several weight blocks, over
+// one of four memory paces. The weight bursts are held until X is loaded,
+// and block j+1 is let go when the tile loader starts on block j, so the
+// DMA writes block j+1 of a half while the tile loader reads block j.
+// Outputs must match the model. The grant monitor
+// shows the overlap, and a round without it fails. A 64-byte tile read takes
+// every bank of a group row, so on a build with wide tile reads it is never
+// accepted in the cycle of a weight write to the same half, and the round
+// needs a tile read of block j within four cycles of a write of block j+1.
+// With +same_cycle=1, for a build with 32-byte tile reads, it needs a cycle
+// in which both are accepted. With +check_acks=1 every tile read must also
+// come after the acknowledgement of every DMA write to its words, since a
+// block becomes readable only once its last beat is written.
+void test_weight_blocks(Env& env) {
+  bring_up(env);
+  Layout layout;
+  bool check_acks = plusarg_u64(env.context(), "check_acks", 0) != 0;
+  bool same_cycle = plusarg_u64(env.context(), "same_cycle", 0) != 0;
+  const unsigned unit = gemm_unit(env.build);
+  const unsigned k = 8 * unit;
+  const uint32_t payload = static_cast<uint32_t>(weight_payload_bytes(env.build, k));
+  const uint32_t half_bytes = 64u * env.build.spad_depth;
+  const MemoryPace paces[] = {
+      {"fast memory", 4, 12, 0, 0, 0},
+      {"random latency and stalls", 4, 40, 20, 20, 30},
+      {"slow reads with gaps", 60, 140, 30, 40, 30},
+      {"long fixed latency", 200, 200, 0, 0, 0},
+  };
+  const unsigned blocks_per_stage[] = {3, 4, 6, 2};
+  // the held weight bursts wait for a whole block of tile reads
+  env.write(kRegAxiTimeout, 100000);
+  unsigned rounds_without = 0, rounds_ran = 0;
+
+  for (unsigned round = 0; round < 8 && env.running(); ++round) {
+    const MemoryPace& pace = paces[round % 4];
+    unsigned per_stage = blocks_per_stage[(round + round / 4) % 4];
+    while (per_stage > 1 && per_stage * payload > half_bytes) --per_stage;
+    // N is a multiple of 32 and of NUM_PE
+    unsigned per_unit = unit / env.build.num_pe;
+    unsigned blocks = (2 * per_stage + per_unit - 1) / per_unit * per_unit;
+    env.mem.settings = MemSettings();
+    env.mem.settings.read_latency_min = pace.read_min;
+    env.mem.settings.read_latency_max = pace.read_max;
+    env.mem.settings.ar_stall = pace.ar_stall;
+    env.mem.settings.r_gap = pace.r_gap;
+    env.mem.settings.interleave = pace.interleave;
+
+    size_t mark = top_trace().grants.size();
+    // X and Y of a smaller build fit one group
+    unsigned seq = env.build.spad_depth >= 1024 ? 64 : 16;
+    Job job = gemm_job(env, layout, 0x41000 + round, {make_gemm(env, seq, k, blocks * env.build.num_pe, per_stage)});
+    const PlacedGemm& placed = job.gemms[0];
+    uint64_t x = instr_memory(job.program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * placed.fields.x_pitch;
+    uint64_t stride = block_bytes(env.build, k);
+
+    // The weight bursts are held, and each block is released once the tile
+    // loader starts on the one before, so its writes meet the reads of that one.
+    env.mem.log_beats(true);
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    size_t records = env.record_responses.size();
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded")) {
+      return;
+    }
+    unsigned released = 0;
+    auto release = [&] {
+      ++released;
+      env.mem.release_held(false, placed.weight_addr, placed.weight_addr + released * stride);
+    };
+    release();
+    size_t scanned = mark;
+    std::pair<unsigned, unsigned> reading{~0u, ~0u};
+    auto paced = [&] {
+      const std::vector<GrantRecord>& grants = top_trace().grants;
+      for (; scanned < grants.size(); ++scanned) {
+        const GrantRecord& record = grants[scanned];
+        if (record.kind != kGrantRequest || record.port != kPortTld || record.address >= kSpadActBase) continue;
+        std::pair<unsigned, unsigned> block{record.address / kGroupBytes, (record.address % kGroupBytes) / payload};
+        if (block != reading && released < blocks) release();
+        reading = block;
+      }
+      // bursts the DMA issues later are held as they arrive, so a released block's are let go again
+      if (released < blocks) {
+        env.mem.release_held(false, placed.weight_addr, placed.weight_addr + released * stride);
+      } else {
+        env.mem.hold_rules.clear();
+        env.mem.release_held();
+      }
+      return env.record_responses.size() != records;
+    };
+    if (!run_until(env, paced, 400000, "the paced weight-block job")) {
+      std::printf("  %u of %u blocks let go, the tile loader last in block %u of half %u, STATUS 0x%x\n", released, blocks,
+                  reading.second, reading.first, env.read(kRegStatus));
+      for (const FaultEntry& entry : env.fault_log()) print_entry(entry);
+      return;
+    }
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+    env.wait_idle(1000000);
+    env.run_model();
+    env.report().check_eq(env.results.back().status, kStatusOk, "weight-block job status");
+    env.compare_memory();
+    check_counters(env);
+    if (!grant_trace_on(env)) return;
+
+    // the tile loader's block and the DMA's blocks in each half, by cycle
+    const std::vector<GrantRecord>& grants = top_trace().grants;
+    std::map<uint64_t, std::vector<std::pair<unsigned, unsigned>>> tile_reads;
+    std::map<uint64_t, std::vector<std::pair<unsigned, unsigned>>> dma_writes;
+    std::vector<GrantRecord> tile_records;
+    std::vector<uint64_t> write_cycles;
+    std::vector<uint32_t> write_addresses;
+    std::vector<uint64_t> ack_cycles;
+    for (size_t i = mark; i < grants.size(); ++i) {
+      const GrantRecord& record = grants[i];
+      if (record.kind == kGrantWack && record.port == kPortDmaw) ack_cycles.push_back(record.cycle);
+      if (record.kind != kGrantRequest || record.address >= kSpadActBase) continue;
+      unsigned half = record.address / kGroupBytes;
+      unsigned block = (record.address % kGroupBytes) / payload;
+      if (record.port == kPortTld) {
+        tile_reads[record.cycle].push_back({half, block});
+        tile_records.push_back(record);
+      }
+      if (record.port == kPortDmaw) {
+        dma_writes[record.cycle].push_back({half, block});
+        write_cycles.push_back(record.cycle);
+        write_addresses.push_back(record.address);
+      }
+    }
+    // first and last cycle of each block's reads and writes
+    std::map<std::pair<unsigned, unsigned>, std::pair<uint64_t, uint64_t>> read_span, write_span;
+    auto widen = [](std::pair<uint64_t, uint64_t>& span, uint64_t cycle) {
+      if (!span.first) span.first = cycle;
+      span.second = cycle;
+    };
+    for (const auto& cycle : tile_reads) {
+      for (const auto& read : cycle.second) widen(read_span[read], cycle.first);
+    }
+    for (const auto& cycle : dma_writes) {
+      for (const auto& write : cycle.second) widen(write_span[write], cycle.first);
+    }
+    for (const auto& span : write_span) {
+      const auto& read = read_span[span.first];
+      std::printf("  half %u block %u: written %" PRIu64 " to %" PRIu64 ", read %" PRIu64 " to %" PRIu64 "\n", span.first.first,
+                  span.first.second, span.second.first, span.second.second, read.first, read.second);
+    }
+    // tile reads with a weight write of the next block of their half in the same cycle, and within a few cycles
+    unsigned same_half = 0, next_block = 0, interleaved = 0;
+    for (const auto& cycle : tile_reads) {
+      auto writes = dma_writes.find(cycle.first);
+      if (writes != dma_writes.end()) {
+        bool same = false, next = false;
+        for (const auto& read : cycle.second) {
+          for (const auto& write : writes->second) {
+            same = same || read.first == write.first;
+            next = next || (read.first == write.first && write.second == read.second + 1);
+          }
+        }
+        same_half += same;
+        next_block += next;
+      }
+      bool near = false;
+      for (auto write = dma_writes.lower_bound(cycle.first > kNear ? cycle.first - kNear : 0);
+           write != dma_writes.end() && write->first <= cycle.first + kNear && !near; ++write) {
+        for (const auto& read : cycle.second) {
+          for (const auto& block : write->second) near = near || (read.first == block.first && block.second == read.second + 1);
+        }
+      }
+      interleaved += near;
+    }
+    std::printf("round %u, %s: %u blocks of %u bytes, %u a sub-stage; %zu tile reads and %zu weight writes accepted, "
+                "%u cycles with both in one half, %u with the write in the next block, %u tile reads within %" PRIu64
+                " cycles of a write of the next block\n",
+                round, pace.name, blocks, payload, per_stage, tile_reads.size(), write_cycles.size(), same_half, next_block,
+                interleaved, kNear);
+    env.report().check(!tile_reads.empty() && !write_cycles.empty(), "round %u: no tile read or weight write in the trace", round);
+    bool overlap = same_cycle ? next_block > 0 : interleaved > 0;
+    if (!overlap) ++rounds_without;
+    env.report().check(overlap,
+                       "round %u (%s): the tile loader never read block j of a half %s the DMA wrote block j+1 of it", round,
+                       pace.name, same_cycle ? "in a cycle in which" : "within a few cycles of a cycle in which");
+
+    ++rounds_ran;
+    if (!check_acks) continue;
+    env.report().check(ack_cycles.size() >= write_cycles.size(), "round %u: %zu weight writes, %zu acknowledged", round,
+                       write_cycles.size(), ack_cycles.size());
+    // the last write of each word up to each read, and its acknowledgement
+    std::map<uint32_t, size_t> last_write;
+    size_t next_write = 0;
+    unsigned early = 0;
+    for (const GrantRecord& read : tile_records) {
+      while (next_write < write_cycles.size() && write_cycles[next_write] <= read.cycle) {
+        for (unsigned lane = 0; lane < 4; ++lane) last_write[write_addresses[next_write] + 8 * lane] = next_write;
+        ++next_write;
+      }
+      for (uint32_t word : request_words(read)) {
+        auto write = last_write.find(word);
+        if (write == last_write.end()) continue;
+        bool acked = write->second < ack_cycles.size() && ack_cycles[write->second] < read.cycle;
+        if (acked) continue;
+        if (early++ < 4) {
+          std::printf("  tile read of 0x%05x accepted at cycle %" PRIu64 ", the write of that word accepted at cycle %" PRIu64
+                      " and acknowledged at %" PRId64 "\n",
+                      word, read.cycle, write_cycles[write->second],
+                      write->second < ack_cycles.size() ? static_cast<int64_t>(ack_cycles[write->second]) : -1);
+        }
+        break;
+      }
+    }
+    env.report().check(early == 0, "round %u: %u tile reads accepted before the acknowledgement of a weight write to their words",
+                       round, early);
+  }
+  env.report().check(rounds_ran == 8, "%u of 8 rounds ran", rounds_ran);
+  env.report().check(rounds_without == 0, "%u rounds without a tile read beside a weight write of the next block", rounds_without);
+  finish_checks(env);
+}
+
+const CaseEntry kWeightBlocks("weight_blocks", test_weight_blocks);
+
+}  // namespace
+}  // namespace smn
