@@ -249,7 +249,152 @@ void test_weight_blocks(Env& env) {
   finish_checks(env);
 }
 
+// engine reset beside a faulty read
+
+bool covers(const GrantRecord& record, uint32_t word) {
+  std::vector<uint32_t> words = request_words(record);
+  return std::find(words.begin(), words.end(), word) != words.end();
+}
+
+// A double-bit error in an X word of a GEMM (two words in consecutive rows
+// for the abort), and a software engine reset or ABORT written a few rows
+// ahead of, at or after the array's read of it, so that in some rounds the
+// read has been accepted and not yet returned when the engine aborts. An
+// engine reset must end without HALTED and without an engine fault, and no
+// accepted read may still be out when the engine reset falls. Every read
+// that found a planted word is logged once, primary or secondary, whether it
+// was accepted before or after the abort, and the next job must match the
+// model.
+void interrupt_faulty_read(Env& env, bool abort) {
+  bring_up(env);
+  Layout layout;
+  SpadRams rams(env);
+  if (!rams.check_map(layout, kSpadActBase + 64 * env.random().below(256))) return;
+  if (!grant_trace_on(env)) return;
+  env.mem.log_beats(true);
+  env.lite_gap = 0;
+  const unsigned unit = gemm_unit(env.build);
+  const char* action = abort ? "abort" : "engine reset";
+  const struct {
+    unsigned rows_ahead;
+    unsigned delay;
+  } placements[] = {{8, 0}, {5, 0}, {3, 0}, {2, 0}, {1, 0}, {0, 0}, {0, 2}, {0, 5}, {4, 1}, {1, 3}};
+  unsigned in_flight = 0;
+
+  unsigned round = 0;
+  for (const auto& placement : placements) {
+    if (!env.running()) return;
+    const unsigned seq = 32;
+    Job victim = gemm_job(env, layout, (abort ? 0x44000 : 0x42000) + 2 * round, {make_gemm(env, seq, 2 * unit, 2 * unit, 1)});
+    const PlacedGemm& placed = victim.gemms[0];
+    const unsigned pitch = placed.fields.x_pitch;
+    uint64_t x = instr_memory(victim.program[0]);
+    uint64_t x_bytes = static_cast<uint64_t>(seq) * pitch;
+    env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
+    uint32_t faults = env.read(kRegFaultCount);
+    size_t mark = top_trace().grants.size();
+    env.ring_doorbell();
+    if (!run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded")) {
+      return;
+    }
+    env.idle(100);
+    unsigned row = 12 + env.random().below(seq - 14);
+    uint32_t word = placed.fields.x_addr + row * pitch + 8 * env.random().below(4);
+    uint32_t trigger = placed.fields.x_addr + (row - placement.rows_ahead) * pitch;
+    Planted planted;
+    for (unsigned i = 0; i < (abort ? 2u : 1u); ++i) {
+      rams.flip_double(word + i * pitch);
+      planted[word + i * pitch] = env.now();
+    }
+    env.mem.hold_rules.clear();
+    env.mem.release_held();
+
+    size_t scanned = mark;
+    auto trigger_read = [&] {
+      const std::vector<GrantRecord>& grants = top_trace().grants;
+      for (; scanned < grants.size(); ++scanned) {
+        const GrantRecord& record = grants[scanned];
+        if (record.kind == kGrantRequest && record.port == kPortStr && covers(record, trigger)) return true;
+      }
+      return false;
+    };
+    if (!run_until(env, trigger_read, 400000, "stream read of the trigger row")) return;
+    env.idle(placement.delay);
+    env.start_write(kRegCtrl, kCtrlEnable | (abort ? kCtrlAbort : kCtrlEngineReset), 0xf, 0);
+    while (env.lite_busy() && env.running()) env.cycle();
+    uint64_t written = env.lite_write_accept_cycle();
+    if (abort) {
+      env.wait_idle(400000);
+      uint64_t record = env.slot_address(victim.slot) + kRecordOffset;
+      env.report().check_eq(env.mem.memory.read32(record) & 0xff, kStatusAborted, "record status of the aborted job");
+      env.model.dont_care.fill(record, 1, 32);
+    } else {
+      uint32_t status = env.read(kRegStatus);
+      while (env.running() && (status & kStatusResetting) && env.now() - written < 200000) status = env.read(kRegStatus);
+      env.report().check(!(status & kStatusResetting), "round %u: RESETTING still set %" PRIu64 " cycles after the request", round,
+                         env.now() - written);
+      env.report().check(!(status & kStatusHalted) && (status & kStatusSweepDone), "round %u: STATUS 0x%x after the engine reset",
+                         round, status);
+    }
+    env.report().check_eq(env.read(kRegLastStatus) & 0xff, abort ? kStatusAborted : kStatusEngineReset,
+                          "LAST_STATUS of the interrupted job");
+
+    // the planted words' reads against the abort and the log
+    uint64_t aborted = first_state_cycle(mark, kStateAbort, true);
+    ReadTrace trace = trace_reads(mark, planted);
+    std::vector<FaultEntry> entries = entries_since(env, faults);
+    std::string what = std::string(action) + " round " + std::to_string(round);
+    std::vector<uint32_t> found = check_accounting(env, trace, planted, entries, what.c_str());
+    env.report().check(aborted != 0 && (abort || !trace.resets.empty()), "round %u: no abort or engine reset in the trace", round);
+    bool pending = false;
+    unsigned after = 0;
+    for (const TracedRead& read : trace.reads) {
+      if (read.bad.empty()) continue;
+      pending = pending || (read.request.cycle < aborted && read.returned >= aborted);
+      after += read.request.cycle >= aborted;
+      std::printf("round %u: read of 0x%05x accepted at cycle %" PRIu64 ", returned at %" PRIu64 "%s\n", round,
+                  read.bad.front(), read.request.cycle, read.returned, read.poison ? " poisoned" : "");
+    }
+    in_flight += pending;
+    std::printf("round %u: word 0x%05x of row %u, %s written %u rows ahead after %u cycles at %" PRIu64 ", abort at %" PRIu64
+                ", %zu reads found a planted word, %u of them accepted after the abort, %s in flight at the abort\n",
+                round, word, row, action, placement.rows_ahead, placement.delay, written, aborted, found.size(), after,
+                pending ? "one" : "none");
+    for (const FaultEntry& entry : entries) {
+      bool planted_entry = entry.code == kEvEccDouble && planted.count(static_cast<uint32_t>(entry.address)) &&
+                           entry.unit == kUnitArray && entry.job == victim.tag;
+      if (!env.report().check(planted_entry && entry.fault_class != 4, "round %u: unexpected log entry", round)) print_entry(entry);
+    }
+
+    // the next job, on the swept or rewritten scratchpad
+    for (const PlacedGemm& gemm : victim.gemms) env.model.dont_care.fill(gemm.y_mem, 1, y_bytes(gemm));
+    Job next = gemm_job(env, layout, (abort ? 0x44001 : 0x42001) + 2 * round, {make_gemm(env, 24, 2 * unit, 2 * unit)});
+    env.ring_doorbell();
+    env.wait_idle(400000);
+    env.run_model([&](unsigned slot) {
+      JobScript script;
+      if (slot == victim.slot) (abort ? script.abort_attempt : script.engine_reset_attempt) = 0;
+      return script;
+    });
+    env.report().check_eq(env.results.back().status, kStatusOk, "job after the interruption");
+    env.report().check_eq(env.results.back().tag, next.tag, "tag of the job after the interruption");
+    env.compare_memory();
+    check_counters(env);
+    env.check_quiet();
+    clear_fault_irq(env);
+    ++round;
+  }
+  env.report().check(round == std::size(placements), "%u of %zu rounds ran", round, std::size(placements));
+  std::printf("%u of %u %ss met a read of a planted word in flight\n", in_flight, round, action);
+  env.report().check(in_flight >= 2, "only %u %ss met a read of a planted word in flight", in_flight, action);
+}
+
+void test_engine_reset_read(Env& env) { interrupt_faulty_read(env, false); }
+void test_abort_read(Env& env) { interrupt_faulty_read(env, true); }
+
 const CaseEntry kWeightBlocks("weight_blocks", test_weight_blocks);
+const CaseEntry kEngineResetRead("engine_reset_read", test_engine_reset_read);
+const CaseEntry kAbortRead("abort_read", test_abort_read);
 
 }  // namespace
 }  // namespace smn
