@@ -392,9 +392,306 @@ void interrupt_faulty_read(Env& env, bool abort) {
 void test_engine_reset_read(Env& env) { interrupt_faulty_read(env, false); }
 void test_abort_read(Env& env) { interrupt_faulty_read(env, true); }
 
+// resets amid attention traffic
+
+// the ports with a handshake in the last cycles, kept up to date from the trace
+class PortActivity {
+ public:
+  explicit PortActivity(size_t mark) : scanned_(mark) { last_.fill(0); }
+
+  void update() {
+    const std::vector<GrantRecord>& grants = top_trace().grants;
+    for (; scanned_ < grants.size(); ++scanned_) {
+      const GrantRecord& record = grants[scanned_];
+      if (record.kind == kGrantRequest) {
+        last_[record.port] = record.cycle + 1;
+        ++count_[record.port];
+      }
+    }
+  }
+
+  bool active(unsigned port, uint64_t now, uint64_t window) const { return last_[port] && last_[port] + window > now; }
+  unsigned busy(uint64_t now, uint64_t window) const {
+    unsigned ports = 0;
+    for (unsigned port = 0; port < kPorts; ++port) ports += active(port, now, window);
+    return ports;
+  }
+  uint64_t count(unsigned port) const { return count_[port]; }
+  std::string names(uint64_t now, uint64_t window) const {
+    std::string text;
+    for (unsigned port = 0; port < kPorts; ++port) {
+      if (active(port, now, window)) text += std::string(text.empty() ? "" : " ") + kPortNames[port];
+    }
+    return text;
+  }
+
+ private:
+  size_t scanned_;
+  std::array<uint64_t, kPorts> last_;
+  std::array<uint64_t, kPorts> count_{};
+};
+
+LayerJob attention_layer(Env& env, Images& images, uint32_t tag) {
+  const LayerShape shape{64, 128, 2, 256};
+  LayerParams params = random_layer(env.random(), env.build, shape);
+  LayerOptions options;
+  options.in_place_softmax = env.random().chance(50);
+  LayerJob layer = layer_job(env, images, tag, {params}, options, random_valid(env.random(), shape.seq));
+  env.report().check(layer.fits, "the attention layer does not fit the build");
+  return layer;
+}
+
+// AXI records of the grant monitor in [from, to) that carry any of bits
+std::vector<GrantRecord> axi_records(size_t mark, uint64_t from, uint64_t to, uint32_t bits) {
+  std::vector<GrantRecord> found;
+  const std::vector<GrantRecord>& grants = top_trace().grants;
+  for (size_t i = mark; i < grants.size(); ++i) {
+    const GrantRecord& record = grants[i];
+    if (record.kind == kGrantAxi && record.cycle >= from && record.cycle < to && (record.detail & bits)) found.push_back(record);
+  }
+  return found;
+}
+
+std::string active_pins(Vsmn_npu_top* dut, bool interrupts = true) {
+  std::string active;
+  auto add = [&](bool high, const char* name) {
+    if (high) active += std::string(" ") + name;
+  };
+  add(dut->s_axil_awready, "s_axil_awready");
+  add(dut->s_axil_wready, "s_axil_wready");
+  add(dut->s_axil_arready, "s_axil_arready");
+  add(dut->s_axil_bvalid, "s_axil_bvalid");
+  add(dut->s_axil_rvalid, "s_axil_rvalid");
+  add(dut->m_axi_arvalid, "m_axi_arvalid");
+  add(dut->m_axi_awvalid, "m_axi_awvalid");
+  add(dut->m_axi_wvalid, "m_axi_wvalid");
+  add(dut->m_axi_rready, "m_axi_rready");
+  add(dut->m_axi_bready, "m_axi_bready");
+  add(interrupts && dut->irq_done, "irq_done");
+  add(interrupts && dut->irq_fault, "irq_fault");
+  return active;
+}
+
+// A layer with attention runs until the scratchpad serves the round's port
+// and at least three others within the last 16 cycles (one other for the
+// layer norm, which mostly runs alone), and then rst_n
+// falls, or the engine reset is written. During rst_n every ready and valid
+// of both ports is low from the cycle it falls, and the monitor sees no
+// transfer. In the first cycle after rst_n a register read and a doorbell
+// are accepted: the read returns the reset STATUS and the doorbell is
+// ignored, because RING_SIZE is zero again. For the engine reset no address
+// is presented anew on the memory port from the abort on, no transfer of the
+// memory port is accepted while the engine is held in reset, and a doorbell
+// goes in with a STATUS read in the first cycle in which STATUS shows the
+// reset done. The read one cycle before shows RESETTING in every other
+// round, so the cycle is exactly the first. The next layer must match the
+// model and the direct computation.
+void reset_amid_attention(Env& env, bool engine) {
+  bring_up(env);
+  env.model.build_all_steps();
+  Images images;
+  if (!grant_trace_on(env)) return;
+  env.lite_gap = 0;
+  const unsigned targets[] = {kPortSmx, kPortTld, kPortLnm, kPortRqw, kPortDmaw, kPortStr};
+  const uint64_t window = 16;
+  uint64_t ring = kRingBase;
+  unsigned reads_at_first = 0, polls_just_before = 0;
+
+  unsigned round = 0;
+  for (unsigned target : targets) {
+    if (!env.running()) return;
+    LayerJob victim = attention_layer(env, images, 0x43000 + 2 * round);
+    size_t mark = top_trace().grants.size();
+    PortActivity activity(mark);
+    size_t records = env.record_responses.size();
+    unsigned skip = env.random().below(4);
+    bool reached = false;
+    env.ring_doorbell();
+    auto busy = [&] {
+      activity.update();
+      if (reached || env.record_responses.size() != records) return true;
+      uint64_t now = env.now();
+      if (!activity.active(target, now, 2) || activity.busy(now, window) < (target == kPortLnm ? 2u : 4u)) return false;
+      reached = skip-- == 0;
+      return reached;
+    };
+    if (!run_until(env, busy, 2000000, "the scratchpad busy with the round's port")) return;
+    if (!env.report().check(env.record_responses.size() == records, "round %u: the layer ended before %s was busy beside other ports",
+                            round, kPortNames[target])) {
+      return;
+    }
+    std::printf("round %u: %s at cycle %" PRIu64 " with %s served in the last %" PRIu64 " cycles\n", round,
+                engine ? "engine reset" : "rst_n", env.now(), activity.names(env.now(), window).c_str(), window);
+    for (uint64_t output : victim.outputs) env.model.dont_care.fill(output, 1, static_cast<uint64_t>(64) * 128);
+    uint64_t slot = env.slot_address(victim.job.slot);
+    LayerJob next;
+
+    if (!engine) {
+      env.model.dont_care.fill(slot + kRecordOffset, 1, 32);
+      Vsmn_npu_top* dut = env.dut();
+      dut->rst_n = 0;
+      dut->eval();
+      // the interrupt lines follow their registers, so only they may stay high until the first edge
+      std::string active = active_pins(dut, false);
+      env.report().check(active.empty(), "round %u:%s high in the cycle rst_n falls", round, active.c_str());
+      uint64_t low_from = env.now();
+      env.mem.in_reset = true;
+      unsigned cycles = 4 + env.random().below(12);
+      for (unsigned i = 0; i < cycles && env.running(); ++i) {
+        env.cycle();
+        active = active_pins(dut);
+        env.report().check(active.empty(), "round %u:%s high %u cycles into rst_n", round, active.c_str(), i + 1);
+      }
+      uint64_t low_to = env.now();
+      env.mem.in_reset = false;
+      env.mem.reset();
+      env.model.reset();
+      env.fault_windows.clear();
+      dut->rst_n = 1;
+      std::vector<GrantRecord> moved = axi_records(mark, low_from, low_to, kAxiMemory | kAxiLite);
+      env.report().check(moved.empty(), "round %u: %zu transfers accepted during rst_n, the first at cycle %" PRIu64, round,
+                         moved.size(), moved.empty() ? 0 : moved.front().cycle);
+
+      // a STATUS read and a doorbell in the first cycle
+      uint64_t released = env.now();
+      env.start_read(kRegStatus, 0);
+      env.start_write(kRegRingTail, 1, 0xf, 0);
+      while (env.lite_busy() && env.running()) env.cycle();
+      env.report().check(env.lite_read_accept_cycle() == released + 1 && env.lite_write_accept_cycle() == released + 1,
+                         "round %u: STATUS read and doorbell accepted at %" PRIu64 " and %" PRIu64 ", not in the first cycle %" PRIu64,
+                         round, env.lite_read_accept_cycle(), env.lite_write_accept_cycle(), released + 1);
+      env.report().check_eq(env.last_read(), 0, "STATUS in the first cycle after rst_n");
+      env.report().check_eq(env.read(kRegRingTail), 0, "RING_TAIL after a doorbell with RING_SIZE zero");
+      env.report().check_eq(env.read(kRegRingHead), 0, "RING_HEAD after rst_n");
+      uint64_t start = env.now();
+      bool quiet = true;
+      while (env.running() && env.now() - start < 300) {
+        env.cycle();
+        quiet = quiet && !env.dut()->m_axi_arvalid && !env.dut()->m_axi_awvalid && !env.dut()->m_axi_wvalid;
+      }
+      env.report().check(quiet, "round %u: the memory port was active after rst_n with no ring", round);
+      env.wait_sweep();
+      ring += 0x10000;
+      env.setup_ring(ring, 8);
+    } else {
+      // the next job waits in the ring for the doorbell after the reset
+      next = attention_layer(env, images, 0x43001 + 2 * round);
+      env.start_write(kRegCtrl, kCtrlEnable | kCtrlEngineReset, 0xf, 0);
+      while (env.lite_busy() && env.running()) env.cycle();
+      uint64_t written = env.lite_write_accept_cycle();
+
+      // STATUS polled from the engine reset on, as fast as the port answers
+      uint64_t fell = 0;
+      bool polling = false;
+      std::vector<std::pair<uint64_t, uint32_t>> polls;
+      auto done = [&] {
+        uint32_t state = top_trace().state;
+        if (!fell && engine_in_reset(state)) fell = env.now();
+        bool end = fell && (state & kStateEngineRstN) && !(state & kStateResetting) && (state & kStateSweepDone);
+        if (fell && !env.lite_busy()) {
+          if (polling) polls.push_back({env.lite_read_accept_cycle(), env.last_read()});
+          polling = !end;
+          if (polling) env.start_read(kRegStatus, 0);
+        }
+        return end;
+      };
+      if (!run_until(env, done, 200000, "the engine reset and its sweep")) return;
+      // the state changed at the edge just passed, so a read at the next edge is the first to see it
+      uint64_t first = env.now() + 1;
+      bool read_first = !env.lite_busy();
+      if (read_first) env.start_read(kRegStatus, 0);
+      env.start_write(kRegRingTail, env.tail(), 0xf, 0);
+      env.model.set_tail(env.tail());
+      while (env.lite_busy() && env.running()) env.cycle();
+      polls.push_back({env.lite_read_accept_cycle(), env.last_read()});
+      env.report().check(env.lite_write_accept_cycle() == first, "round %u: doorbell accepted at cycle %" PRIu64 ", not %" PRIu64,
+                         round, env.lite_write_accept_cycle(), first);
+      if (read_first) {
+        env.report().check(env.lite_read_accept_cycle() == first, "round %u: STATUS read accepted at cycle %" PRIu64 ", not %" PRIu64,
+                           round, env.lite_read_accept_cycle(), first);
+        reads_at_first += env.lite_read_accept_cycle() == first;
+      }
+      // every poll before the first cycle shows the reset under way, every one from it on shows it done
+      unsigned wrong = 0;
+      uint64_t last_before = 0;
+      for (const auto& poll : polls) {
+        bool shown_done = !(poll.second & (kStatusResetting | kStatusHalted)) && (poll.second & kStatusSweepDone);
+        if (poll.first < first) last_before = std::max(last_before, poll.first);
+        if (shown_done != (poll.first >= first) && wrong++ < 4) {
+          std::printf("  STATUS 0x%x read at cycle %" PRIu64 ", the first cycle of the end is %" PRIu64 "\n", poll.second, poll.first,
+                      first);
+        }
+      }
+      env.report().check(wrong == 0, "round %u: %u STATUS reads disagree with the end of the reset at cycle %" PRIu64, round, wrong,
+                         first);
+      polls_just_before += last_before + 1 == first;
+
+      uint64_t requested = first_state_cycle(mark, kStateResetRequest, true);
+      uint64_t aborted = first_state_cycle(mark, kStateAbort, true);
+      uint64_t in_reset = 0, rose = 0;
+      for (size_t i = mark; i < top_trace().grants.size(); ++i) {
+        const GrantRecord& record = top_trace().grants[i];
+        if (record.kind != kGrantState) continue;
+        if (!in_reset && engine_in_reset(record.detail)) in_reset = record.cycle;
+        if (in_reset && !rose && !engine_in_reset(record.detail)) rose = record.cycle;
+      }
+      std::printf("round %u: engine reset written at %" PRIu64 ", requested %" PRIu64 ", abort %" PRIu64 ", engine in reset %" PRIu64
+                  " to %" PRIu64 ", done for the doorbell at %" PRIu64 ", %zu STATUS polls, the last before it at %" PRIu64 "\n",
+                  round, written, requested, aborted, in_reset, rose, first, polls.size(), last_before);
+      env.report().check(requested && aborted && in_reset && rose, "round %u: the reset's steps are missing from the trace", round);
+      std::vector<GrantRecord> presented = axi_records(mark, aborted, first, kAxiArPresented | kAxiAwPresented);
+      env.report().check(presented.empty(),
+                         "round %u: %zu memory addresses presented from the abort to the end of the reset, the first at cycle %" PRIu64,
+                         round, presented.size(), presented.empty() ? 0 : presented.front().cycle);
+      std::vector<GrantRecord> moved = axi_records(mark, in_reset, rose, kAxiMemory);
+      env.report().check(moved.empty(), "round %u: %zu memory transfers while the engine was in reset", round, moved.size());
+      ReadTrace reads = trace_reads(mark);
+      env.report().check(reads.pending_at_reset == 0, "round %u: %u accepted reads still out when the engine reset fell", round,
+                         reads.pending_at_reset);
+    }
+
+    // the next layer, bit-exact
+    if (!engine) {
+      next = attention_layer(env, images, 0x43001 + 2 * round);
+      env.ring_doorbell();
+    }
+    env.wait_idle(2000000);
+    size_t first_result = env.results.size();
+    env.run_model([&](unsigned job_slot) {
+      JobScript script;
+      if (engine && job_slot == victim.job.slot) script.engine_reset_attempt = 0;
+      return script;
+    });
+    if (env.report().check(!env.results.empty() && env.results.back().status == kStatusOk, "round %u: the next layer failed", round)) {
+      std::printf("round %u: next layer 0x%x retired OK, %zu jobs run by the model\n", round, env.results.back().tag,
+                  env.results.size() - first_result);
+    }
+    if (engine) env.report().check_eq(env.results.at(env.results.size() - 2).status, kStatusEngineReset, "job met by the engine reset");
+    env.compare_memory();
+    check_counters(env);
+    check_layer_outputs(env, next);
+    env.check_quiet();
+    clear_fault_irq(env);
+    ++round;
+  }
+  env.report().check(round == std::size(targets), "%u of %zu rounds ran", round, std::size(targets));
+  env.report().check_eq(env.read(kRegFaultCount), 0, "FAULT_COUNT after resets alone");
+  if (engine) {
+    std::printf("%u rounds read STATUS in the first cycle, %u polled it in the cycle before\n", reads_at_first, polls_just_before);
+    env.report().check(reads_at_first > 0 && polls_just_before > 0,
+                       "the first cycle of the reset's end was not bracketed: %u reads in it, %u polls in the cycle before",
+                       reads_at_first, polls_just_before);
+  }
+}
+
+void test_rst_n_attention(Env& env) { reset_amid_attention(env, false); }
+void test_engine_reset_attention(Env& env) { reset_amid_attention(env, true); }
+
 const CaseEntry kWeightBlocks("weight_blocks", test_weight_blocks);
 const CaseEntry kEngineResetRead("engine_reset_read", test_engine_reset_read);
 const CaseEntry kAbortRead("abort_read", test_abort_read);
+const CaseEntry kRstNAttention("rst_n_attention", test_rst_n_attention);
+const CaseEntry kEngineResetAttention("engine_reset_attention", test_engine_reset_attention);
 
 }  // namespace
 }  // namespace smn

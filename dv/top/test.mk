@@ -192,11 +192,11 @@ TESTS += $(addprefix top_,$(COLLATERAL_CASES))
 $(foreach case,$(COLLATERAL_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +max_cycles=12000000 $(SRAM_SCOPES)))
 
 # the scratchpad's request rules, seen by the grant monitor: tile reads of
-# a weight half beside the DMA's writes of its next block, and engine resets
-# and aborts beside a faulty read
+# a weight half beside the DMA's writes of its next block, engine resets and
+# aborts beside a faulty read and resets amid attention traffic
 top_default_CPP += dv/top/spad_rule_cases.cpp
 top_d256_CPP += dv/top/spad_rule_cases.cpp
-SPAD_RULE_CASES := weight_blocks engine_reset_read abort_read
+SPAD_RULE_CASES := weight_blocks engine_reset_read abort_read rst_n_attention engine_reset_attention
 TESTS += $(addprefix top_,$(SPAD_RULE_CASES))
 $(foreach case,$(SPAD_RULE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace $(SRAM_SCOPES)))
 # tile reads only after the acknowledgement of the weight writes to their words
