@@ -8,6 +8,7 @@
 
 #include "smn_cases.h"
 #include "smn_fault_env.h"
+#include "smn_grants.h"
 
 namespace smn {
 namespace {
@@ -1208,6 +1209,7 @@ void test_fault_accounting(Env& env) {
     env.mem.hold_rules.push_back({false, placed.weight_addr, placed.weight_addr + placed.weight_bytes, 2, -1});
     size_t first_seen = seen.size();
     uint32_t dropped_before = env.read(kRegFaultDropped);
+    size_t grant_mark = top_trace().grants.size();
     env.ring_doorbell();
     run_until(env, [&] { return env.mem.beat_cycles(x, x + x_bytes).size() >= x_bytes / kBeatBytes; }, 400000, "X loaded");
     env.idle(100);
@@ -1218,7 +1220,11 @@ void test_fault_accounting(Env& env) {
     while (round == 0 && x_words.size() > 2) x_words.erase(std::next(x_words.begin(), env.random().below(static_cast<uint32_t>(x_words.size()))));
     std::set<uint32_t> param_words;
     while (param_words.size() < 4) param_words.insert(kParamFree + 8 * env.random().below((kParamBytes - kParamFree) / 8));
-    for (uint32_t word : x_words) rams.flip_double(word);
+    Planted planted;
+    for (uint32_t word : x_words) {
+      rams.flip_double(word);
+      planted[word] = env.now();
+    }
     for (uint32_t offset : param_words) rams.flip_double(kSpadParamBase + offset);
     env.mem.hold_rules.clear();
     env.mem.release_held();
@@ -1271,6 +1277,12 @@ void test_fault_accounting(Env& env) {
     }
     for (const auto& word : x_logged) {
       env.report().check(word.second == 1, "round %u: X word 0x%x logged %u times", round, word.first, word.second);
+    }
+    // each accepted read of a planted word returned poisoned and was logged
+    if (grant_trace_on(env)) {
+      std::vector<FaultEntry> round_entries(seen.begin() + static_cast<std::ptrdiff_t>(first_seen), seen.end());
+      std::string what = "round " + std::to_string(round);
+      check_accounting(env, trace_reads(grant_mark, planted), planted, round_entries, what.c_str());
     }
     uint32_t x_dropped = env.read(kRegFaultDropped) - dropped_before;
     std::printf("round %u: %zu X words planted, %zu logged, %u counted in FAULT_DROPPED; %zu parameter words planted\n", round,

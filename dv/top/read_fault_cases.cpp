@@ -6,6 +6,7 @@
 
 #include "smn_cases.h"
 #include "smn_fault_env.h"
+#include "smn_grants.h"
 #include "smn_trace.h"
 
 namespace smn {
@@ -379,10 +380,15 @@ void test_fault_accounting_rows(Env& env) {
       env.mem.hold_rules.push_back({false, held_low, held_low + instr_rows_bytes(load_dst), 1, -1});
       uint32_t faults = env.read(kRegFaultCount);
       size_t mark = top_trace().records.size();
+      size_t grant_mark = top_trace().grants.size();
       env.ring_doorbell();
       run_until(env, [&] { return loaded(env, load_src); }, 400000, "source rows loaded");
       env.idle(100);
-      for (uint32_t word : words) rams.flip_double(word);
+      Planted planted;
+      for (uint32_t word : words) {
+        rams.flip_double(word);
+        planted[word] = env.now();
+      }
       env.mem.hold_rules.clear();
       env.mem.release_held();
       env.wait_idle(400000);
@@ -407,6 +413,8 @@ void test_fault_accounting_rows(Env& env) {
       std::string what = std::to_string(count) + " bad words read by " + reader;
       expect_entries(env, faults, wanted, what.c_str());
       env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
+      // every read accepted, before the abort or after it, returned and had its words logged
+      if (grant_trace_on(env)) check_accounting(env, trace_reads(grant_mark, planted), planted, entries_since(env, faults), what.c_str());
 
       bool complete = distinct.size() <= 8;
       if (!complete) env.model.set_retry_limit(0);
@@ -513,6 +521,7 @@ void test_fault_accounting_withdrawn(Env& env) {
     uint32_t o_end = o + seq * hidden;
     uint32_t s_end = s + seq * pitch;
     uint32_t faults = env.read(kRegFaultCount);
+    size_t grant_mark = top_trace().grants.size();
     env.ring_doorbell();
     if (!run_until(env, [&] { return count_of(kTraceRqwWrite, o, o_end) >= 4; }, 400000, "AV rows written")) return;
     env.mem.hold_rules.clear();
@@ -527,7 +536,11 @@ void test_fault_accounting_withdrawn(Env& env) {
     if (!env.report().check(row < seq, "the scores were read too far to plant a row ahead")) return;
     uint32_t block = s + row * pitch + 64 * env.random().below(2);
     std::set<uint32_t> words = {block + 8 * env.random().below(4), block + 32 + 8 * env.random().below(4)};
-    for (uint32_t word : words) rams.flip_double(word);
+    Planted planted;
+    for (uint32_t word : words) {
+      rams.flip_double(word);
+      planted[word] = env.now();
+    }
     env.wait_idle(400000);
 
     std::vector<TraceRecord> reads = reads_before_abort(env, mark, kTraceSmxRead);
@@ -567,6 +580,9 @@ void test_fault_accounting_withdrawn(Env& env) {
     std::vector<Expected> wanted;
     for (uint32_t word : reported) wanted.push_back({kEvEccDouble, kUnitSoftmax, word, !wanted.empty(), 1, job.tag});
     expect_entries(env, faults, wanted, "planted words of the reads granted before the abort");
+    if (grant_trace_on(env)) {
+      check_accounting(env, trace_reads(grant_mark, planted), planted, entries_since(env, faults), "reads accepted around the abort");
+    }
     env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
 
     size_t first = env.results.size();

@@ -207,3 +207,5 @@ top_weight_block_acks_ARGS := +case=weight_blocks +check_acks=1 +grant_trace $(S
 TESTS += top_d256_weight_blocks
 top_d256_weight_blocks_MODEL := top_d256
 top_d256_weight_blocks_ARGS := +case=weight_blocks +same_cycle=1 +grant_trace
+# the fault-accounting cases check every accepted read against the log as well
+$(foreach case,fault_accounting fault_accounting_rows fault_accounting_withdrawn,$(eval top_$(case)_ARGS += +grant_trace))
