@@ -88,6 +88,9 @@ LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
                                           ``top_store_load``, ``top_copy_range``
 weight blocks, CRC and tag                ``dma_weight_*``, ``top_crc_mismatch``,
                                           ``top_ecc_prefetch``
+tile reads of a block while the next      ``top_weight_blocks``,
+block of its half is written              ``top_weight_block_acks``,
+                                          ``top_d256_weight_blocks``
 step window and ordering                  ``cmdproc_directed``, ``cmdproc_random``,
                                           ``cmdproc_dispatch``, ``cmdproc_window``,
                                           ``cmdproc_perf``, ``cmdproc_small_random``,
@@ -132,7 +135,9 @@ events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
                                           ``ctrl_random_events``, ``ctrl_errors``,
                                           ``dma_events_*``, ``top_drain_events``,
                                           ``top_fault_accounting``,
+                                          ``top_fault_accounting_rows``,
                                           ``top_fault_accounting_withdrawn``,
+                                          ``top_abort_read``,
                                           ``top_psum_drop_phases``,
                                           ``top_queue_full_slverr``, ``cmdproc_faults``,
                                           ``cmdproc_small_faults``, ``requant_parity``,
@@ -141,6 +146,9 @@ watchdog, abort and resets                ``top_watchdog``, ``top_abort``,
                                           ``top_engine_reset``,
                                           ``top_engine_reset_midjob``,
                                           ``top_rst_n_midjob``, ``top_reset_random``,
+                                          ``top_engine_reset_read``,
+                                          ``top_rst_n_attention``,
+                                          ``top_engine_reset_attention``,
                                           ``top_reset_traffic``, ``ctrl_reset``,
                                           ``cmdproc_abort``, ``cmdproc_small_abort``,
                                           ``cmdproc_reset``, ``array_abort_*``,
@@ -160,6 +168,75 @@ and the parameter store, run whole layers, sparse heads of 12 and 36 bytes at
 byte back with a STORE. Every byte a step writes must hold the model's value
 and every other byte of the scratchpad, the parameter store and memory its
 old value, the pad up to the row pitch of every output included.
+
+Scratchpad requests
+-------------------
+
+The top-level builds bind a grant monitor (``smn_grant_trace`` in
+``dv/top/``) to ``smn_npu_top`` beside the checkers. With ``+grant_trace`` it
+hands the harness every handshake, read response and write acknowledgement
+of the nine scratchpad ports, every transfer of the register and memory
+ports, and every change of ``engine_rst_n``, ``engine_abort``, the engine
+reset request and ``sweep_done``. The harness pairs each response with the
+oldest read of its port that has not returned, so it knows for every
+accepted read when it returned and whether it was poisoned. A double-bit
+error planted by a bit flip counts as found by a read accepted after the
+flip and before the first write to that word. A test that needs the
+monitor fails when it has sent nothing.
+
+The tests of the table below check these rules of the scratchpad ports.
+
+* Every accepted read returns exactly once, with poison exactly when it
+  found a planted error, and none is still out when ``engine_rst_n`` falls.
+* Every read that found a planted error is logged as ``ECC_DOUBLE`` with its
+  requester's unit, once for each such read, whether it was accepted before
+  or after the abort, and no planted word is logged otherwise.
+* A tile read of a weight block is accepted only after the acknowledgement
+  of every DMA write to its words.
+
+====================================  =======================================================
+test                                  stimulus and checks
+====================================  =======================================================
+``top_weight_blocks``                 Eight GEMMs of two sub-stages with two to six blocks
+                                      each, over four memory paces. The weight bursts are
+                                      held, and block ``j+1`` is let go when the tile loader
+                                      starts on block ``j``. Outputs match the
+                                      model, and every GEMM must have a tile read of block
+                                      ``j`` within four cycles of a DMA write of block
+                                      ``j+1`` of the same half. A 64-byte tile read takes
+                                      every bank of its row, so it never shares a cycle
+                                      with a write to its half.
+``top_d256_weight_blocks``            The same on the smallest build, whose 32-byte tile
+                                      reads must share a cycle with such a write.
+``top_weight_block_acks``             As ``top_weight_blocks``, and every tile read comes
+                                      after the acknowledgement of the writes to its words.
+``top_engine_reset_read``             A double-bit error in an X word and an engine reset
+                                      written at ten placements from eight rows ahead of
+                                      the word's read to five cycles after it. The reset
+                                      ends without ``HALTED`` or an engine fault, the word
+                                      is accounted for, and the next job matches the model.
+                                      At least two resets must meet the read in flight.
+``top_abort_read``                    The same with ``ABORT`` and two words in consecutive
+                                      rows.
+``top_rst_n_attention``               A layer with attention is reset by ``rst_n`` once the
+                                      round's port (softmax, tile loader, layer norm,
+                                      requantizer writes, DMA writes, stream) and three
+                                      others (one for the layer norm) were served in the last
+                                      16 cycles. Every ready and valid is low during the
+                                      reset, and a register read and a doorbell are accepted
+                                      in the first cycle after it. The next layer matches the
+                                      model and the direct computation.
+``top_engine_reset_attention``        As ``top_rst_n_attention`` with the engine reset. No
+                                      memory address is presented from the abort to the end
+                                      of the reset and no memory transfer is accepted while
+                                      ``engine_rst_n`` is low. STATUS is polled through the
+                                      reset, and a doorbell is accepted in the first cycle in
+                                      which STATUS shows the reset done, which the polls
+                                      before and after must confirm.
+``top_fault_accounting``,             Also check every accepted read against the log with
+``top_fault_accounting_rows``,        the rules above.
+``top_fault_accounting_withdrawn``
+====================================  =======================================================
 
 Invariants
 ----------
@@ -191,7 +268,8 @@ Cover points
 ------------
 
 The cover points below are ``cover property`` statements of the checker
-``smn_cover`` (``rtl/checkers/smn_cover.sv``), which is bound to
+``smn_cover`` (``rtl/checkers/smn_cover.sv``) and, from
+``c_tile_near_fill`` on, of the grant monitor, both bound to
 ``smn_npu_top`` in every top-level build. Each must be hit by at least one
 passing test of ``make test``. A stall is a cycle with the valid of a port
 high and its ready low.
@@ -240,6 +318,16 @@ cover point                shows
 ``c_reset_midjob``         ``rst_n`` falls while a job is active
 ``c_engine_reset_midjob``  an engine reset is requested while a job is active
 ``c_abort_midjob``         a software abort is requested while a job is active
+``c_tile_near_fill``       a tile read of a weight half is accepted within four cycles of a
+                           DMA write to the same half
+``c_reset_read_pending``   an engine reset is requested while a read that the scratchpad
+                           accepted has not returned
+``c_reset_poison_return``  a poisoned read returns while an engine reset waits
+``c_abort_read_returns``   a read returns while the engine is aborted
+``c_rst_n_spad_busy``      ``rst_n`` falls while four or more scratchpad ports were served in
+                           the last 16 cycles
+``c_engine_reset_busy``    an engine reset is requested while four or more scratchpad ports
+                           were served in the last 16 cycles
 =========================  ================================================================
 
 The unit checkers hold further cover points, such as ``c_merge`` and
