@@ -320,8 +320,14 @@ module smn_grant_trace (
   }) != '0);
   c_abort_read_returns :
   cover property (@(posedge clk) disable iff (!rst_n) engine_abort && response != '0);
+  // the counts hold their random start until the first reset, so a fall of rst_n counts only after it
+  bit running;
+  initial running = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n) running <= 1'b1;
+  end
   c_rst_n_spad_busy :
-  cover property (@(posedge clk) $fell(rst_n) && busy_ports >= 4);
+  cover property (@(posedge clk) $fell(rst_n) && running && busy_ports >= 4);
   c_engine_reset_busy :
   cover property (@(posedge clk) disable iff (!rst_n) sw_engine_reset && busy_ports >= 4);
 
