@@ -35,11 +35,11 @@ struct MemoryPace {
 // one of four memory paces. The weight bursts are held until X is loaded,
 // and block j+1 is let go when the tile loader starts on block j, so the
 // DMA writes block j+1 of a half while the tile loader reads block j.
-// Outputs must match the model. The grant monitor
-// shows the overlap, and a round without it fails. A 64-byte tile read takes
-// every bank of a group row, so on a build with wide tile reads it is never
-// accepted in the cycle of a weight write to the same half, and the round
-// needs a tile read of block j within four cycles of a write of block j+1.
+// Outputs must match the model. The grant monitor shows the overlap, and a
+// round without it fails. A 64-byte tile read takes every bank of a group
+// row, so on a build with wide tile reads it is never accepted in the cycle
+// of a weight write to the same half, and the round needs a tile read of
+// block j within four cycles of a write of block j+1.
 // With +same_cycle=1, for a build with 32-byte tile reads, it needs a cycle
 // in which both are accepted. With +check_acks=1 every tile read must also
 // come after the acknowledgement of every DMA write to its words, since a
