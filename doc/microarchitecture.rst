@@ -235,9 +235,15 @@ The scratchpad holds back every acknowledgement until the error manager has
 taken all events posted up to those of the write's check stage, from any
 port, which are posted in the cycle after it. The
 events of a unit's earlier reads are therefore taken before its last write
-is acknowledged, too. A write port has at most eight writes waiting for
-their acknowledgements and gets no reservation while it has seven. Without
-events, the acknowledgement follows the handshake by six cycles.
+is acknowledged, too. A write port has at most eight accepted writes waiting
+for their acknowledgements.
+
+The delay from the handshake to the acknowledgement is not fixed. It grows
+while the write waits in its port's buffer for its grant and while events
+are held back. A unit therefore counts its acknowledgements against its
+accepted writes and never times them. The writes of an aborted step are
+still written and acknowledged, and a unit keeps counting them until the
+last one has come back.
 
 The DMA counts the acknowledgements on ``dmaw_wack`` one for each write,
 weight writes included, and gives the ``ld_done`` of a LOAD or LOAD_PARAM
@@ -245,9 +251,10 @@ two cycles after the acknowledgement of that command's last write, or
 later while a DMA event holds it back. A LOAD_PARAM writes each beat as four
 word requests, and each of them is acknowledged. When the last beat of a
 LOAD came back with an error response and was not written, its done waits
-for the acknowledgements of every write made before it. The writes of an
-aborted LOAD are still acknowledged and counted, but give no done. An
-engine reset clears the count together with the scratchpad.
+for the acknowledgements of every write made before it. An aborted LOAD
+gives no done. The same count holds back the ``wt_block_ok`` of a weight
+block and keeps the DMA's ``idle`` low (see DMA commands), so it is zero
+when an engine reset clears it together with the scratchpad.
 
 Error rewrite port
 ------------------
