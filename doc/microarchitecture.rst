@@ -263,9 +263,9 @@ The error manager writes a word of zero with valid check bits through the
 scratchpad's ``erw`` port (``erw_req_valid``, ``erw_req_ready``,
 ``erw_req_addr``, a byte address with bits [2:0] zero). It uses the port only
 during a drain, to clear the words whose double-bit errors were reported in
-the failed attempt, before a retry starts. The request follows the usual
-rules: ``erw_req_valid`` and the address are held until ``erw_req_ready``, and
-one word is requested per cycle. A rewrite raises no event, because it
+the failed attempt, before a retry starts. The request follows the rules of
+every port: ``erw_req_valid`` and the address are held until the handshake,
+and each request writes one word. A rewrite raises no event, because it
 writes whole words.
 
 The error manager collects the address of every ``ECC_DOUBLE`` event it logs
@@ -278,12 +278,16 @@ starts.
 
 The rewrite starts once the drain is quiet, that is when the abort has been
 high for two cycles, every unit is idle, no source holds an event and the
-queue is empty.
+queue is empty. The scratchpad is not idle while a port buffer holds a
+request, so by then every request accepted before the abort has been
+served, and the events of its reads have been taken and logged with the
+drained attempt.
 The manager then requests every listed word in order, and the drain ends in
 the first cycle in which the last request has been accepted and the units,
-the scratchpad included, are idle again. With an empty list the drain ends
-in the first quiet cycle. An incomplete list turns a drain that would have
-retried into a retirement with ``FAILED``.
+the scratchpad included, are idle again. The last word has then left the
+``erw`` buffer and been written. With an empty list the drain ends in the
+first quiet cycle. An incomplete list turns a drain that would have retried
+into a retirement with ``FAILED``.
 
 Error manager
 -------------
@@ -311,7 +315,9 @@ the drain cannot end before the entry is logged.
 Events carry no attempt number. The idle rule is enough to keep the
 attempts apart. A unit keeps ``idle`` low while an event is in its pipeline
 or held, so every event of the drained attempt is taken and logged before
-the drain ends, as secondary and with the drained attempt's number. Every
+the drain ends, as secondary and with the drained attempt's number. This
+includes the events of reads that were accepted before the abort and
+granted after it, because an accepted request is never withdrawn. Every
 event taken after ``job_restart`` belongs to the new attempt.
 
 A job whose END completes retires without waiting for ``idle``, and no
@@ -337,9 +343,20 @@ step before the completion that END waits for:
 retirement of its own job.
 
 An engine reset, requested while no job is active or after the job it met
-has retired, waits until the DMA is idle and no source holds an event before
-``engine_rst_n`` falls, because the units that hold events are in the engine
-reset domain.
+has retired, waits until the DMA and the scratchpad are idle, with every
+port buffer empty, and no source holds an event before ``engine_rst_n``
+falls. The port buffers and the units that hold events are in the engine
+reset domain, so an earlier reset could drop a buffered request or a held
+event. A drain waits for the same before a retry, as part of its quiet
+condition.
+
+Events taken from the reset request until ``engine_rst_n`` falls belong to
+the work that the reset aborted. They are logged as secondary with their own
+codes and are never engine-fatal, whatever their class. They neither halt
+the engine nor change the ``ENGINE_RESET`` status of the job that the reset
+met. Only a class 4 event taken after ``engine_rst_n`` has fallen, while the
+reset's own sweep runs, is a fault of the reset. It is logged as
+``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
 
 Step window
 -----------
