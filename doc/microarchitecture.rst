@@ -447,7 +447,9 @@ two weight halves in turn. It is held back only by a half that is not empty
 yet, never by a step that waits in the window, because a job never writes
 the memory that holds its weights. The tile sequencer takes the sub-stages
 from the halves in the same order and starts on each block as soon as its
-``wt_block_ok`` has arrived.
+``wt_block_ok`` has arrived, which is only after the scratchpad has
+acknowledged the block's last write (see DMA commands). The array can
+therefore read one block of a half while the DMA still writes the next.
 
 An abort, a restart and ``job_start`` empty the queue and both halves, so the
 GEMMs from the checkpoint on load their weights again.
@@ -491,8 +493,14 @@ sequence length (at most ``PE_MULTS/2``).
 The array accepts a command while its shadow tile is free and loads the
 stationary operand, and the biases when ``tc_bias_en`` is set, into it while
 the current tile streams. ``tc_loaded`` pulses once for every accepted command,
-in order, when its stationary data and biases have been read from the
-scratchpad. The command processor uses it to release a weight half.
+in order, when the responses to all its stationary and bias reads have
+returned from the scratchpad. The command processor uses it to release a
+weight half, so no read of a half is still buffered when the DMA starts to
+write the next sub-stage into it.
+
+The commands of a GEMM start on a block only after its ``wt_block_ok``
+(see Weight prefetch), so no tile read meets a word of a weight half whose
+write has been accepted and not yet acknowledged.
 
 A command starts streaming when its tile is loaded, the previous command has
 streamed its last row, and, for a ``tc_first`` command, ``bank_free[tc_bank]``
@@ -516,8 +524,8 @@ The array delivers one row per cycle in stream order on ``ac_valid``, with
 (the last row of a ``tc_last`` command) and ``ac_data`` (element ``p`` in bits
 ``[32p+31:32p]``). Rows of one bank are never revisited within eight cycles.
 Rows stay in order and the pipeline after the stream never stalls. If the
-``str`` port is refused grants for longer than the buffer's lead, a gap of
-idle cycles appears between rows of a started command.
+stream's reads wait for their grants for longer than the buffer's lead, a
+gap of idle cycles appears between rows of a started command.
 
 The accumulator owns the bank states. A bank is free after the sweep. It is
 filling from the cycle of ``ac_bias_valid``, when the biases are latched into
@@ -663,8 +671,12 @@ The payload of block ``b`` goes to ``wt_spad_addr + b * wt_payload_bytes`` and
 the header is not stored. The header of block ``b`` must carry the tag
 ``{wt_tag, wt_first_block + b}``, so blocks keep their index within the GEMM
 across sub-stages. ``wt_block_ok`` pulses once per block, in order, after its
-last byte is in the scratchpad and its length, tag and CRC have matched. A block that fails raises its event and gets no pulse. ``wt_done``
-pulses after the last block.
+length, tag and CRC have matched and ``dmaw_wack`` has acknowledged the
+write of its last beat. The check alone is not enough, because the last
+beats of a block may still wait in the ``dmaw`` buffer when its CRC passes,
+and a tile read on ``tld`` could then be granted ahead of them and read the
+previous sub-stage's words, whose check bits are valid. A block that fails
+raises its event and gets no pulse. ``wt_done`` pulses after the last block.
 
 ``dq`` (descriptor and mask) and ``pf`` (program) fetch up to eight beats that
 do not cross a 4 KiB boundary and return them in order on ``*_rsp_*``, with
@@ -700,10 +712,12 @@ While ``abort`` is high the DMA takes no new command on ``ld``, ``st``, ``wt``
 and ``pf``, issues no new read address, drops the data of outstanding reads,
 drops queued commands and write bursts whose address has not been issued,
 completes the data of write bursts whose address has been issued and
-collects their responses. No ``ld_done``, ``st_read_done`` or ``st_done``
-is given for a dropped command. ``idle`` is high when no command is pending,
-no event is held, every scratchpad write has been acknowledged and no
-transaction is outstanding, orphaned transactions excepted.
+collects their responses. The scratchpad reads of a STORE that were
+accepted before the abort still return, and their data is dropped. No
+``ld_done``, ``st_read_done`` or ``st_done`` is given for a dropped command.
+``idle`` is high when no command is pending, no event is held, every
+scratchpad write has been acknowledged, every scratchpad read has returned
+and no transaction is outstanding, orphaned transactions excepted.
 
 Job control
 -----------
