@@ -579,15 +579,18 @@ therefore taken by the error manager before the pass completes. A pass that
 received a residual row with ``rqr_rsp_poison``, or that uses a GELU table
 read with it, never reports ``pass_done`` and keeps its bank's context until
 the abort that the scratchpad's event causes. The requantizer has at most
-eight writes waiting for their acknowledgements, and ``idle`` stays low
-while any is waiting, also during an abort.
+eight writes waiting for their acknowledgements. Its ``idle`` stays low
+while a write waits for its acknowledgement or a residual or table read
+waits for its data, also during an abort.
 ``sat_inc`` counts the elements written this cycle whose sum or result
 saturated. Only rows below ``rc_rows_valid`` are read, so a drain takes
-two cycles per valid row. ``rc_ready`` stays low for a bank until the previous
+two cycles per valid row while its scratchpad requests are granted without
+waiting. ``rc_ready`` stays low for a bank until the previous
 pass of that bank has reported ``pass_done``. A context with ``rc_gelu_load``
-waits until no row is in the lanes and then reads the table, about 40 cycles,
-before its first row. While ``abort`` is high no scratchpad request is
-issued.
+waits until no row is in the lanes and then reads the table, about 40 cycles
+without waits, before its first row. While ``abort`` is high no scratchpad
+request is issued. Reads accepted before the abort still return, and their
+data is dropped.
 
 Row-step commands
 -----------------
@@ -598,7 +601,9 @@ high and taken on ``*_valid && *_ready``. Each unit takes one step at a time
 and pulses ``*_done`` once for every step, after the write acknowledgement of
 the step's last write. While ``abort`` is high a unit takes no step, issues no
 scratchpad request, discards the step it holds and gives no ``*_done`` for it.
-``idle`` is high when the unit holds no step and no request is outstanding.
+Its reads accepted before the abort still return, and their data is
+dropped. ``idle`` is high when the unit holds no step, no accepted read waits
+for its data and no accepted write waits for its acknowledgement.
 
 The softmax and layer-norm units raise no events of their own. The
 scratchpad reports a double-bit error on their reads and on the read half of
