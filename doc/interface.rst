@@ -840,8 +840,9 @@ source order becomes the job's first fault if it has none, and the most
 severe class decides the action. Faults that arrive during a drain or a
 retirement, or while no job is active, are logged with the secondary bit and
 start nothing. Their attempt is the one being drained or retired, and 0 when
-no job is active. A class 4 fault during a drain still halts the engine. The
-completion record write is never gated. A record write that gets an error
+no job is active. A class 4 fault during a drain still halts the engine,
+except during an engine reset (see Resets). The completion record write is
+never gated. A record write that gets an error
 response is a ``RECORD_ERR`` fault. The head still advances, ``LAST_STATUS``
 shows ``ENGINE_FAULT`` and the engine halts.
 
@@ -912,13 +913,18 @@ written. The register port works during the sweep.
 An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. If a
 job is active, it is aborted and drained as for a software abort and retires
 with ``ENGINE_RESET``, without a record, and the head advances. When no AXI
-transaction is outstanding other than orphans and no unit holds an event,
-every unit except the register file, the ring head and tail, the fault log,
-the counters and the DMA's outstanding-transaction tracking is reset,
-``HALTED`` clears and the
+transaction is outstanding other than orphans, the scratchpad has completed
+every access it accepted and no unit holds an event, every unit except the
+register file, the ring head and tail, the fault log, the counters and the
+DMA's outstanding-transaction tracking is reset, ``HALTED`` clears and the
 sweep runs. ``RESETTING`` is set from the request until ``SWEEP_DONE``. The
 register port accepts transfers throughout. The memory port keeps accepting
 the responses of orphaned transactions and completes the data of write bursts
-whose address was issued, so no write data is ever cut off. A fault of class
-4 reported during an engine reset is logged as ``RESET_FAULT`` and halts the
-engine again.
+whose address was issued, so no write data is ever cut off.
+
+Faults that arrive from the request until the units are reset belong to the
+work that the reset aborted, such as a double-bit error found by a read that
+had started before the request. They are logged with the secondary bit and
+their own codes and never halt the engine, whatever their class. Only a
+class 4 fault reported while the reset's own sweep runs is logged as
+``RESET_FAULT``, and it leaves the engine halted when the sweep ends.
