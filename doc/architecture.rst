@@ -77,7 +77,8 @@ Weights come in blocks, one per N-tile, each checked by a CRC-32 and a tag
 before it is used. A sub-stage of one or more blocks fills one 128 KiB weight
 half while the array computes from the other half, so weight traffic hides
 behind compute from 16 tokens up. The array starts on a block as soon as that
-block has been checked.
+block has been checked and the scratchpad has acknowledged the write of its
+last beat.
 
 The array is 32 processing elements of 32 bit-split 8x4 multipliers, each
 multiplier with a sign control on both operands and each element with two
@@ -138,16 +139,35 @@ use 34 ``fakeregfile_64x64`` macros, the layer-norm row buffer with gamma and
 beta 16, the softmax rings 8, and the command processor's program buffer and
 the DMA's write buffer 4 each. All are reached through the RAM wrappers.
 
+The scratchpad's macros spread it over about 1 mm, so it is timed on its own
+under the block's port budgets. Every port takes its requests into a buffer
+of two entries whose ready comes from a register, and no path runs from a
+requester through the scratchpad and back within one cycle. Read data
+returns in order on each port, after a delay that grows while a request
+waits for its grant, so every requester matches responses to its requests
+in order and never by their latency. Writes are acknowledged in order on
+each port once they have reached their banks.
+
 Errors and recovery
 -------------------
 
 A unit that reports a fault holds it as an event until the error manager
 takes it. The manager logs one fault a cycle, closes the write gate of a faulted attempt,
 aborts the engine and waits until every unit is idle, no AXI transaction is
-outstanding and no unit holds an event. It then rewrites every word whose
-double-bit error the attempt reported, so a word that the layer reaches only
-by sub-word writes cannot fault again, and restarts the job from its last
+outstanding and no unit holds an event. A request that the scratchpad has
+accepted is never withdrawn, so the reads and writes buffered at the abort
+complete during the drain, and the faults of those reads are logged with the
+drained attempt. The manager then rewrites every word whose double-bit
+error the attempt reported, so a word that the layer reaches only by
+sub-word writes cannot fault again, and restarts the job from its last
 BOUNDARY or retires it. A step completes only after the scratchpad has
 acknowledged its last write, so a fault found by a read-modify-write is an
 event of that step and never passes BOUNDARY or END. A read error on a
 descriptor is retried by fetching the same ring slot again.
+
+A software engine reset aborts and drains the running job in the same way.
+It then waits until every scratchpad port buffer is empty and no unit holds
+an event before it resets the engine, because the buffers and the held
+events are lost in that reset. Faults of the aborted work that arrive
+meanwhile are logged as secondary and never halt the engine. Only a fault
+of the reset's own sweep does.
