@@ -227,4 +227,7 @@ that still fails retires with ``FAILED`` and its first fault in the record.
 Software reads ``FAULT_COUNT`` and the fault log for every fault, including
 corrected and secondary ones. After ``ENGINE_FAULT`` the engine is halted.
 Software then writes ``CTRL.ENGINE_RESET``, waits until ``STATUS.RESETTING``
-clears and resubmits the jobs it still needs.
+clears and resubmits the jobs it still needs. The reset may log secondary
+faults of the work it aborted, and these leave the engine running. If
+``STATUS.HALTED`` is still set once ``RESETTING`` has cleared, the reset's
+own sweep failed, and the fault log holds its ``RESET_FAULT``.
