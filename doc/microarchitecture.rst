@@ -233,9 +233,10 @@ error manager before the step completes and BOUNDARY or END can pass.
 
 The scratchpad holds back every acknowledgement until the error manager has
 taken all events posted up to those of the write's check stage, from any
-port, which are posted in the cycle after it. The
-events of a unit's earlier reads are therefore taken before its last write
-is acknowledged, too. A write port has at most eight accepted writes waiting
+port, which are posted in the cycle after it. A read is checked before its
+data returns, so the events of every read whose data a unit has received
+before it requests its last write are taken before that write is
+acknowledged, too. A write port has at most eight accepted writes waiting
 for their acknowledgements.
 
 The delay from the handshake to the acknowledgement is not fixed. It grows
