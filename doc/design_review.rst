@@ -5,9 +5,10 @@ The design was reviewed before the RTL was written, by reviewers who had no
 part in it and who worked from the requirements and the design description
 alone. They worked concrete cases through the design and recomputed its
 budgets. Each finding below is one case that failed on the design as written.
-A second review added the cases R-01 to R-06, and a review of the overlapped
+A second review added the cases R-01 to R-06, a review of the overlapped
 step start, the weight prefetch ahead of dispatch and spills added DR-15 to
-DR-19. Every finding was fixed in the design description before the RTL of
+DR-19, and a review of the scratchpad ports with request buffers and a
+registered ready added DR-20 and DR-21. Every finding was fixed in the design description before the RTL of
 the design, or of the change it was found in, was written, or in the
 specification where the description left the behaviour open.
 
@@ -253,3 +254,29 @@ Findings
        the last write response.
      - ``dma_store_release_s1`` to ``dma_store_release_s3``,
        ``cmdproc_window``, ``top_sched_spill``
+   * - DR-20
+     - The tile loader's whole-group reads of block j hold off the DMA's
+       writes of block j+1 in the same weight half, so the last bias beats
+       of block j+1 still wait in the ``dmaw`` buffer when its CRC passes.
+       The block is marked readable, the loader's read of its biases is
+       granted ahead of the buffered writes and returns the previous
+       sub-stage's words with valid check bits, and the job retires ``OK``
+       with wrong outputs.
+     - high
+     - A block becomes readable only after its CRC and tag check and the
+       scratchpad's acknowledgement of its last write. The DMA counts its
+       unacknowledged writes and is idle only at zero. A checker assertion
+       fails when a tile read meets a word with an unacknowledged write.
+     - COVER20
+   * - DR-21
+     - An engine reset is requested while a port holds a buffered read of a
+       word with a double-bit error. The read still completes, and its
+       event reaches the error manager during the reset and is taken as a
+       fault of the reset, so the reset ends in an engine-fatal halt. The
+       reset could also drop a buffered request or a held event.
+     - medium
+     - The engine reset waits until every port buffer is empty and no
+       source holds an event. Events of the aborted attempt are secondary,
+       and only a fault of the reset's own sweep is engine-fatal. The drain
+       before a retry waits for the same condition.
+     - COVER21

@@ -236,8 +236,9 @@ taken all events posted up to those of the write's check stage, from any
 port, which are posted in the cycle after it. A read is checked before its
 data returns, so the events of every read whose data a unit has received
 before it requests its last write are taken before that write is
-acknowledged, too. A write port has at most eight accepted writes waiting
-for their acknowledgements.
+acknowledged, too. A write port has at most eight granted writes waiting
+for their acknowledgements, and its buffer head is not granted while it has
+eight, so at most ten accepted writes of a port wait at once.
 
 The delay from the handshake to the acknowledgement is not fixed. It grows
 while the write waits in its port's buffer for its grant and while events
