@@ -267,7 +267,10 @@ Findings
        scratchpad's acknowledgement of its last write. The DMA counts its
        unacknowledged writes and is idle only at zero. A checker assertion
        fails when a tile read meets a word with an unacknowledged write.
-     - COVER20
+     - ``top_weight_blocks``, ``top_d256_weight_blocks`` and
+       ``top_weight_block_acks`` at the top level, ``dma_weight_wack_*`` in
+       the DMA, and the assertion ``a_tile_read_after_write`` of the
+       scratchpad's checker in every test that contains the scratchpad.
    * - DR-21
      - An engine reset is requested while a port holds a buffered read of a
        word with a double-bit error. The read still completes, and its
@@ -279,4 +282,6 @@ Findings
        source holds an event. Events of the aborted attempt are secondary,
        and only a fault of the reset's own sweep is engine-fatal. The drain
        before a retry waits for the same condition.
-     - COVER21
+     - ``top_engine_reset_read``, ``top_engine_reset_attention`` and
+       ``top_abort_read`` at the top level, and ``ctrl_reset_wait`` in the
+       error manager.
