@@ -511,11 +511,14 @@ is high. In the cycle after that decision, the array asserts
 ``tc_bias_en``). This is the moment the bank is taken, so biases fetched early
 wait in the array until the requantizer has released the bank.
 
-The stream keeps an eight-row buffer and reserves a slot for every read it
-issues. A row reaches the ``ac_*`` outputs seven cycles after it leaves the
-buffer (issue, fan-out, operands, products, groups of four, trees A and B,
-combined sum). The next command's first row follows the current command's
-last row with no gap when its tile is loaded. ``busy`` is high for every row
+The stream keeps a row buffer of ``SMN_SPAD_RD_LAT + 5`` entries (ten) and
+reserves an entry for every read it issues. A row holds its entry until two
+cycles after its response, so the stream keeps a row per cycle while its
+reads return within eight cycles of their handshake. A row reaches the
+``ac_*`` outputs seven cycles after it leaves the buffer (issue, fan-out,
+operands, products, groups of four, trees A and B, combined sum). The next
+command's first row follows the current command's last row with no gap when
+its tile is loaded. ``busy`` is high for every row
 below ``tc_rows_valid`` that enters the array.
 
 Array to accumulator
