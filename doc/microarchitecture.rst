@@ -268,11 +268,19 @@ error manager before the step completes and BOUNDARY or END can pass.
 
 The scratchpad holds back every acknowledgement until the error manager has
 taken all events posted up to those of the write's check stage, from any
-port, which are posted in the cycle after it. The
-events of a unit's earlier reads are therefore taken before its last write
-is acknowledged, too. A write port has at most eight writes waiting for
-their acknowledgements and gets no reservation while it has seven. Without
-events, the acknowledgement follows the handshake by six cycles.
+port, which are posted in the cycle after it. A read is checked before its
+data returns, so the events of every read whose data a unit has received
+before it requests its last write are taken before that write is
+acknowledged, too. A write port has at most eight granted writes waiting
+for their acknowledgements, and its buffer head is not granted while it has
+eight, so at most ten accepted writes of a port wait at once.
+
+The delay from the handshake to the acknowledgement is not fixed. It grows
+while the write waits in its port's buffer for its grant and while events
+are held back. A unit therefore counts its acknowledgements against its
+accepted writes and never times them. The writes of an aborted step are
+still written and acknowledged, and a unit keeps counting them until the
+last one has come back.
 
 The DMA counts the acknowledgements on ``dmaw_wack`` one for each write,
 weight writes included, and gives the ``ld_done`` of a LOAD or LOAD_PARAM
@@ -280,9 +288,10 @@ two cycles after the acknowledgement of that command's last write, or
 later while a DMA event holds it back. A LOAD_PARAM writes each beat as four
 word requests, and each of them is acknowledged. When the last beat of a
 LOAD came back with an error response and was not written, its done waits
-for the acknowledgements of every write made before it. The writes of an
-aborted LOAD are still acknowledged and counted, but give no done. An
-engine reset clears the count together with the scratchpad.
+for the acknowledgements of every write made before it. An aborted LOAD
+gives no done. The same count holds back the ``wt_block_ok`` of a weight
+block and keeps the DMA's ``idle`` low (see DMA commands), so it is zero
+when an engine reset clears it together with the scratchpad.
 
 Error rewrite port
 ------------------
@@ -291,9 +300,9 @@ The error manager writes a word of zero with valid check bits through the
 scratchpad's ``erw`` port (``erw_req_valid``, ``erw_req_ready``,
 ``erw_req_addr``, a byte address with bits [2:0] zero). It uses the port only
 during a drain, to clear the words whose double-bit errors were reported in
-the failed attempt, before a retry starts. The request follows the usual
-rules: ``erw_req_valid`` and the address are held until ``erw_req_ready``, and
-one word is requested per cycle. A rewrite raises no event, because it
+the failed attempt, before a retry starts. The request follows the rules of
+every port: ``erw_req_valid`` and the address are held until the handshake,
+and each request writes one word. A rewrite raises no event, because it
 writes whole words.
 
 The error manager collects the address of every ``ECC_DOUBLE`` event it logs
@@ -306,12 +315,16 @@ starts.
 
 The rewrite starts once the drain is quiet, that is when the abort has been
 high for two cycles, every unit is idle, no source holds an event and the
-queue is empty.
+queue is empty. The scratchpad is not idle while a port buffer holds a
+request, so by then every request accepted before the abort has been
+served, and the events of its reads have been taken and logged with the
+drained attempt.
 The manager then requests every listed word in order, and the drain ends in
 the first cycle in which the last request has been accepted and the units,
-the scratchpad included, are idle again. With an empty list the drain ends
-in the first quiet cycle. An incomplete list turns a drain that would have
-retried into a retirement with ``FAILED``.
+the scratchpad included, are idle again. The last word has then left the
+``erw`` buffer and been written. With an empty list the drain ends in the
+first quiet cycle. An incomplete list turns a drain that would have retried
+into a retirement with ``FAILED``.
 
 Error manager
 -------------
@@ -339,7 +352,9 @@ the drain cannot end before the entry is logged.
 Events carry no attempt number. The idle rule is enough to keep the
 attempts apart. A unit keeps ``idle`` low while an event is in its pipeline
 or held, so every event of the drained attempt is taken and logged before
-the drain ends, as secondary and with the drained attempt's number. Every
+the drain ends, as secondary and with the drained attempt's number. This
+includes the events of reads that were accepted before the abort and
+granted after it, because an accepted request is never withdrawn. Every
 event taken after ``job_restart`` belongs to the new attempt.
 
 A job whose END completes retires without waiting for ``idle``, and no
@@ -365,9 +380,20 @@ step before the completion that END waits for:
 retirement of its own job.
 
 An engine reset, requested while no job is active or after the job it met
-has retired, waits until the DMA is idle and no source holds an event before
-``engine_rst_n`` falls, because the units that hold events are in the engine
-reset domain.
+has retired, waits until the DMA and the scratchpad are idle, with every
+port buffer empty, and no source holds an event before ``engine_rst_n``
+falls. The port buffers and the units that hold events are in the engine
+reset domain, so an earlier reset could drop a buffered request or a held
+event. A drain waits for the same before a retry, as part of its quiet
+condition.
+
+Events taken from the reset request until ``engine_rst_n`` falls belong to
+the work that the reset aborted. They are logged as secondary with their own
+codes and are never engine-fatal, whatever their class. They neither halt
+the engine nor change the ``ENGINE_RESET`` status of the job that the reset
+met. Only a class 4 event taken after ``engine_rst_n`` has fallen, while the
+reset's own sweep runs, is a fault of the reset. It is logged as
+``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
 
 Step window
 -----------
@@ -458,7 +484,9 @@ two weight halves in turn. It is held back only by a half that is not empty
 yet, never by a step that waits in the window, because a job never writes
 the memory that holds its weights. The tile sequencer takes the sub-stages
 from the halves in the same order and starts on each block as soon as its
-``wt_block_ok`` has arrived.
+``wt_block_ok`` has arrived, which is only after the scratchpad has
+acknowledged the block's last write (see DMA commands). The array can
+therefore read one block of a half while the DMA still writes the next.
 
 An abort, a restart and ``job_start`` empty the queue and both halves, so the
 GEMMs from the checkpoint on load their weights again.
@@ -502,8 +530,14 @@ sequence length (at most ``PE_MULTS/2``).
 The array accepts a command while its shadow tile is free and loads the
 stationary operand, and the biases when ``tc_bias_en`` is set, into it while
 the current tile streams. ``tc_loaded`` pulses once for every accepted command,
-in order, when its stationary data and biases have been read from the
-scratchpad. The command processor uses it to release a weight half.
+in order, when the responses to all its stationary and bias reads have
+returned from the scratchpad. The command processor uses it to release a
+weight half, so no read of a half is still buffered when the DMA starts to
+write the next sub-stage into it.
+
+The commands of a GEMM start on a block only after its ``wt_block_ok``
+(see Weight prefetch), so no tile read meets a word of a weight half whose
+write has been accepted and not yet acknowledged.
 
 A command starts streaming when its tile is loaded, the previous command has
 streamed its last row, and, for a ``tc_first`` command, ``bank_free[tc_bank]``
@@ -512,11 +546,14 @@ is high. In the cycle after that decision, the array asserts
 ``tc_bias_en``). This is the moment the bank is taken, so biases fetched early
 wait in the array until the requantizer has released the bank.
 
-The stream keeps an eight-row buffer and reserves a slot for every read it
-issues. A row reaches the ``ac_*`` outputs seven cycles after it leaves the
-buffer (issue, fan-out, operands, products, groups of four, trees A and B,
-combined sum). The next command's first row follows the current command's
-last row with no gap when its tile is loaded. ``busy`` is high for every row
+The stream keeps a row buffer of ``SMN_SPAD_RD_LAT + 5`` entries (ten) and
+reserves an entry for every read it issues. A row holds its entry until two
+cycles after its response, so the stream keeps a row per cycle while its
+reads return within eight cycles of their handshake. A row reaches the
+``ac_*`` outputs seven cycles after it leaves the buffer (issue, fan-out,
+operands, products, groups of four, trees A and B, combined sum). The next
+command's first row follows the current command's last row with no gap when
+its tile is loaded. ``busy`` is high for every row
 below ``tc_rows_valid`` that enters the array.
 
 Array to accumulator
@@ -527,8 +564,8 @@ The array delivers one row per cycle in stream order on ``ac_valid``, with
 (the last row of a ``tc_last`` command) and ``ac_data`` (element ``p`` in bits
 ``[32p+31:32p]``). Rows of one bank are never revisited within eight cycles.
 Rows stay in order and the pipeline after the stream never stalls. If the
-``str`` port is refused grants for longer than the buffer's lead, a gap of
-idle cycles appears between rows of a started command.
+stream's reads wait for their grants for longer than the buffer's lead, a
+gap of idle cycles appears between rows of a started command.
 
 The accumulator owns the bank states. A bank is free after the sweep. It is
 filling from the cycle of ``ac_bias_valid``, when the biases are latched into
@@ -582,15 +619,18 @@ therefore taken by the error manager before the pass completes. A pass that
 received a residual row with ``rqr_rsp_poison``, or that uses a GELU table
 read with it, never reports ``pass_done`` and keeps its bank's context until
 the abort that the scratchpad's event causes. The requantizer has at most
-eight writes waiting for their acknowledgements, and ``idle`` stays low
-while any is waiting, also during an abort.
+eight writes waiting for their acknowledgements. Its ``idle`` stays low
+while a write waits for its acknowledgement or a residual or table read
+waits for its data, also during an abort.
 ``sat_inc`` counts the elements written this cycle whose sum or result
 saturated. Only rows below ``rc_rows_valid`` are read, so a drain takes
-two cycles per valid row. ``rc_ready`` stays low for a bank until the previous
+two cycles per valid row while its scratchpad requests are granted without
+waiting. ``rc_ready`` stays low for a bank until the previous
 pass of that bank has reported ``pass_done``. A context with ``rc_gelu_load``
-waits until no row is in the lanes and then reads the table, about 40 cycles,
-before its first row. While ``abort`` is high no scratchpad request is
-issued.
+waits until no row is in the lanes and then reads the table, about 40 cycles
+without waits, before its first row. While ``abort`` is high no scratchpad
+request is issued. Reads accepted before the abort still return, and their
+data is dropped.
 
 Row-step commands
 -----------------
@@ -601,7 +641,9 @@ high and taken on ``*_valid && *_ready``. Each unit takes one step at a time
 and pulses ``*_done`` once for every step, after the write acknowledgement of
 the step's last write. While ``abort`` is high a unit takes no step, issues no
 scratchpad request, discards the step it holds and gives no ``*_done`` for it.
-``idle`` is high when the unit holds no step and no request is outstanding.
+Its reads accepted before the abort still return, and their data is
+dropped. ``idle`` is high when the unit holds no step, no accepted read waits
+for its data and no accepted write waits for its acknowledgement.
 
 The softmax and layer-norm units raise no events of their own. The
 scratchpad reports a double-bit error on their reads and on the read half of
@@ -674,8 +716,12 @@ The payload of block ``b`` goes to ``wt_spad_addr + b * wt_payload_bytes`` and
 the header is not stored. The header of block ``b`` must carry the tag
 ``{wt_tag, wt_first_block + b}``, so blocks keep their index within the GEMM
 across sub-stages. ``wt_block_ok`` pulses once per block, in order, after its
-last byte is in the scratchpad and its length, tag and CRC have matched. A block that fails raises its event and gets no pulse. ``wt_done``
-pulses after the last block.
+length, tag and CRC have matched and ``dmaw_wack`` has acknowledged the
+write of its last beat. The check alone is not enough, because the last
+beats of a block may still wait in the ``dmaw`` buffer when its CRC passes,
+and a tile read on ``tld`` could then be granted ahead of them and read the
+previous sub-stage's words, whose check bits are valid. A block that fails
+raises its event and gets no pulse. ``wt_done`` pulses after the last block.
 
 ``dq`` (descriptor and mask) and ``pf`` (program) fetch up to eight beats that
 do not cross a 4 KiB boundary and return them in order on ``*_rsp_*``, with
@@ -711,10 +757,12 @@ While ``abort`` is high the DMA takes no new command on ``ld``, ``st``, ``wt``
 and ``pf``, issues no new read address, drops the data of outstanding reads,
 drops queued commands and write bursts whose address has not been issued,
 completes the data of write bursts whose address has been issued and
-collects their responses. No ``ld_done``, ``st_read_done`` or ``st_done``
-is given for a dropped command. ``idle`` is high when no command is pending,
-no event is held, every scratchpad write has been acknowledged and no
-transaction is outstanding, orphaned transactions excepted.
+collects their responses. The scratchpad reads of a STORE that were
+accepted before the abort still return, and their data is dropped. No
+``ld_done``, ``st_read_done`` or ``st_done`` is given for a dropped command.
+``idle`` is high when no command is pending, no event is held, every
+scratchpad write has been acknowledged, every scratchpad read has returned
+and no transaction is outstanding, orphaned transactions excepted.
 
 Job control
 -----------
