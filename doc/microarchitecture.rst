@@ -185,9 +185,9 @@ read-modify-writes granted before, since the scrubber never takes the store
 from an eligible head. Of the nine ports, only ``rqw``, ``smx`` and ``lnm``
 issue read-modify-writes, so ``n`` is at most 8 and ``m`` at most 3, and a
 head waits at most 20 cycles. A request that enters a buffer behind another
-head waits for that head first, so a request waits at most 40 cycles from
-its handshake to its grant, and a requester waits at most 21 cycles for
-ready. A port that loses room while a request waits starts the count again.
+head waits for that head first, and both counts start again together when
+the port loses room, so a request waits at most 41 cycles in its buffer
+before its grant. A requester waits at most 21 cycles for ready.
 
 The scratchpad keeps one event queue of eight entries for each port that
 reads, the read half of a read-modify-write included, and one for the

@@ -22,9 +22,10 @@ module smn_spad_grant_formal #(
   // Three ports that may all merge: a head has at most two heads ahead of
   // it, both read-modify-writes, and one more may hold its banks from
   // before, so it waits at most 3 + 3 * 2 + 2 cycles. A request behind
-  // another head of its port waits for that one first.
+  // another head of its port waits for that one first, and one cycle more
+  // when the port lost room while both waited.
   localparam HEAD_DERIVED = 3 + 3 * (NUM_PORTS - 1) + (NUM_PORTS - 1);
-  localparam ENTRY_DERIVED = 2 * HEAD_DERIVED;
+  localparam ENTRY_DERIVED = 2 * HEAD_DERIVED + 1;
 
   logic                         open_reg;
   logic                         open_now;
@@ -194,10 +195,55 @@ module smn_spad_grant_formal #(
           a_head_in_time : assert (head_wait_reg <= HEAD_DERIVED);
           a_entry_in_time : assert (head_age_reg <= ENTRY_DERIVED && tail_age_reg <= ENTRY_DERIVED);
           a_ready_room : assert (!ready[port] || fill != 2'd2);
+          // the tail entered while the head waited, so the wait of a
+          // request behind another head is the sum of two head waits
+          a_tail_behind :
+          assert (fill == 2'd2 ? tail_age_reg <= head_wait_reg : tail_age_reg == '0);
+          a_fill : assert (fill != 2'd3);
+          a_empty : assert (fill != 2'd0 || (head_age_reg == '0 && head_wait_reg == '0));
+          a_head_age : assert (head_age_reg <= head_wait_reg + HEAD_DERIVED + 1);
         end
       end
     end
   endgenerate
+
+  // The age order of each arbiter is a strict order, and a head that is
+  // older than another has waited at least as long. These hold in every
+  // reachable state and let the induction start only from such states.
+  wire [NUM_PORTS*NUM_PORTS-1:0] bank_older = dut.u_arb.older_reg;
+  wire [NUM_PORTS*NUM_PORTS-1:0] param_older = dut.u_param_arb.older_reg;
+  wire [NUM_PORTS-1:0] bank_waits = port_hold & ~head_param;
+  wire [NUM_PORTS-1:0] param_waits = port_hold & head_param;
+  logic [5:0] waited[NUM_PORTS];
+
+  for (genvar index = 0; index < NUM_PORTS; index++) begin : g_waited
+    assign waited[index] = g_port[index].head_wait_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      for (int first = 0; first < NUM_PORTS; first++) begin
+        for (int second = 0; second < NUM_PORTS; second++) begin
+          if (first != second) begin
+            assert (bank_older[first*NUM_PORTS+second] != bank_older[second*NUM_PORTS+first]);
+            assert (param_older[first*NUM_PORTS+second] != param_older[second*NUM_PORTS+first]);
+            assert (!(bank_waits[first] && bank_waits[second] && bank_older[first*NUM_PORTS+second]) ||
+                waited[first] >= waited[second]);
+            assert (!(param_waits[first] && param_waits[second] && param_older[first*NUM_PORTS+second]) ||
+                waited[first] >= waited[second]);
+            for (int third = 0; third < NUM_PORTS; third++) begin
+              if (third != first && third != second) begin
+                assert (!(bank_older[first*NUM_PORTS+second] && bank_older[second*NUM_PORTS+third]) ||
+                    bank_older[first*NUM_PORTS+third]);
+                assert (!(param_older[first*NUM_PORTS+second] && param_older[second*NUM_PORTS+third]) ||
+                    param_older[first*NUM_PORTS+third]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   // every bank and the parameter store have one owner in a cycle, never a
   // busy one

@@ -60,9 +60,10 @@ module smn_spad_chk #(
 
   // A head waits at most 3 + 3m + n cycles while eligible, with n heads
   // ahead of it and m of those read-modify-writes: eight and three here.
-  // A request behind another head of its port waits for that one as well.
+  // A request behind another head of its port waits for that one as well,
+  // and one cycle more when its port lost room while both waited.
   localparam HEAD_BOUND = 20;
-  localparam ENTRY_BOUND = 2 * HEAD_BOUND;
+  localparam ENTRY_BOUND = 2 * HEAD_BOUND + 1;
 
   // the ports that may merge (rqw, smx and lnm), which that bound counts
   localparam [NUM_PORTS-1:0] MERGE_PORTS = 9'b0_0011_1000;
