@@ -204,8 +204,9 @@ test                                  stimulus and checks
                                       model, and every GEMM must have a tile read of block
                                       ``j`` within four cycles of a DMA write of block
                                       ``j+1`` of the same half. A 64-byte tile read takes
-                                      every bank of its row, so it never shares a cycle
-                                      with a write to its half.
+                                      every bank of its row, so where a request is accepted
+                                      only with its grant it never shares a cycle with a
+                                      write to its half.
 ``top_d256_weight_blocks``            The same on the smallest build, whose 32-byte tile
                                       reads must share a cycle with such a write.
 ``top_weight_block_acks``             As ``top_weight_blocks``, and every tile read comes

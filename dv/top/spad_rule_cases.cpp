@@ -37,9 +37,10 @@ struct MemoryPace {
 // DMA writes block j+1 of a half while the tile loader reads block j.
 // Outputs must match the model. The grant monitor shows the overlap, and a
 // round without it fails. A 64-byte tile read takes every bank of a group
-// row, so on a build with wide tile reads it is never accepted in the cycle
-// of a weight write to the same half, and the round needs a tile read of
-// block j within four cycles of a write of block j+1.
+// row, so where a request is accepted only with its grant it never shares
+// a cycle with a weight write to the same half. A round on a build with
+// wide tile reads therefore needs a tile read of block j within four cycles
+// of a write of block j+1.
 // With +same_cycle=1, for a build with 32-byte tile reads, it needs a cycle
 // in which both are accepted. With +check_acks=1 every tile read must also
 // come after the acknowledgement of every DMA write to its words, since a
