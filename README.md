@@ -43,7 +43,9 @@ SystemVerilog, for ASAP7 at 400 MHz.
   prefetched behind compute and each weight block checked by CRC-32 and tag.
 - 1 MiB scratchpad of 64 single-port banks with Hsiao SECDED, a 16 KiB
   parameter store with a background scrubber, sub-word read-modify-write and
-  an initialization sweep.
+  an initialization sweep. Every port has a request buffer of two entries
+  and a ready output taken from a register, and the grant works on the
+  buffer heads, oldest first.
 - 256-bit AXI4 master with 32 reads and 32 writes in flight, 2-D transfers,
   write-response tracking, response time-outs and orphan handling.
 - Descriptor ring with doorbell, completion records, coalesced done
@@ -128,18 +130,20 @@ wall-clock limit of 1,800 s and the others 600 s.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 96.5% of GEMM cycles (49,152 of 50,934) | at least 85% | `make test`, test `top_perf_layer` |
-| the same with X, Y and residual in one group | 90.1% (49,152 of 54,542) | at least 85% | `make test`, test `top_perf_layer_shared` |
-| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 53,423 (61,870 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
-| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 60,085 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
-| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,614 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
+| array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,384) | at least 85% | `make test`, test `top_perf_layer` |
+| the same with X, Y and residual in one group | 92.7% (49,152 of 53,046) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 51,857 (60,352 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
+| the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 58,370 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
+| attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,495 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
 | softmax of the design against float64 | worst 0.827 LSB, every element inside | 2 LSB for 99.9% | `make test`, test `top_softmax_accuracy` |
 | layer norm of the design against float64, 217,088 outputs over H of 64 to 1,024 | worst 0.500 LSB, every element inside | 1 LSB for 99.9% | `make test`, test `top_layernorm_accuracy` |
-| array busy in the projection and feed-forward GEMMs of the whole target layer | 95.4% of GEMM cycles (49,152 of 51,530) | at least 85% | `make test`, test `top_layer_target` |
+| array busy in the projection and feed-forward GEMMs of the whole target layer | 98.4% of GEMM cycles (49,152 of 49,963) | at least 85% | `make test`, test `top_layer_target` |
 | array rows per cycle, back-to-back passes, every mode and size | 1.000 | 1 | `make test`, tests `array_throughput_*` |
+| scratchpad ports asking in every cycle: the stream, the tile loader, the requantizer's writes and the DMA, each alone, all four together, and the stream behind three queued events | 512 requests accepted and granted in 512 cycles in every case, 5 cycles from handshake to data at the shortest | one request a cycle | `make test`, test `spad_rate` |
+| tile reads of a weight block while the DMA writes the next block of the same half, default build | 14 to 95 cycles in each of eight rounds with both accepted in one half, outputs bit-exact, and no tile read before the acknowledgement of a write to its words | bit-exact | `make test`, tests `top_weight_blocks`, `top_weight_block_acks` |
 | memory port, 200-cycle latency | 32 reads and 32 writes in flight, one beat per cycle each way | 32 of 256 bytes, 12.8 GB/s | `make test`, tests `dma_outstanding_*` |
-| fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 94 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
-| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 253, 9, 7 and 4 cycles to the log entry, port quiet 11, 0, 92 and 58 cycles after it; 64 more double-bit errors logged within 329 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
+| fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 91 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
+| fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 168, 8, 5 and 4 cycles to the log entry, port quiet 47, 163, 182 and 53 cycles after it; 64 more double-bit errors logged within 328 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,119,034 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 2,972 s of simulation on a loaded machine (an earlier revision) | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
@@ -179,22 +183,18 @@ not yet built.
   (`dmaw_req_addr` to `dmaw_req_ready`, `make synth-unit UNIT=smn_spad` on
   an earlier revision), and by 29 to 102 ps in three runs before. In the full
   build the round trips from the requesters through the ready meet.
-- A scratchpad port keeps its guess of the next cycle's banks only while
-  its event queue holds at most one event, since five stages of reads are
-  now in flight ahead of the queue (three before). A port whose events are
-  not taken therefore stalls sooner. No test measures the rate under a
-  backlog of events.
-- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,614
+- Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,495
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
   AV before it, since both write columns of the same O rows and the step
   window holds back a write after write between two array steps as well.
-- The array idled for two cycles at the start of every 64-row tile command,
-  because the scratchpad refused the stream's first two requests of a
-  command whose lane stride differed from that of the request before (1,531
-  of the 1,557 idle cycles of `top_perf_layer`, about 125 cycles in the
-  attention of the target layer). The guesses are now made from registers,
-  and this was not traced again.
+- The activation stream keeps one row a cycle up to 8 cycles from
+  handshake to data (its row buffer holds `SMN_SPAD_RD_LAT + 5` rows) and
+  falls to 0.909 rows a cycle at 9 and 0.834 at 10 (`array_latency_*`). In
+  `top_perf_layer` the array now idles 232 of 49,384 GEMM cycles, against
+  1,557 with the scratchpad's earlier guesses, so grant waits of the stream
+  are rare there, but a program that keeps the stream's banks busy from
+  other ports can slow it.
 - The last bank of each GEMM, QK or AV drains in 155 cycles from its last
   row to the pass completion, against about 135 in the plan. The bank is
   released 135 cycles after its last row, and the last row then takes 20
