@@ -439,17 +439,19 @@ void test_fault_accounting_rows(Env& env) {
 
 // A SOFTMAX reads a 64-byte block as two 32-byte requests. An AV runs beside
 // it and writes its head of 36 bytes into the group of the scores, 32 bytes
-// past the head's own column offset. There its merged output words hold the
-// banks of the second read of each block until the abort. At the head's own
-// offset the trace shows the two reads granted within two cycles of each
-// other. The sequence length is not a multiple of 8 and the probabilities
-// are written in place or beside the scores in the same group, so the
-// softmax merges the last word of every probability row as well. Double-bit
-// errors are planted in both halves of a block a few rows ahead of the
-// reads, so the first half raises the abort. Each job changes the length,
-// the place of the probabilities and the planted row and block. Every job
-// must log exactly the planted words of the reads granted before the abort,
-// and at least one must have the second read withdrawn.
+// past the head's own column offset, where its merged output words hold the
+// banks of the score reads. The sequence length is not a multiple of 8 and
+// the probabilities are written in place or beside the scores in the same
+// group, so the softmax merges the last word of every probability row as
+// well. Double-bit errors are planted in both halves of a block a few rows
+// ahead of the reads, so the first half raises the abort while the second
+// can still wait in the port's buffer. An accepted read is never withdrawn,
+// so the second read is then granted after the abort and its word is logged
+// as a secondary fault of the drained attempt. A read is granted four cycles
+// before its data returns. Each job changes the length, the place of the
+// probabilities and the planted row and block. Every job must log exactly
+// the planted words of the reads accepted before the abort, and at least one
+// must have the second read accepted before the abort and granted after it.
 void test_fault_accounting_withdrawn(Env& env) {
   bring_up(env);
   Layout layout;
@@ -475,10 +477,11 @@ void test_fault_accounting_withdrawn(Env& env) {
   const unsigned hidden = 576, heads = 16, dh = hidden / heads, head = 1, pitch = 128;
   const uint32_t p_in = 0x40000, v = 0x60000, s = 0x80000, o = 0x84000, beside = 0x98000;
   const uint32_t o_head = o + dh * head + 32;
+  const uint64_t grant_to_data = 4;
   uint32_t dropped = env.read(kRegFaultDropped);
   unsigned jobs = 0;
-  unsigned withdrawn = 0;
-  uint64_t widest = 0;
+  unsigned buffered = 0;
+  uint64_t latest = 0;
 
   for (unsigned attempt = 0; attempt < 8 && env.running(); ++attempt) {
     const unsigned seq = lengths[attempt % 4];
@@ -529,60 +532,83 @@ void test_fault_accounting_withdrawn(Env& env) {
     if (!run_until(env, [&] { return count_of(kTraceSmxRead, s, s_end) >= 8 + 4 * shift; }, 20000, "scores read")) return;
 
     const TraceRecord* last_read = last_of(kTraceSmxRead, s, s_end);
-    const TraceRecord* last_write = last_of(kTraceRqwWrite, o, o_end);
     unsigned row = (last_read->address - s) / pitch + 3;
-    env.report().check(last_write && env.now() - last_write->cycle < 16, "the AV rows were no longer written at cycle %" PRIu64,
-                       env.now());
     if (!env.report().check(row < seq, "the scores were read too far to plant a row ahead")) return;
     uint32_t block = s + row * pitch + 64 * env.random().below(2);
-    std::set<uint32_t> words = {block + 8 * env.random().below(4), block + 32 + 8 * env.random().below(4)};
+    const uint32_t halves[2] = {block, block + 32};
+    std::set<uint32_t> words = {halves[0] + 8 * env.random().below(4), halves[1] + 8 * env.random().below(4)};
     Planted planted;
+    uint64_t planted_at = env.now();
     for (uint32_t word : words) {
       rams.flip_double(word);
-      planted[word] = env.now();
+      planted[word] = planted_at;
     }
     env.wait_idle(400000);
+    if (!grant_trace_on(env)) return;
 
+    // acceptance from the grant monitor, grant from the response
     std::vector<TraceRecord> reads = reads_before_abort(env, mark, kTraceSmxRead);
     std::vector<uint32_t> reported = words_read(reads, 32, words);
-    const TraceRecord* first_read = nullptr;
-    const TraceRecord* second_read = nullptr;
-    for (const TraceRecord& read : reads) {
-      if (read.address == block) first_read = &read;
-      if (read.address == block + 32) second_read = &read;
-    }
     uint64_t aborted = abort_cycle(mark);
-    std::printf("job 0x%x: L %u, probabilities %s, words 0x%05x and 0x%05x of row %u planted at cycle %" PRIu64
-                ", abort at cycle %" PRIu64 ", %zu of them in reads granted before it\n",
-                job.tag, seq, in_place ? "in place" : "beside the scores", *words.begin(), *words.rbegin(), row, env.now(),
-                aborted, reported.size());
-    for (size_t i = mark; i < records.size() && records[i].cycle <= aborted; ++i) {
-      const TraceRecord& record = records[i];
-      bool near = record.address >= block && record.address < block + 64;
-      bool output = record.kind == kTraceRqwWrite && record.cycle + 12 >= aborted;
-      if ((record.kind == kTraceSmxRead && near) || output) {
-        std::printf("  %s 0x%05x granted at cycle %" PRIu64 "\n", record.kind == kTraceSmxRead ? "score read" : "output row",
-                    record.address, record.cycle);
+    ReadTrace trace = trace_reads(grant_mark, planted);
+    const TracedRead* half_reads[2] = {nullptr, nullptr};
+    for (const TracedRead& read : trace.reads) {
+      if (read.request.port != kPortSmx || read.request.cycle < planted_at) continue;
+      for (unsigned half = 0; half < 2; ++half) {
+        if (!half_reads[half] && read.request.address == halves[half]) half_reads[half] = &read;
       }
     }
-    env.report().check(first_read, "job 0x%x: the first read of the planted block was not granted before the abort", job.tag);
-    if (first_read) {
-      uint64_t gap = (second_read ? second_read->cycle : aborted) - first_read->cycle;
-      widest = std::max(widest, gap);
-      std::printf("  %" PRIu64 " cycles from the first read to the %s\n", gap, second_read ? "second" : "abort");
+    std::printf("job 0x%x: L %u, probabilities %s, words 0x%05x and 0x%05x of row %u planted at cycle %" PRIu64
+                ", abort at cycle %" PRIu64 ", %zu of them in reads accepted before it\n",
+                job.tag, seq, in_place ? "in place" : "beside the scores", *words.begin(), *words.rbegin(), row, planted_at,
+                aborted, reported.size());
+    uint64_t first_seen = half_reads[0] ? half_reads[0]->request.cycle : aborted;
+    for (size_t i = mark; i < records.size() && records[i].cycle <= aborted + 16; ++i) {
+      const TraceRecord& record = records[i];
+      if (record.kind == kTraceRqwWrite && record.cycle + 16 >= first_seen) {
+        std::printf("  output row 0x%05x accepted at cycle %" PRIu64 "\n", record.address, record.cycle);
+      }
     }
-    if (first_read && !second_read) {
-      ++withdrawn;
-      std::printf("  the second read of the block was withdrawn by the abort\n");
+    for (unsigned half = 0; half < 2; ++half) {
+      const TracedRead* read = half_reads[half];
+      if (!read) {
+        std::printf("  no read of 0x%05x in the attempt\n", halves[half]);
+        continue;
+      }
+      std::printf("  score read 0x%05x accepted at cycle %" PRIu64 ", returned at cycle %" PRIu64 ", poison %d\n",
+                  read->request.address, read->request.cycle, read->returned, read->poison);
+      env.report().check(read->returned >= read->request.cycle + grant_to_data + 1,
+                         "job 0x%x: read of 0x%05x returned %" PRIu64 " cycles after its handshake", job.tag,
+                         read->request.address, read->returned - read->request.cycle);
     }
-    if (!env.report().check(!reported.empty(), "job 0x%x: no planted word in a read granted before the abort", job.tag)) return;
+
+    const TracedRead* first_read = half_reads[0];
+    const TracedRead* second_read = half_reads[1];
+    env.report().check(first_read && first_read->request.cycle < aborted,
+                       "job 0x%x: the first read of the planted block was not accepted before the abort", job.tag);
+    if (second_read && second_read->returned != 0 && second_read->request.cycle < aborted) {
+      uint64_t granted = second_read->returned - grant_to_data;
+      latest = std::max(latest, granted > aborted ? granted - aborted : 0);
+      if (granted > aborted) {
+        ++buffered;
+        std::printf("  the second read waited in the buffer across the abort and was granted %" PRIu64 " cycles after it\n",
+                    granted - aborted);
+        uint32_t word = *words.rbegin();
+        env.report().check(std::find(second_read->bad.begin(), second_read->bad.end(), word) != second_read->bad.end(),
+                           "job 0x%x: the buffered read of 0x%05x did not cover its planted word", job.tag, halves[1]);
+        std::vector<FaultEntry> got = entries_since(env, faults);
+        auto entry = std::find_if(got.begin(), got.end(), [&](const FaultEntry& item) { return item.address == word; });
+        if (env.report().check(entry != got.end(), "job 0x%x: word 0x%05x of the buffered read was not logged", job.tag, word)) {
+          match_entry(env, *entry, {kEvEccDouble, kUnitSoftmax, word, true, 1, job.tag}, "word of the read granted after the abort");
+        }
+      }
+    }
+    if (!env.report().check(!reported.empty(), "job 0x%x: no planted word in a read accepted before the abort", job.tag)) return;
 
     std::vector<Expected> wanted;
     for (uint32_t word : reported) wanted.push_back({kEvEccDouble, kUnitSoftmax, word, !wanted.empty(), 1, job.tag});
-    expect_entries(env, faults, wanted, "planted words of the reads granted before the abort");
-    if (grant_trace_on(env)) {
-      check_accounting(env, trace_reads(grant_mark, planted), planted, entries_since(env, faults), "reads accepted around the abort");
-    }
+    expect_entries(env, faults, wanted, "planted words of the reads accepted before the abort");
+    check_accounting(env, trace, planted, entries_since(env, faults), "reads accepted around the abort");
     env.report().check_eq(env.read(kRegFaultDropped) - dropped, 0, "FAULT_DROPPED after double-bit errors only");
 
     size_t first = env.results.size();
@@ -592,10 +618,10 @@ void test_fault_accounting_withdrawn(Env& env) {
       env.report().check_eq(env.results[first].retries, 1, "job retries");
     }
   }
-  std::printf("%u of %u jobs had the second read withdrawn, at most %" PRIu64
-              " cycles from the first read of a planted block to the second or the abort\n",
-              withdrawn, jobs, widest);
-  env.report().check(withdrawn > 0, "no job had the second read of the planted block withdrawn by the abort");
+  std::printf("%u of %u jobs had the second read of the planted block buffered across the abort, granted up to %" PRIu64
+              " cycles after it\n",
+              buffered, jobs, latest);
+  env.report().check(buffered > 0, "no job had the second read of the planted block accepted before the abort and granted after it");
   finish_checks(env);
   check_windows(env, kRecoveryBound);
 }
