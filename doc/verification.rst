@@ -235,8 +235,14 @@ test                                  stimulus and checks
                                       which STATUS shows the reset done, which the polls
                                       before and after must confirm.
 ``top_fault_accounting``,             Also check every accepted read against the log with
-``top_fault_accounting_rows``,        the rules above.
-``top_fault_accounting_withdrawn``
+``top_fault_accounting_rows``         the rules above.
+``top_fault_accounting_withdrawn``    The same for a softmax beside an AV whose merged
+                                      output words hold the banks of the score reads. At
+                                      least one of eight jobs must have the second read of
+                                      the planted block accepted before the abort and
+                                      granted after it (four cycles before its data
+                                      returns), and that read's word is logged as a
+                                      secondary ``ECC_DOUBLE`` fault of the drained attempt.
 ====================================  =======================================================
 
 Invariants

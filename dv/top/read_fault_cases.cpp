@@ -282,8 +282,8 @@ void test_ecc_attention_reads(Env& env) {
 
 // several bad words in one request
 
-// The scratchpad reads of one port granted from mark up to the first abort,
-// in grant order.
+// The scratchpad reads of one port accepted from mark up to the first abort,
+// in acceptance order.
 std::vector<TraceRecord> reads_before_abort(Env& env, size_t mark, unsigned kind) {
   const std::vector<TraceRecord>& records = top_trace().records;
   std::vector<TraceRecord> reads;
@@ -305,7 +305,7 @@ uint64_t abort_cycle(size_t mark) {
   return 0;
 }
 
-// planted words inside the granted reads, once for each read
+// planted words inside the accepted reads, once for each read
 std::vector<uint32_t> words_read(const std::vector<TraceRecord>& reads, unsigned read_bytes, const std::set<uint32_t>& words) {
   std::vector<uint32_t> found;
   for (const TraceRecord& read : reads) {
@@ -443,15 +443,16 @@ void test_fault_accounting_rows(Env& env) {
 // banks of the score reads. The sequence length is not a multiple of 8 and
 // the probabilities are written in place or beside the scores in the same
 // group, so the softmax merges the last word of every probability row as
-// well. Double-bit errors are planted in both halves of a block a few rows
+// well. Double-bit errors are planted in both halves of a block two rows
 // ahead of the reads, so the first half raises the abort while the second
 // can still wait in the port's buffer. An accepted read is never withdrawn,
 // so the second read is then granted after the abort and its word is logged
 // as a secondary fault of the drained attempt. A read is granted four cycles
 // before its data returns. Each job changes the length, the place of the
-// probabilities and the planted row and block. Every job must log exactly
+// probabilities and the planted block and words. Every job must log exactly
 // the planted words of the reads accepted before the abort, and at least one
-// must have the second read accepted before the abort and granted after it.
+// must have the second read accepted before the abort and granted after it,
+// with output rows written from the first read to that grant.
 void test_fault_accounting_withdrawn(Env& env) {
   bring_up(env);
   Layout layout;
@@ -486,7 +487,6 @@ void test_fault_accounting_withdrawn(Env& env) {
   for (unsigned attempt = 0; attempt < 8 && env.running(); ++attempt) {
     const unsigned seq = lengths[attempt % 4];
     const bool in_place = attempt < 4;
-    const unsigned shift = (attempt + attempt / 4 * 2) % 4;
     const uint32_t p_out = in_place ? s : beside;
     Instr load_p = load_random(env, layout, p_in, seq, pitch, pitch);
     Instr load_v = load_random(env, layout, v, seq, hidden, hidden);
@@ -503,7 +503,7 @@ void test_fault_accounting_withdrawn(Env& env) {
     Job job = queue_sized(env, layout, 0x36100 + attempt, seq, hidden, heads, program);
     ++jobs;
 
-    // the scores arrive once the AV writes its rows
+    // the scores arrive once the AV writes its first row
     uint64_t s_mem = instr_memory(load_s);
     env.mem.hold_rules.push_back({false, s_mem, s_mem + instr_rows_bytes(load_s), 1, -1});
     const std::vector<TraceRecord>& records = top_trace().records;
@@ -526,13 +526,14 @@ void test_fault_accounting_withdrawn(Env& env) {
     uint32_t faults = env.read(kRegFaultCount);
     size_t grant_mark = top_trace().grants.size();
     env.ring_doorbell();
-    if (!run_until(env, [&] { return count_of(kTraceRqwWrite, o, o_end) >= 4; }, 400000, "AV rows written")) return;
+    if (!run_until(env, [&] { return count_of(kTraceRqwWrite, o, o_end) >= 1; }, 400000, "AV rows written")) return;
     env.mem.hold_rules.clear();
     env.mem.release_held();
-    if (!run_until(env, [&] { return count_of(kTraceSmxRead, s, s_end) >= 8 + 4 * shift; }, 20000, "scores read")) return;
+    if (!run_until(env, [&] { return count_of(kTraceSmxRead, s, s_end) >= 4; }, 20000, "scores read")) return;
 
+    // two rows ahead, while the AV still writes
     const TraceRecord* last_read = last_of(kTraceSmxRead, s, s_end);
-    unsigned row = (last_read->address - s) / pitch + 3;
+    unsigned row = (last_read->address - s) / pitch + 2;
     if (!env.report().check(row < seq, "the scores were read too far to plant a row ahead")) return;
     uint32_t block = s + row * pitch + 64 * env.random().below(2);
     const uint32_t halves[2] = {block, block + 32};
@@ -588,11 +589,17 @@ void test_fault_accounting_withdrawn(Env& env) {
                        "job 0x%x: the first read of the planted block was not accepted before the abort", job.tag);
     if (second_read && second_read->returned != 0 && second_read->request.cycle < aborted) {
       uint64_t granted = second_read->returned - grant_to_data;
-      latest = std::max(latest, granted > aborted ? granted - aborted : 0);
-      if (granted > aborted) {
+      size_t av_writes = 0;
+      for (size_t i = mark; i < records.size() && records[i].cycle <= granted; ++i) {
+        av_writes += records[i].kind == kTraceRqwWrite && records[i].cycle >= first_seen;
+      }
+      if (granted > aborted && av_writes == 0) {
+        std::printf("  the second read was granted after the abort with no output row written beside it\n");
+      }
+      if (granted > aborted && av_writes > 0) {
         ++buffered;
-        std::printf("  the second read waited in the buffer across the abort and was granted %" PRIu64 " cycles after it\n",
-                    granted - aborted);
+        latest = std::max(latest, granted - aborted);
+        std::printf("  the second read waited in the buffer across the abort and was granted at cycle %" PRIu64 "\n", granted);
         uint32_t word = *words.rbegin();
         env.report().check(std::find(second_read->bad.begin(), second_read->bad.end(), word) != second_read->bad.end(),
                            "job 0x%x: the buffered read of 0x%05x did not cover its planted word", job.tag, halves[1]);
@@ -618,9 +625,9 @@ void test_fault_accounting_withdrawn(Env& env) {
       env.report().check_eq(env.results[first].retries, 1, "job retries");
     }
   }
-  std::printf("%u of %u jobs had the second read of the planted block buffered across the abort, granted up to %" PRIu64
-              " cycles after it\n",
-              buffered, jobs, latest);
+  std::printf("%u of %u jobs had the second read of the planted block buffered across the abort, granted at most %" PRIu64
+              " cycle%s after it\n",
+              buffered, jobs, latest, latest == 1 ? "" : "s");
   env.report().check(buffered > 0, "no job had the second read of the planted block accepted before the abort and granted after it");
   finish_checks(env);
   check_windows(env, kRecoveryBound);
