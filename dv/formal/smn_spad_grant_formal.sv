@@ -156,6 +156,7 @@ module smn_spad_grant_formal #(
         req_merge[port*BANKS+:BANKS], req_banks[port*BANKS+:BANKS], req_param[port]
       };
       wire [1:0] fill = count[port*2+:2];
+      wire [ENTRY_W-1:0] tail_entry = g_buffer[port].u_buffer.tail_reg;
 
       always_ff @(posedge clk) begin
         held_reg <= rst_n && req_valid[port] && !ready[port];
@@ -202,6 +203,17 @@ module smn_spad_grant_formal #(
           a_fill : assert (fill != 2'd3);
           a_empty : assert (fill != 2'd0 || (head_age_reg == '0 && head_wait_reg == '0));
           a_head_age : assert (head_age_reg <= head_wait_reg + HEAD_DERIVED + 1);
+          a_closed : assert (open_reg || (fill == 2'd0 && !ready[port]));
+          if (fill != 2'd0) begin
+            a_head_legal :
+            assert (head_param[port] ? head_banks[port*BANKS+:BANKS] == '0 :
+                (head_merge[port*BANKS+:BANKS] & ~head_banks[port*BANKS+:BANKS]) == '0);
+          end
+          if (fill == 2'd2) begin
+            a_tail_legal :
+            assert (tail_entry[0] ? tail_entry[1+:BANKS] == '0 :
+                (tail_entry[1+BANKS+:BANKS] & ~tail_entry[1+:BANKS]) == '0);
+          end
         end
       end
     end
@@ -220,8 +232,49 @@ module smn_spad_grant_formal #(
     assign waited[index] = g_port[index].head_wait_reg;
   end
 
+  // Cycles an eligible head can still wait: those in which a
+  // read-modify-write holds a bank of it or of a head ahead of it, three for
+  // every read-modify-write ahead and one for every head ahead. A younger
+  // head never takes one of these banks, so the sum falls in every cycle the
+  // head waits, and with the cycles waited it stays within the bound.
+  logic [NUM_PORTS-1:0] head_rmw;
+  logic [    BANKS-1:0] ahead_banks[NUM_PORTS];
+  logic [          4:0] bank_left  [NUM_PORTS];
+  logic [          4:0] param_left [NUM_PORTS];
+
+  always_comb begin
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      head_rmw[index] = head_merge[index*BANKS+:BANKS] != '0;
+    end
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      ahead_banks[index] = head_banks[index*BANKS+:BANKS];
+      bank_left[index]   = '0;
+      param_left[index]  = '0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (other != index && bank_waits[other] && bank_older[other*NUM_PORTS+index]) begin
+          ahead_banks[index] |= head_banks[other*BANKS+:BANKS];
+          bank_left[index] += head_rmw[other] ? 5'd4 : 5'd1;
+        end
+        if (other != index && param_waits[other] && param_older[other*NUM_PORTS+index]) begin
+          param_left[index] += head_rmw[other] ? 5'd4 : 5'd1;
+        end
+      end
+      if ((merge1_reg & ahead_banks[index]) != '0) bank_left[index] += 5'd3;
+      else if ((merge2_reg & ahead_banks[index]) != '0) bank_left[index] += 5'd2;
+      else if ((merge3_reg & ahead_banks[index]) != '0) bank_left[index] += 5'd1;
+      if (param_merge1_reg) param_left[index] += 5'd3;
+      else if (param_merge2_reg) param_left[index] += 5'd2;
+      else if (param_merge3_reg) param_left[index] += 5'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!init_reg && rst_n) begin
+      for (int first = 0; first < NUM_PORTS; first++) begin
+        assert (!bank_older[first*NUM_PORTS+first] && !param_older[first*NUM_PORTS+first]);
+        if (bank_waits[first]) assert (waited[first] + bank_left[first] <= HEAD_DERIVED);
+        if (param_waits[first]) assert (waited[first] + param_left[first] <= HEAD_DERIVED);
+      end
       for (int first = 0; first < NUM_PORTS; first++) begin
         for (int second = 0; second < NUM_PORTS; second++) begin
           if (first != second) begin
