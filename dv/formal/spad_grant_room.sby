@@ -1,10 +1,10 @@
 [options]
-mode bmc
+mode prove
 depth 40
 timeout 1800
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -G ROOM_KEPT=0 smn_spad_arb.v smn_spad_grant.v smn_spad_buffer.v smn_spad_grant_formal.sv --top smn_spad_grant_formal
