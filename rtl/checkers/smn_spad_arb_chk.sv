@@ -2,12 +2,13 @@ module smn_spad_arb_chk #(
     parameter NUM_REQ = 8,
     parameter LANES   = 8
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [      NUM_REQ-1:0] req,
-    input logic [NUM_REQ*LANES-1:0] req_lanes,
-    input logic [        LANES-1:0] busy,
-    input logic [      NUM_REQ-1:0] grant
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [        NUM_REQ-1:0] req,
+    input logic [  NUM_REQ*LANES-1:0] req_lanes,
+    input logic [          LANES-1:0] busy,
+    input logic [        NUM_REQ-1:0] grant,
+    input logic [NUM_REQ*NUM_REQ-1:0] age_order
 );
 
   // age order kept apart from the design, by the cycle in which each
@@ -19,6 +20,7 @@ module smn_spad_arb_chk #(
   logic [NUM_REQ-1:0] behind;
   logic [  LANES-1:0] owned;
   logic [  LANES-1:0] overlap;
+  logic               order_ok;
 
   always_ff @(posedge clk) begin
     cycle_reg <= cycle_reg + 1;
@@ -48,6 +50,21 @@ module smn_spad_arb_chk #(
       end
       expected[index] = req[index] && !blocked;
     end
+    order_ok = 1'b1;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      for (int other = 0; other < NUM_REQ; other++) begin
+        if (other == index) begin
+          if (age_order[other*NUM_REQ+index]) order_ok = 1'b0;
+        end else begin
+          if (age_order[other*NUM_REQ+index] == age_order[index*NUM_REQ+other]) order_ok = 1'b0;
+          for (int third = 0; third < NUM_REQ; third++) begin
+            if (age_order[other*NUM_REQ+index] && age_order[index*NUM_REQ+third] &&
+                third != other && !age_order[other*NUM_REQ+third])
+              order_ok = 1'b0;
+          end
+        end
+      end
+    end
     owned   = '0;
     overlap = '0;
     for (int index = 0; index < NUM_REQ; index++) begin
@@ -66,6 +83,10 @@ module smn_spad_arb_chk #(
   a_arb_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n) grant == expected);
 
+  // the design's own age order is a strict order of all requesters
+  a_arb_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
   c_arb_behind_older :
   cover property (@(posedge clk) disable iff (!rst_n) (behind & ~grant) != '0);
 
@@ -83,5 +104,6 @@ bind smn_spad_arb smn_spad_arb_chk #(
     .req      (req),
     .req_lanes(req_lanes),
     .busy     (busy),
-    .grant    (grant)
+    .grant    (grant),
+    .age_order(older_reg)
 );
