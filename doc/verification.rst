@@ -398,10 +398,11 @@ scratchpad arbiter      a lane is granted to one requester at most and   4 reque
 (``smn_spad_arb``)      never while busy, and a requester is granted     4 lanes
                         exactly when none of its lanes is busy or
                         wanted by a requester that has waited longer
-scratchpad grants       an eligible request is accepted within 32        3 ports, 2 groups     k-induction with room
-(``smn_spad_grant``)    cycles and within the derived wait of 13, a      of 8 banks            kept, bounded at 40
-                        bank and the parameter store have one owner in                         cycles with room
-                        a cycle, and no grant reaches a bank that a                            changing
+scratchpad grants       an eligible buffer head is granted within the    3 ports, 2 groups     k-induction with room
+(``smn_spad_grant``)    derived wait of 11 cycles and a request within   of 8 banks            kept and with room
+                        23 cycles of its entry into the buffer, a bank                         changing (base case
+                        and the parameter store have one owner in a                            40 cycles)
+                        cycle, and no grant reaches a bank that a
                         read-modify-write still holds
 scratchpad event        every word of a posted entry is presented once,  2 sources of 2        PDR
 queues                  oldest entry first, lower sources first within   entries of 2 lanes,
@@ -423,9 +424,9 @@ step window             the entering step records exactly the older      8 entri
                         and the oldest step in the window never waits
 ======================  ===============================================  ====================  =====================
 
-The harnesses assume what the neighbouring units guarantee. A scratchpad
-port holds a waiting request unchanged until it is accepted and never
-withdraws it, since withdrawals happen only in an engine abort. The step
+The harnesses assume what the neighbouring units guarantee. A requester
+holds its request unchanged until the port's buffer accepts it, and the
+buffer never withdraws an accepted request. The step
 window starts a step only while ``head_go`` is high for its port, and the
 units complete the steps of a port in the order they took them, with a
 STORE read before it completes. The event queues are pushed only while they
@@ -449,19 +450,27 @@ bundles of up to three events) and emits one in every cycle while it holds
 any, so an event is logged at most 15 cycles after it is taken. Every
 occupancy of the log can be reached within six cycles of reset. The rest of
 the error manager reaches the log only through ``ev_ready`` and the
-engine-reset flag that turns an engine fault into ``RESET_FAULT``, and both
+sweep flag that turns an engine fault into ``RESET_FAULT``, and both
 take either value within a few cycles. Twenty-four cycles therefore cover the
 whole stay of an event in the log from every state the log can be in.
 
-With every port's room held high, the grant properties are proved by
-k-induction at a depth of 16. In the block, room falls and rises with the
-requests in flight, the event queue entries and the error manager's
-``ev_ready``, so the job ``spad_grant_room`` lets the room of each port
-change in any cycle and checks the same properties for 40 cycles from reset.
-There k-induction at a depth of 16 does not close. Both jobs also check the
-wait that the microarchitecture manual derives for the harness (three ports
-that may all merge, so at most 13 cycles), which a request that starts to
-wait within the first 27 cycles would break at the room job's depth.
+The grant properties are proved by k-induction twice, once with the room
+of every port held high and once (``spad_grant_room``) with the room of each
+port changing in any cycle, as it does in the block with the requests in
+flight, the event queue entries and the error manager's ``ev_ready``. The
+second job also checks the first 40 cycles from reset as its base case.
+Both check the wait that the microarchitecture manual derives for the
+harness (three ports that may all merge, so at most 3 + 3 x 2 + 2 = 11
+cycles for a head and 23 cycles for a request from its entry into the
+buffer). The induction closes on invariants asserted in the harness: the
+arbiters' age orders are strict orders, buffered heads and tails keep the
+request contract, a closed port holds nothing and is not ready, and for
+every eligible head the cycles it has waited plus the cycles it can still
+wait stay within 11. The cycles it can still wait are up to 3 while a
+read-modify-write holds a bank of it or of a head ahead of it, 3 for each
+read-modify-write ahead of it and 1 for each head ahead of it. The
+simulation checker asserts the strict age order as well (``a_arb_age_order``).
+No cover shows that a wait of 11 cycles is reached.
 
 The job ``errmgr_watchdog`` checks that the write gate is closed in the
 cycle after the watchdog fires, also while the fault-log queue is full.
