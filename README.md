@@ -206,18 +206,15 @@ not yet built.
 - `.ci/run` took 48 minutes on two cores on an earlier tree, above the aim
   of half an hour, and has not been measured on two cores since. Most of
   the CPU time goes to the compiles of the five top-level builds and the
-  longest top-level tests, and the grant check under changing room takes
-  about 650 s of CPU time with the request registers, against about 240 s
-  before them.
-- The grant check under changing room (`formal_spad_grant_room`) is a
-  bounded check of 40 cycles from reset, not a proof, since k-induction at
-  depth 16 did not close on it. It and the event-queue proof have a
-  wall-clock limit of 1,800 s against 600 s for the other jobs. With room
-  held high the grant is proved by k-induction (`formal_spad_grant`). The
-  proof limits count wall-clock time, so a heavily loaded machine can fail
-  a proof that passes otherwise: at a load of about 25 on eight cores the
-  grant proof ran out of its 600 s twice, and it passed in 264 s at a load
-  of about 14, on the same RTL.
+  longest top-level tests.
+- The proof limits count wall-clock time, so a heavily loaded machine can
+  fail a proof that passes otherwise, as was seen for the earlier grant
+  proofs at a load of about 25 on eight cores. The event-queue proof and
+  the grant proof under changing room have a limit of 1,800 s and the other
+  jobs 600 s.
+- The grant proofs bound the wait of a buffer head through an
+  over-approximating budget, so no run shows that the derived wait of 11
+  cycles of the harness (20 in the block) is reached.
 - The error manager's log proof is bounded at 24 cycles, and the step
   window proof takes the presence of each entry from the design's own
   state, as the Formal properties section of the verification plan
