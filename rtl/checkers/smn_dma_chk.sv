@@ -295,10 +295,11 @@ module smn_dma_chk (
       wt_valid && wt_ready |-> wt_mem_addr[4:0] == 5'd0 && wt_spad_addr[4:0] == 5'd0 &&
       wt_payload_bytes[4:0] == 5'd0 && wt_payload_bytes != 0 && wt_blocks != 8'd0);
 
-  // the load dones count on at most eight writes waiting, each acknowledged once
+  // at most ten accepted writes wait, eight granted and two in the port's
+  // buffer, and each is acknowledged once
   a_wack_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !engine_rst_n)
-      wack_owed_reg <= 5'd8 && !(spw_wack && wack_owed_reg == 5'd0));
+      wack_owed_reg <= 5'd10 && !(spw_wack && wack_owed_reg == 5'd0));
 
   // every store read has a slot of the write buffer, and the unit is idle only
   // once every read has returned and every write has been acknowledged
