@@ -178,11 +178,12 @@ not yet built.
   The latest path of the layout estimate starts at one bit of the
   layer-norm unit's `centre_low_reg`, which drives all 32 lanes through
   inverters with 131 and 226 loads.
-- With ideal unbuffered nets and both 750 ps port budgets, the ready
-  outputs of the scratchpad alone miss port to port by up to 62 ps
-  (`dmaw_req_addr` to `dmaw_req_ready`, `make synth-unit UNIT=smn_spad` on
-  an earlier revision), and by 29 to 102 ps in three runs before. In the full
-  build the round trips from the requesters through the ready meet.
+- The scratchpad alone (`make synth-unit UNIT=smn_spad`, RTL with the
+  request buffers) has no path from an input port to an output port, and
+  every path between registers meets with ideal unbuffered nets (worst
+  +348 ps), but paths from `rst_n` into the buffer entries miss by up to
+  174 ps on the unbuffered reset net, and the layout estimate's latest path
+  is one of them (+55 ps).
 - Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,495
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
@@ -290,13 +291,38 @@ not yet built.
   RTL scopes they bind to are not in the netlist. The scratchpad read trace
   of the fault-accounting tests comes from the top-level checker, so those
   tests cannot run on a netlist.
-- The block is not released. On this tree the release flow stops at `make
-  pnr`: the scratchpad misses setup and hold after layout, and the routed
-  netlists of the command processor, the requantizer and the scratchpad
-  are not proved equal from reset, as listed above. On an earlier revision
-  `make synth` missed only on paths from `rst_n`, and `make gls`, `make
-  gls-x` (default build) and `make layer-max` passed. The RTL of that
-  commit differs from this tree's only in the array's tile loader and
-  activation stream (the live read chain and the bias read flag). The
+- The synthesis, gate-level and layout figures of the results table, other
+  than the scratchpad's, were taken on RTL before the scratchpad's request
+  buffers. Since then the scratchpad, the array's stream and tile loader,
+  the requantizer, the softmax and layer-norm units, the DMA and the error
+  manager have changed (responses matched in order, weight blocks readable
+  after the acknowledgement of their last write, the engine reset's wait),
+  and none of these units has been laid out, checked for equivalence or
+  run as a netlist again. `make synth`, `make gls` and `make gls-x` have not
+  been run on this RTL.
+- A descriptor fetch that makes a job active while a software engine reset
+  waits takes an event of the aborted work that arrives in that window as
+  the new job's first fault, not as a secondary one, and that job retires
+  with `ENGINE_RESET`. No test reaches the window.
+- When the last weight block of a sub-stage fails its CRC or tag check, its
+  done is given without waiting for the acknowledgements of its writes. The
+  job is aborted by the fault, so no tile read follows, but no test covers
+  the case.
+- The scratchpad's ports and their requesters are reset by the same
+  synchronous reset, so in the first cycle of a reset a ready and a valid
+  can both still be high from the cycle before. Such a handshake is void,
+  because both sides are in reset, and the scratchpad's unit testbench
+  accepts it. The block's own ports accept nothing in reset.
+- `top_fault_accounting_withdrawn` reaches a second read that is accepted
+  before the abort and granted after it in 7 of its 8 jobs, each granted
+  exactly one cycle after the abort. A change of the grant order or of the
+  abort's timing can drop that count to zero, which fails the test. It takes
+  the grant of a read from its response, four cycles earlier, since neither
+  trace records grants.
+- The block is not released. The release flow has not been run on this
+  tree: the units changed by the request buffers have not been laid out or
+  checked for equivalence again, the scratchpad misses timing after layout,
+  and the routed netlists of the command processor, the requantizer and the
+  scratchpad are not proved equal from reset, as listed above. The
   specification gives the `ID` register the block identifier `0x534D4E01`
   but no encoding of a version, so no release number is set.
