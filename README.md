@@ -145,7 +145,7 @@ wall-clock limit of 1,800 s and the others 600 s.
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 91 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 168, 8, 5 and 4 cycles to the log entry, port quiet 47, 163, 182 and 53 cycles after it; 64 more double-bit errors logged within 328 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 8,119,034 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 2,972 s of simulation on a loaded machine (an earlier revision) | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 7,823,470 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 856 s of simulation on a loaded machine | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
