@@ -150,8 +150,8 @@ wall-clock limit of 1,800 s and the others 600 s.
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +15 ps by the layout estimate, +62 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product that starts at a register among the 200 worst endpoints), 173,760 cells, 16 `fakeregfile_64x64` (an earlier revision) | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +9 ps by the layout estimate; with ideal unbuffered nets every path between registers meets, the worst +12 ps (a requantizer lane's product), the scratchpad +230 ps, the softmax unit +270 ps, the command processor's range check +220 ps, the layer-norm unit +33 ps, and 30 paths from `rst_n` miss by up to 101 ps (an earlier revision) | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 875,392 cells (173,719 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns | +5 ps by the layout estimate; with ideal unbuffered nets every path meets, the worst +22 ps (from `rst_n` into the layer-norm unit's `rd_row_reg`) and between registers +29 ps (a requantizer lane's product) | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 881,624 cells (176,526 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 536 s to build and 55 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
@@ -169,15 +169,11 @@ netlist of the default build, and `GLS_BUILD` selects another, as
 Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
-- Synthesis of the default build (`make synth`, an earlier revision) meets
-  the clock by the layout estimate (+9 ps) and every path between registers
-  with ideal unbuffered nets (worst +12 ps, a requantizer lane's product),
-  but 30 paths from `rst_n` miss by up to 101 ps (into
-  `u_spad.u_grant.resv_valid_reg`), on a net that layout buffers. These
-  figures have moved by up to about 150 ps between runs on unchanged RTL.
-  The latest path of the layout estimate starts at one bit of the
-  layer-norm unit's `centre_low_reg`, which drives all 32 lanes through
-  inverters with 131 and 226 loads.
+- Synthesis of the default build (`make synth`) meets the clock by the
+  layout estimate with only 5 ps to spare, on a path from a scratchpad
+  bank's check bits to a port's poison flag. With ideal unbuffered nets
+  every path meets, by 22 ps at the least. Earlier runs moved by up to
+  about 150 ps between runs on unchanged RTL.
 - The scratchpad alone (`make synth-unit UNIT=smn_spad`, RTL with the
   request buffers) has no path from an input port to an output port, and
   every path between registers meets with ideal unbuffered nets (worst
@@ -291,15 +287,15 @@ not yet built.
   RTL scopes they bind to are not in the netlist. The scratchpad read trace
   of the fault-accounting tests comes from the top-level checker, so those
   tests cannot run on a netlist.
-- The synthesis, gate-level and layout figures of the results table, other
-  than the scratchpad's, were taken on RTL before the scratchpad's request
-  buffers. Since then the scratchpad, the array's stream and tile loader,
+- The gate-level and layout figures of the results table, other than the
+  scratchpad's, and the layer-norm unit's synthesis alone were taken on RTL
+  before the scratchpad's request buffers. Since then the scratchpad, the array's stream and tile loader,
   the requantizer, the softmax and layer-norm units, the DMA and the error
   manager have changed (responses matched in order, weight blocks readable
   after the acknowledgement of their last write, the engine reset's wait),
   and none of these units has been laid out, checked for equivalence or
-  run as a netlist again. `make synth`, `make gls` and `make gls-x` have not
-  been run on this RTL.
+  run as a netlist again. `make gls` and `make gls-x` have not been run on
+  this RTL.
 - A descriptor fetch that makes a job active while a software engine reset
   waits takes an event of the aborted work that arrives in that window as
   the new job's first fault, not as a secondary one, and that job retires
