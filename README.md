@@ -289,13 +289,13 @@ not yet built.
   tests cannot run on a netlist.
 - The gate-level and layout figures of the results table, other than the
   scratchpad's, and the layer-norm unit's synthesis alone were taken on RTL
-  before the scratchpad's request buffers. Since then the scratchpad, the array's stream and tile loader,
-  the requantizer, the softmax and layer-norm units, the DMA and the error
-  manager have changed (responses matched in order, weight blocks readable
-  after the acknowledgement of their last write, the engine reset's wait),
-  and none of these units has been laid out, checked for equivalence or
-  run as a netlist again. `make gls` and `make gls-x` have not been run on
-  this RTL.
+  before the scratchpad's request buffers. Since then the array's stream
+  and tile loader, the requantizer, the softmax and layer-norm units, the
+  DMA and the error manager have changed as well (responses matched in
+  order, weight blocks readable after the acknowledgement of their last
+  write, the engine reset's wait), and none of these units has been laid
+  out or checked for equivalence again. `make gls` and `make gls-x` have
+  not been run on this RTL.
 - A descriptor fetch that makes a job active while a software engine reset
   waits takes an event of the aborted work that arrives in that window as
   the new job's first fault, not as a secondary one, and that job retires
