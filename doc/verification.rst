@@ -297,7 +297,7 @@ cover point                shows
 ``c_spad_lnm_stall``       a layer-norm request waits
 ``c_spad_dmar_stall``      a STORE read of the DMA waits
 ``c_spad_dmaw_stall``      a LOAD write of the DMA waits
-``c_spad_erw_stall``       an error-rewrite word waits
+``c_spad_erw_burst``       two error-rewrite words are accepted in consecutive cycles
 ``c_dma_reads_full``       32 read bursts are outstanding on the memory port
 ``c_dma_writes_full``      32 write bursts are outstanding on the memory port
 ``c_event_queue_full``     the error manager's queue is full and an event waits

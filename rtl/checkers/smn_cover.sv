@@ -151,8 +151,11 @@ module smn_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) dmar_req_valid && !dmar_req_ready);
   c_spad_dmaw_stall :
   cover property (@(posedge clk) disable iff (!rst_n) dmaw_req_valid && !dmaw_req_ready);
-  c_spad_erw_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) erw_req_valid && !erw_req_ready);
+  // the rewrite runs alone on the scratchpad, so its buffer never fills and
+  // only back-to-back words are left to see
+  c_spad_erw_burst :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      erw_req_valid && erw_req_ready && $past(erw_req_valid && erw_req_ready));
 
   // full queues
   c_dma_reads_full :

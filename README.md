@@ -315,6 +315,12 @@ not yet built.
   abort's timing can drop that count to zero, which fails the test. It takes
   the grant of a read from its response, four cycles earlier, since neither
   trace records grants.
+- The error rewrite runs alone on the scratchpad once the drain is quiet,
+  so its port's buffer never fills and `erw_req_ready` never falls while
+  a rewrite word is presented. The cover point of a waiting rewrite word
+  could no longer be hit and was replaced by one of two words accepted in
+  consecutive cycles (`c_spad_erw_burst`), so the error manager's hold of a
+  refused word is not exercised.
 - The block is not released. The release flow has not been run on this
   tree: the units changed by the request buffers have not been laid out or
   checked for equivalence again, the scratchpad misses timing after layout,
