@@ -32,10 +32,17 @@ export DIE_AREA = 0 0 917.70 799.74
 export CORE_AREA = 2.16 2.16 915.54 797.58
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/smn_spad_macros.tcl
 export IO_CONSTRAINTS = $(LAYOUT_DIR)/smn_spad_io.tcl
-# Hold is repaired to 20 ps above zero, because the clock tree of this die
-# spans 13 to 16 levels and the routed skew between its branches at BC took
-# 10 ps from a path that met after global routing.
+# Hold is repaired to 20 ps above zero, because the routed skew between
+# branches of this tree at BC took 10 ps from a path that met after global
+# routing.
 export HOLD_SLACK_MARGIN = 20
+# The clock runs from the middle of the lower edge to the far corners, some
+# 1.3 mm, so its trunks are kept on M6 and M7, whose resistance is about
+# 60% of that of M4. Leaves of up to 32 sinks within 40 um gave the
+# shortest and most even tree on the placed die.
+export MIN_CLK_ROUTING_LAYER = M6
+export CTS_CLUSTER_SIZE = 32
+export CTS_CLUSTER_DIAMETER = 40
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1

@@ -15,3 +15,8 @@ foreach port {str tld rqr rqw smx lnm dmar dmaw erw} {
   incr request_count [llength $pins]
 }
 puts "scratchpad request pins constrained: $request_count"
+
+# clock pin
+# The clock enters at the middle of the lower edge, as near the centre of
+# the die as a pin can be, so the longest branch of the tree stays short.
+set_io_pin_constraint -pin_names clk -region bottom:449-469
