@@ -36,11 +36,9 @@ export IO_CONSTRAINTS = $(LAYOUT_DIR)/smn_spad_io.tcl
 # branches of this tree at BC took 10 ps from a path that met after global
 # routing.
 export HOLD_SLACK_MARGIN = 20
-# The clock runs from the middle of the lower edge to the far corners, some
-# 1.3 mm, so its trunks are kept on M6 and M7, whose resistance is about
-# 60% of that of M4. Leaves of up to 32 sinks within 40 um gave the
-# shortest and most even tree on the placed die.
-export MIN_CLK_ROUTING_LAYER = M6
+# Leaves of up to 32 sinks within 40 um gave the most even tree on the
+# placed die, on the platform's clock layers. The clock on M6 and M7 alone
+# was shorter, but global routing then failed on congestion.
 export CTS_CLUSTER_SIZE = 32
 export CTS_CLUSTER_DIAMETER = 40
 else
