@@ -109,6 +109,8 @@ pnr:
 	  echo "pnr: every unit passed"; \
 	fi
 
+# synthesis of a layout run keeps to the cores that the run is given
+pnr-unit: SYNTH_THREADS = $(PNR_CORES)
 pnr-unit:
 	@if [ -z "$(UNIT)" ]; then echo "pnr: give UNIT=<module>"; exit 1; fi
 	@$(call pnr_synth,$(UNIT),$(BUILD)/pnr/$(UNIT))
