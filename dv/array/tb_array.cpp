@@ -183,6 +183,7 @@ class ArrayBench {
 
   size_t passes_in_flight() const { return queued_passes_.size() + active_passes_.size(); }
   size_t commands_waiting() const { return pending_commands_.size(); }
+  size_t reads_in_flight() const { return str_reads_.size() + tld_reads_.size(); }
   uint64_t passes_checked() const { return passes_checked_; }
 
   // one clock cycle of every model
@@ -976,6 +977,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
   check_counts(bench, report);
   report.check(bench.passes_checked() == 100, "%" PRIu64 " of 100 passes checked", bench.passes_checked());
 
+  size_t late_reads = 0;
   for (int round = 0; round < 6 && bench.running(); ++round) {
     bench.options() = Options{60, 60, 4, 20, 0, 7, false, 0, false, 4, 0, round % 2 ? 40u : 10u};
     for (int pass = 0; pass < 3; ++pass) bench.add_pass(bench.random_mode(), kPatterns);
@@ -984,6 +986,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
     bench.set_abort(true);
     unsigned hold = 1 + bench.random().below(8);
     for (unsigned i = 0; i < hold; ++i) bench.step();
+    late_reads += bench.reads_in_flight();
     bench.drop_traffic(true);
     bench.set_abort(false);
     uint64_t before = bench.passes_checked();
@@ -992,14 +995,18 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
     report.check(bench.passes_checked() == before + 2, "round %d: passes after the abort were not all checked",
                  round);
   }
+  std::printf("reads returned after their abort %zu\n", late_reads);
+  report.check(late_reads > 0, "no read of an aborted pass returned after the abort");
 
   bench.reset_command_counts();
 
   // Each stream row holds its buffer entry from the read until it is taken,
-  // two cycles past the response, so the eight entries give a row per cycle
-  // up to a latency of six and eight rows per latency plus two beyond.
+  // two cycles past the response, so the buffer of kLatency + 5 entries gives
+  // a row per cycle up to a latency of kLatency + 3, and as many rows per
+  // latency plus two as it has entries beyond.
   const char* names[] = {"8x4", "qk", "av"};
-  for (unsigned extra = 1; extra <= 3 && bench.running(); ++extra) {
+  const double entries = kLatency + 5;
+  for (unsigned extra = 1; extra <= 5 && bench.running(); ++extra) {
     for (int mode = 0; mode < 3; ++mode) {
       bench.options() = Options{100, 100, 0, 0, 0, 1 << mode, true, 4, true, 0, extra, 0};
       for (int pass = 0; pass < 6; ++pass) bench.add_pass(mode, kRandom);
@@ -1007,7 +1014,7 @@ void test_latency(ArrayBench& bench, smn::Report& report) {
       bench.run_until_drained(20000);
       uint64_t span = bench.last_row_cycle() - bench.first_row_cycle() + 1;
       double rate = double(bench.rows_out()) / double(span);
-      double floor = std::min(1.0, 8.0 / double(kLatency + extra + 2));
+      double floor = std::min(1.0, entries / double(kLatency + extra + 2));
       std::printf("latency %u, %s: %" PRIu64 " rows in %" PRIu64 " cycles, %.3f rows per cycle\n",
                   kLatency + extra, names[mode], bench.rows_out(), span, rate);
       report.check(bench.rows_out() == 6 * 4 * kRows, "latency %u, %s: %" PRIu64 " rows out", kLatency + extra,
