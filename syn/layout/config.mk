@@ -32,10 +32,10 @@ export DIE_AREA = 0 0 917.70 799.74
 export CORE_AREA = 2.16 2.16 915.54 797.58
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/smn_spad_macros.tcl
 export IO_CONSTRAINTS = $(LAYOUT_DIR)/smn_spad_io.tcl
-# Hold is repaired to 20 ps above zero, because the routed skew between
-# branches of this tree at BC took 10 ps from a path that met after global
-# routing.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps above zero, because detailed routing took up to
+# 22 ps from paths between branches of this tree at BC that met on the
+# global routes, and a margin of 20 ps left one of them short.
+export HOLD_SLACK_MARGIN = 40
 # Leaves of up to 32 sinks within 40 um gave the most even tree on the
 # placed die, on the platform's clock layers. The clock on M6 and M7 alone
 # was shorter, but global routing then failed on congestion.
