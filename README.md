@@ -155,7 +155,7 @@ wall-clock limit of 1,800 s and the others 600 s.
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 536 s to build and 55 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
-| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad, on a floorplan of its own, routed with no violation but misses setup by 71.5 ps (WC, a grant register to a ready output) and hold by 10.3 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack on RTL before the scratchpad's request buffers, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad with its request buffers, on a floorplan of its own, every net routed, no router violation, setup +23.5 ps (WC) and hold +20.7 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (829 of 835) and 99.0% of branch points (1,431 of 1,445) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
@@ -237,34 +237,31 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- The scratchpad misses timing after layout (`make pnr UNIT=smn_spad`,
-  third attempt, an earlier revision, on a floorplan of its own): every net is
-  routed with no router violation, but setup misses by 71.5 ps at WC
-  (`u_grant.resv_valid_reg[7]` to port `dmar_req_ready`) and hold by
-  10.3 ps at BC inside a bank (`wdata3_reg[28]` to `merged4_reg[28]`). The
-  clock tree of its die has 13 to 16 levels and 723 to 755 ps of latency at
-  WC, and a path from a register to an output loses all of it, because the
-  750 ps output budget counts from the ideal clock edge. A fourth attempt,
-  with the ready outputs computed a cycle ahead in the grant, ended with
-  345 router violations and that RTL was taken out again. Its hold margin
-  of 20 ps (`HOLD_SLACK_MARGIN` for the scratchpad in the layout config)
-  stays but has not been run with the present RTL. The earlier attempts
-  missed setup by 743.7 ps (RTL before the request registers) and stopped
-  in global routing on congestion (default floorplan). Whether the output
-  budget of a unit whose clock tree is this deep should count from the
-  tree is a question for the constraints, which are left as specified.
+- The scratchpad with its request buffers meets setup and hold after
+  layout only narrowly (`make pnr UNIT=smn_spad`, sixth run, hold margin
+  40 ps): every net routed, no router violation, setup +23.5 ps at WC and
+  hold +20.7 ps at BC. The fifth run, whose only difference was a hold
+  margin of 20 ps, missed setup by 109.0 ps at WC (84 endpoints, from the
+  banks' check bits through the error decode into the ports' read data and
+  the correction count) and hold by 1.9 ps at BC. The 40 ps margin costs
+  10,780 hold buffers against 813, and 94 to 105 pins exceed the 320 ps
+  slew limit, which the layout's pass does not check. A register stage
+  between the banks' error decode and the ports' lane select would give
+  these paths room, at the cost of a longer read latency.
 - The routed netlists of the command processor, the requantizer and the
   scratchpad are proved equal to their RTL with free registers but not from
   reset (`make pnr`, check from reset). Each check ended without an
   answer: the command processor's after 3,369 s, the requantizer's after
-  3,600 s and again after 4,782 s, and the scratchpad's after 2,913 s. In the command processor and
+  3,600 s and again after 4,782 s, and the scratchpad's with the request
+  buffers after 2,979 s (fifth layout run; not run on the sixth, whose
+  netlist is proved equal with free registers). In the command processor and
   the requantizer synthesis now ties or merges only registers with a reset,
   and the check finds that the step of its register relation holds but not
   that every power-up of the RTL leads into it. The scratchpad still holds
-  constant and merged registers without a reset (one bit of each bank's
-  `op1_reg`, `op2_reg` and `op3_reg`, its event codes and queue masks, the
-  write acknowledgements' `stage_reg`, `sweep_done_reg` beside
-  `sweep_active_reg`), named in `syn/README.rst`. The other eight units
+  constant and merged registers without a reset (among them constant bits
+  of the banks' operations and constant or merged bits of the request
+  buffers' `head_reg` and `tail_reg`; 742 of its RTL registers found no
+  partner), named in `syn/README.rst`. The other eight units
   are proved equal in both modes.
 - The gate-level runs use cell models that carry no timing, so they check
   the netlist's logic but not its delays or hold. `make gls` runs one GEMM
@@ -277,9 +274,9 @@ not yet built.
 - The specification gives no minimum length for `rst_n`. The netlist leaves
   reset with known control outputs after one cycle and after eight, which
   the top-level harness holds.
-- Synthesis of the default build turns 677 register bits into constants
-  (9,090 before the registers of the units were reduced to the bits that
-  change), taking each register that no reset sets to start at its
+- Synthesis of the default build turns 1,357 register bits into constants
+  (677 before the scratchpad's request buffers, 9,090 before the registers
+  of the units were reduced to the bits that change), taking each register that no reset sets to start at its
   constant value. Those bits are known from the start in the gate-level
   runs although the RTL starts them unknown. The log does not break them
   down by unit.
@@ -322,9 +319,10 @@ not yet built.
   consecutive cycles (`c_spad_erw_burst`), so the error manager's hold of a
   refused word is not exercised.
 - The block is not released. The release flow has not been run on this
-  tree: the units changed by the request buffers have not been laid out or
-  checked for equivalence again, the scratchpad misses timing after layout,
-  and the routed netlists of the command processor, the requantizer and the
-  scratchpad are not proved equal from reset, as listed above. The
+  tree: the units changed along with the request buffers have not been
+  laid out or checked for equivalence again, `make gls` and `make gls-x`
+  have not been run on it, and the routed netlists of the command
+  processor, the requantizer and the scratchpad are not proved equal from
+  reset, as listed above. The
   specification gives the `ID` register the block identifier `0x534D4E01`
   but no encoding of a version, so no release number is set.
