@@ -96,7 +96,7 @@ pnr_eqcheck = status=0; \
 comma := ,
 space := $(subst ,, )
 
-.PHONY: pnr pnr-unit eqcheck
+.PHONY: pnr pnr-unit equiv
 pnr:
 	@if [ -n "$(UNIT)" ]; then \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT); \
@@ -121,6 +121,6 @@ pnr-unit:
 	exit $$status
 
 # the last routed netlist of a unit again
-eqcheck:
-	@if [ -z "$(UNIT)" ]; then echo "eqcheck: give UNIT=<module>"; exit 1; fi
+equiv:
+	@if [ -z "$(UNIT)" ]; then echo "equiv: give UNIT=<module>"; exit 1; fi
 	@$(call pnr_eqcheck,$(UNIT),$(BUILD)/pnr/$(UNIT))
