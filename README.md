@@ -112,19 +112,22 @@ installed, the model builds and the mutants share one compiler cache in
 `build/ccache`.
 
 `.ci/run` on a clean clone of this tree's RTL and tests (the commits after
-it change documents, layout settings and mutant line numbers only),
-package installation included, took 31 minutes 47 seconds on eight cores,
-on a machine that ran an equivalence check beside it at first and was
-otherwise idle. Its CPU time was not measured, and it was not run on
-two cores. On an earlier tree it took 48 minutes 2 seconds on two cores
-(91 CPU minutes) and 18 minutes 59 seconds on six (103 CPU minutes), the
-two runs sharing the machine.
+it change documents, layout settings and the name of a layout target
+only), package installation included, took 12 minutes 21 seconds on eight
+cores with an empty compiler cache, on a machine that ran one layout
+process beside it for most of the run. A run just before it, on the tree
+before the last change of a cover point (which that run then found never
+hit), took 21 minutes 44 seconds beside a layout run, a synthesis run and
+`make layer-max`. The CPU time of neither was measured, and neither was
+run on two cores. On an earlier tree
+it took 48 minutes 2 seconds on two cores (91 CPU minutes).
 
-`make formal` proves or checks nine jobs. In the eight-core run above the
-grant check under changing room took 908 s and the event-queue proof
-488 s of wall time, the grant proof 283 s and the others 73 s or less, and
-`make formal-sim` takes about five seconds. Those two jobs have a
-wall-clock limit of 1,800 s and the others 600 s.
+`make formal` proves or checks nine jobs. In the first run above the
+event-queue proof took 240 s of wall time, the grant proof under changing
+room 37 s, the grant proof 5 s and the others 26 s or less, and `make
+formal-sim` takes about five seconds. The event-queue proof and the grant
+proof under changing room have a wall-clock limit of 1,800 s and the
+others 600 s.
 
 ## Measured results
 
@@ -156,8 +159,8 @@ wall-clock limit of 1,800 s and the others 600 s.
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
 | layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack on RTL before the scratchpad's request buffers, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad with its request buffers, on a floorplan of its own, every net routed, no router violation, setup +23.5 ps (WC) and hold +20.7 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (829 of 835) and 99.0% of branch points (1,431 of 1,445) from the unit tests and the default build's top-level tests, 39 of 39 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
-| one-line RTL faults (36 rows across ten units, 19 in control logic; m09 and m18 left the table when their lines left the design) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (816 of 822) and 99.0% of branch points (1,433 of 1,448) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
 (`make pnr`). `syn/README.rst` names the units, their sizes and their
 figures. The gate-level test and the start from unknown state run on the
