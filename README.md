@@ -155,7 +155,7 @@ others 600 s.
 | layer-norm unit alone at the slow corner, 2.5 ns | +15 ps by the layout estimate, +62 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product that starts at a register among the 200 worst endpoints), 173,760 cells, 16 `fakeregfile_64x64` (an earlier revision) | no negative slack | `make synth-unit UNIT=smn_layernorm` |
 | default build at the slow corner, 2.5 ns | +5 ps by the layout estimate; with ideal unbuffered nets every path meets, the worst +22 ps (from `rst_n` into the layer-norm unit's `rd_row_reg`) and between registers +29 ps (a requantizer lane's product) | no negative slack | `make synth`, see `syn/README.rst` |
 | cells and macros of the same build | 881,624 cells (176,526 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 536 s to build and 55 s to run | the test's PASS line and GEMM check | `make gls` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 96 s to build and 8 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
 | layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack on RTL before the scratchpad's request buffers, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad with its request buffers, on a floorplan of its own, every net routed, no router violation, setup +23.5 ps (WC) and hold +20.7 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
@@ -294,8 +294,8 @@ not yet built.
   DMA and the error manager have changed as well (responses matched in
   order, weight blocks readable after the acknowledgement of their last
   write, the engine reset's wait), and none of these units has been laid
-  out or checked for equivalence again. `make gls` and `make gls-x` have
-  not been run on this RTL.
+  out or checked for equivalence again. `make gls` and `make gls-x` pass
+  on the netlist of this RTL's default build.
 - A descriptor fetch that makes a job active while a software engine reset
   waits takes an event of the aborted work that arrives in that window as
   the new job's first fault, not as a secondary one, and that job retires
@@ -323,9 +323,8 @@ not yet built.
   refused word is not exercised.
 - The block is not released. The release flow has not been run on this
   tree: the units changed along with the request buffers have not been
-  laid out or checked for equivalence again, `make gls` and `make gls-x`
-  have not been run on it, and the routed netlists of the command
-  processor, the requantizer and the scratchpad are not proved equal from
-  reset, as listed above. The
+  laid out or checked for equivalence again, and the routed netlists of the
+  command processor, the requantizer and the scratchpad are not proved
+  equal from reset, as listed above. The
   specification gives the `ID` register the block identifier `0x534D4E01`
   but no encoding of a version, so no release number is set.
