@@ -158,7 +158,7 @@ others 600 s.
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 96 s to build and 8 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
-| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | ten of eleven units with every net routed, no router violation and no negative slack on RTL before the scratchpad's request buffers, worst setup +283.1 ps (`smn_dma`, WC), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad with its request buffers, on a floorplan of its own, every net routed, no router violation, setup +23.5 ps (WC) and hold +20.7 ps (BC); all eleven routed netlists equal to their RTL with free registers, eight from reset, and no answer from reset for the command processor, the requantizer and the scratchpad | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +23.5 ps (`smn_spad`, WC) and then +283.1 ps (`smn_dma`), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad and the six units that changed with its request buffers laid out on this RTL, the command queue, register file, accumulator and command processor on earlier RTL; all eleven routed netlists equal to their RTL with free registers; from reset see the known issues | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (816 of 822) and 99.0% of branch points (1,433 of 1,448) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
@@ -255,7 +255,8 @@ not yet built.
   scratchpad are proved equal to their RTL with free registers but not from
   reset (`make pnr`, check from reset). Each check ended without an
   answer: the command processor's after 3,369 s, the requantizer's after
-  3,600 s and again after 4,782 s, and the scratchpad's with the request
+  3,600 s and again after 4,782 s (and after 1,200 s on the RTL with the
+  request buffers), and the scratchpad's with the request
   buffers after 2,979 s (fifth layout run; not run on the sixth, whose
   netlist is proved equal with free registers). In the command processor and
   the requantizer synthesis now ties or merges only registers with a reset,
@@ -287,15 +288,10 @@ not yet built.
   RTL scopes they bind to are not in the netlist. The scratchpad read trace
   of the fault-accounting tests comes from the top-level checker, so those
   tests cannot run on a netlist.
-- The gate-level and layout figures of the results table, other than the
-  scratchpad's, and the layer-norm unit's synthesis alone were taken on RTL
-  before the scratchpad's request buffers. Since then the array's stream
-  and tile loader, the requantizer, the softmax and layer-norm units, the
-  DMA and the error manager have changed as well (responses matched in
-  order, weight blocks readable after the acknowledgement of their last
-  write, the engine reset's wait), and none of these units has been laid
-  out or checked for equivalence again. `make gls` and `make gls-x` pass
-  on the netlist of this RTL's default build.
+- The layer-norm unit's synthesis alone in the results table was taken on
+  RTL before the scratchpad's request buffers, and so were the layouts of
+  the command queue, the register file, the accumulator and the command
+  processor, whose RTL has not changed since.
 - A descriptor fetch that makes a job active while a software engine reset
   waits takes an event of the aborted work that arrives in that window as
   the new job's first fault, not as a secondary one, and that job retires
@@ -321,10 +317,11 @@ not yet built.
   could no longer be hit and was replaced by one of two words accepted in
   consecutive cycles (`c_spad_erw_burst`), so the error manager's hold of a
   refused word is not exercised.
-- The block is not released. The release flow has not been run on this
-  tree: the units changed along with the request buffers have not been
-  laid out or checked for equivalence again, and the routed netlists of the
-  command processor, the requantizer and the scratchpad are not proved
-  equal from reset, as listed above. The
+- The block is not released. On this tree `.ci/run`, `make synth`, `make
+  pnr` of the scratchpad and of the six units that changed with it, `make
+  gls`, `make gls-x` and `make layer-max` pass, but the routed netlists of
+  the command processor, the requantizer and the scratchpad are not proved
+  equal from reset, and the scratchpad's setup margin after layout is
+  23.5 ps, as listed above. The
   specification gives the `ID` register the block identifier `0x534D4E01`
   but no encoding of a version, so no release number is set.
