@@ -233,21 +233,21 @@ module smn_errmgr #(
     end
   endgenerate
 
-  // a fetch decided in the cycle of a reset request still starts a job, which
-  // is then retired before the engine reset goes ahead
-  assign new_job = ((state_reg == ST_IDLE) || (state_reg == ST_DMA_WAIT)) && job_active;
-  assign job_running = (state_reg == ST_RUN) || new_job;
-  assign job_in_progress = job_running || (state_reg == ST_DRAIN) || (state_reg == ST_RETIRE);
+  // From the cycle of the reset request until the engine reset is applied,
+  // every event belongs to the aborted work. It is logged as secondary with
+  // its own code, never becomes a first fault and never halts the engine.
+  assign reset_request = sw_engine_reset && !resetting_reg;
+  assign sweeping = (state_reg == ST_RESET) || (state_reg == ST_SWEEP);
+  assign reset_waiting = (resetting_reg || reset_request) && !sweeping;
+
+  assign new_job = (state_reg == ST_IDLE) && job_active;
+  assign job_running = ((state_reg == ST_RUN) || new_job) && !reset_request;
+  assign job_in_progress = (state_reg == ST_RUN) || new_job || (state_reg == ST_DRAIN) ||
+      (state_reg == ST_RETIRE);
   assign retries_now = new_job ? 8'd0 : retries_reg;
   assign attempt_count = {1'b0, retries_now} + 9'd1;
   assign attempt_number = attempt_count[8] ? 8'hff : attempt_count[7:0];
   assign any_engine_fault = |in_engine_fault;
-  assign reset_request = sw_engine_reset && !resetting_reg;
-
-  // Until the engine reset is applied, every event belongs to the aborted
-  // attempt. It is logged as it came and never halts the engine.
-  assign sweeping = (state_reg == ST_RESET) || (state_reg == ST_SWEEP);
-  assign reset_waiting = resetting_reg && !sweeping;
 
   // events are taken while the queue has room for one more cycle of them
   assign room = (queue_count_reg != LOG_DEPTH[LOG_PTR_W:0]);
@@ -282,8 +282,7 @@ module smn_errmgr #(
     cause_next = cause_reg;
     case (state_reg)
       ST_IDLE: cause_next = job_active ? run_cause : CAUSE_NONE;
-      ST_RUN: cause_next = run_cause;
-      ST_DMA_WAIT: cause_next = job_active ? CAUSE_RESET : cause_reg;
+      ST_RUN:  cause_next = run_cause;
       ST_DRAIN: begin
         if (reset_request) begin
           cause_next = CAUSE_RESET;
@@ -328,9 +327,7 @@ module smn_errmgr #(
         end
       end
       ST_DMA_WAIT: begin
-        if (job_active) begin
-          state_next = ST_DRAIN;
-        end else if (dma_idle && spad_idle && !events_held) begin
+        if (dma_idle && spad_idle && !events_held) begin
           state_next = ST_RESET;
         end
       end
@@ -445,8 +442,9 @@ module smn_errmgr #(
   // watchdog of the current attempt. It starts the drain as it fires, but its
   // log entry waits for room like a unit's event. The watchdog fires only
   // while an attempt runs, so its entry is never secondary, even when it
-  // enters the queue during the drain.
-  assign watchdog_fire = (state_reg == ST_RUN) && watchdog_hit_reg;
+  // enters the queue during the drain. A reset request in the same cycle
+  // ends the attempt first.
+  assign watchdog_fire = (state_reg == ST_RUN) && watchdog_hit_reg && !reset_request;
   assign watchdog_pending = watchdog_fire || watchdog_held_reg;
 
   always @(posedge clk) begin
@@ -620,7 +618,9 @@ module smn_errmgr #(
   // of rst_n, before the register has been reset itself
   assign engine_rst_n = engine_rst_n_reg && rst_n;
   assign engine_halted = halted_reg;
-  assign engine_resetting = resetting_reg;
+  // the request itself counts, so that the command queue starts no fetch in
+  // its cycle and no job becomes active while the reset waits
+  assign engine_resetting = resetting_reg || sw_engine_reset;
 
   assign retire_valid = retire_valid_reg;
   assign retire_status = retire_status_reg;

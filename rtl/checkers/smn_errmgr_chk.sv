@@ -128,6 +128,8 @@ module smn_errmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) reset_waiting |=> engine_halted == $past(
       engine_halted
   ));
+  waiting_runs_no_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_waiting |-> !job_running);
 
   // fault log queue
   queue_never_overflows :
