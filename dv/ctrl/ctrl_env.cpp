@@ -66,6 +66,8 @@ void Env::reset_models() {
   attempt_faulted_ = false;
   prev_engine_rst_n_ = false;
   engine_resets_ = 0;
+  reset_phase_ = kResetNone;
+  reset_before_ = false;
   prev_irq_done_ = false;
   prev_job_active_ = false;
   for (auto& queue : held_) queue.clear();
@@ -302,8 +304,11 @@ void Env::observe() {
     }
   }
 
-  // a job starts with its descriptor fetch
+  // a job starts with its descriptor fetch, never from the cycle of an
+  // engine reset request until the end of its sweep
   if (d->job_active && !prev_job_active_) {
+    report_->check(!reset_before_, "job made active at cycle %" PRIu64 " during an engine reset",
+                   now());
     attempt_ = 1;
     attempt_faulted_ = false;
     ended_ = false;
@@ -468,6 +473,20 @@ void Env::observe() {
   } else if (sweep_remaining_) {
     --sweep_remaining_;
   }
+
+  // engine reset phases, a request while one runs is ignored
+  if (d->sw_engine_reset) {
+    ++reset_requests_;
+    last_reset_request_ = now();
+  }
+  if (reset_phase_ == kResetNone && d->sw_engine_reset) {
+    reset_phase_ = kResetWait;
+  } else if (reset_phase_ == kResetWait && !d->engine_rst_n) {
+    reset_phase_ = kResetSweep;
+  } else if (reset_phase_ == kResetSweep && d->sweep_done) {
+    reset_phase_ = kResetNone;
+  }
+  reset_before_ = reset_phase_ != kResetNone;
 
   faulted_before_ = attempt_faulted_;
   prev_abort_ = d->engine_abort;
@@ -641,10 +660,13 @@ bool Env::events_held() const {
 }
 
 // events taken at the coming edge, logged in source order; a fault is
-// secondary once a job-fatal fault of its attempt has been taken, after END
-// and while no job is active
+// secondary once a job-fatal fault of its attempt has been taken, after END,
+// while no job is active and from an engine reset request until the units
+// are reset
 void Env::take_events() {
   Vsmn_ctrl_tb* d = dut_;
+  bool reset_waiting =
+      reset_phase_ == kResetWait || (reset_phase_ == kResetNone && d->sw_engine_reset);
   unsigned ready = d->unit_ev_ready;
   bool common = (ready == 0) || (ready == 0x3f);
   report_->check(common, "ev_ready differs between sources (0x%02x) at cycle %" PRIu64, ready,
@@ -652,7 +674,8 @@ void Env::take_events() {
   report_->check((d->cmdq_ev_ready != 0) == ((ready & 1) != 0),
                  "the command queue's ev_ready differs at cycle %" PRIu64, now());
   bool job = d->job_active || d->retire_done;
-  bool secondary = attempt_faulted_ || d->engine_abort || !d->job_active || ended_;
+  bool secondary =
+      attempt_faulted_ || d->engine_abort || !d->job_active || ended_ || reset_waiting;
   bool faulted = false;
   unsigned loggable = 0;
   if (d->cmdq_ev_valid && d->cmdq_ev_ready) ++loggable;

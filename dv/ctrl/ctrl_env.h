@@ -234,6 +234,8 @@ class Env {
   uint64_t job_cycles_total() const { return job_cycles_total_; }
   uint64_t restarts() const { return restarts_; }
   uint64_t engine_resets() const { return engine_resets_; }
+  uint64_t reset_requests() const { return reset_requests_; }
+  uint64_t last_reset_request() const { return last_reset_request_; }
   uint64_t job_starts() const { return job_starts_; }
   uint64_t fetch_requests() const { return fetch_requests_; }
   uint64_t last_mask_beat_at() const { return last_mask_beat_at_; }
@@ -295,6 +297,7 @@ class Env {
     uint64_t since;
   };
   enum CpState { kCpIdle, kCpRun, kCpAbort };
+  enum ResetPhase { kResetNone, kResetWait, kResetSweep };
 
   void drive();
   void observe();
@@ -348,6 +351,10 @@ class Env {
   bool faulted_before_ = false;
   bool prev_engine_rst_n_ = false;
   uint64_t engine_resets_ = 0;
+  ResetPhase reset_phase_ = kResetNone;
+  bool reset_before_ = false;
+  uint64_t reset_requests_ = 0;
+  uint64_t last_reset_request_ = ~0ull;
   uint32_t known_tag_ = 0;
   uint64_t last_ar_accept_ = ~0ull;
   uint64_t last_aw_accept_ = ~0ull;

@@ -840,6 +840,119 @@ void test_reset_wait(Env& env) {
   check_retirement(env, 1, kOk, tag, 0, 0, 0, "job after the engine reset");
 }
 
+// an engine reset retires only a job whose descriptor fetch started before
+// the request, a job that the same write enables waits for the sweep and
+// runs, and the events taken from the request until the units are reset are
+// secondary
+void test_reset_fetch(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  env.set_backpressure(0);
+  size_t index = 0;
+  uint32_t tag = next_tag(env);
+  run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+  check_retirement(env, index++, kOk, tag, 0, 0, 0, "job before the engine resets");
+
+  // writes the request and presents the events, one a cycle, from the cycle
+  // in which the write takes effect
+  struct Planted {
+    unsigned source;
+    uint8_t code;
+    uint8_t unit;
+    uint64_t addr;
+    LogEntry entry;
+  };
+  auto request_with_events = [&](const std::vector<Planted>& events) {
+    uint64_t accepted = env.last_aw_accept();
+    env.write_nowait(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    env.until([&] { return env.last_aw_accept() != accepted; }, 20, "CTRL write");
+    uint64_t effect = env.now();
+    for (const Planted& event : events) {
+      env.inject_logged(event.source, event.code, event.unit, event.addr, event.entry);
+      env.cycle();
+    }
+    report.check(env.last_reset_request() == effect,
+                 "engine reset request at cycle %" PRIu64 ", expected %" PRIu64,
+                 env.last_reset_request(), effect);
+  };
+
+  // ENABLE and ENGINE_RESET in one write with a job waiting in the ring
+  {
+    env.write(kCtrl, 0);
+    env.set_fetch_latency(30);
+    env.set_spad_busy(100);
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    uint64_t mask_addr = 0x7f00000000ull + 64ull * slot;
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    uint64_t fetches = env.fetch_requests();
+    env.doorbell();
+    env.run(20);
+    uint64_t resets = env.engine_resets();
+    size_t retired = env.retirements().size();
+    report.check_eq(env.fetch_requests(), fetches, "fetches while the ring is disabled");
+    env.fetch_addresses().clear();
+
+    request_with_events(
+        {{3, kEccDouble, kUnitSpad, 0x52340, {kUnitSpad, 2, true, kEccDouble, 0, 0x52340, 0}},
+         {5, kPsumParity, kUnitAccum, 0x1234, {kUnitAccum, 2, true, kPsumParity, 0, 0x1234, 0}}});
+    env.run(20);
+    env.inject_logged(2, kAxiTimeoutCode, kUnitDma, 0x6660000,
+                      {kUnitDma, 4, true, kAxiTimeoutCode, 0, 0x6660000, 0});
+    env.run(60);
+    env.check_reg(kStatus, kStatSweepDone | kStatResetting, "STATUS while the engine reset waits");
+    report.check_eq(env.fetch_addresses().size(), 0, "fetches while the engine reset waits");
+    report.check_eq(env.retirements().size(), retired, "retirements while the engine reset waits");
+    report.check_eq(env.engine_resets(), resets, "engine resets while the scratchpad is busy");
+
+    env.set_spad_busy(0);
+    env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 2000, "reset end");
+    report.check_eq(env.engine_resets(), resets + 1, "engine resets after the wait");
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, tag, 0, 0, 0, "job enabled with the engine reset");
+    env.check_record(slot, kOk, 0, tag, 0, 0, 0, "job enabled with the engine reset");
+    check_last(env, kOk, 0, 0, 0, tag, "job enabled with the engine reset");
+    std::vector<uint64_t> want = {env.slot_addr(slot), mask_addr};
+    report.check(env.fetch_addresses() == want,
+                 "fetches of the job enabled with the engine reset: %zu, expected 2",
+                 env.fetch_addresses().size());
+    env.check_reg(kStatus, kStatSweepDone, "STATUS after the engine reset");
+    env.check_log("job enabled with the engine reset");
+  }
+
+  // a descriptor fetch in flight at the request retires its job with
+  // ENGINE_RESET, and an event taken in the cycle of the request is secondary
+  {
+    env.write(kCtrl, 0);
+    env.set_spad_busy(100);
+    tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    uint32_t next = next_tag(env);
+    unsigned next_slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), next), JobPlan());
+    env.doorbell();
+    uint64_t fetches = env.fetch_requests();
+    env.write_nowait(kCtrl, kCtrlEnable);
+    env.until([&] { return env.fetch_requests() == fetches + 1; }, 50, "descriptor request");
+    request_with_events(
+        {{4, kCrcMismatch, kUnitDma, 0x7770000, {kUnitDma, 2, true, kCrcMismatch, 1, 0x7770000, 0}}});
+    env.run(60);
+    env.check_reg(kStatus, kStatSweepDone | kStatBusy | kStatResetting,
+                  "STATUS while the fetched job drains");
+    env.set_spad_busy(0);
+    env.wait_retirements(index + 2, 20000);
+    check_retirement(env, index++, kEngineReset, tag, 0, 0, 0, "job fetched before the request");
+    report.check(!env.record_written(slot), "record of the job fetched before the request");
+    check_retirement(env, index++, kOk, next, 0, 0, 0, "job after the fetched one");
+    env.check_record(next_slot, kOk, 0, next, 0, 0, 0, "job after the fetched one");
+    env.check_reg(kRingHead, env.tail(), "RING_HEAD after the engine resets");
+    env.check_reg(kJobsDone, static_cast<uint32_t>(index), "JOBS_DONE after the engine resets");
+    env.check_log("job fetched before the request");
+  }
+  env.set_fetch_latency(6);
+}
+
 // random jobs with random faults against the expected outcome
 void test_random(Env& env) {
   smn::Report& report = env.report();
@@ -1498,6 +1611,8 @@ int main(int argc, char** argv) {
     test_random_events(env);
   } else if (name == "ctrl_reset_wait") {
     test_reset_wait(env);
+  } else if (name == "ctrl_reset_fetch") {
+    test_reset_fetch(env);
   } else {
     report.fail("unknown test %s", name.c_str());
   }

@@ -66,6 +66,7 @@ module smn_ctrl_tb (
     output wire engine_rst_n,
     output wire engine_halted,
     output wire engine_resetting,
+    output wire sw_engine_reset,
     output wire [31:0] cfg_axi_timeout,
 
     input wire cmdproc_idle,
@@ -108,7 +109,6 @@ module smn_ctrl_tb (
   wire                          ring_reset;
   wire [                   7:0] cfg_retry_limit;
   wire [                  31:0] cfg_watchdog;
-  wire                          sw_engine_reset;
   wire                          sw_abort;
   wire [            NUM_EV-1:0] ev_valid;
   wire [NUM_EV*`SMN_CODE_W-1:0] ev_code;
