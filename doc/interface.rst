@@ -910,9 +910,11 @@ partial-sum banks, then sets ``SWEEP_DONE``. This takes about 2,048 cycles.
 No job starts before it ends, so no read meets a word that was never
 written. The register port works during the sweep.
 
-An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. If a
-job is active, it is aborted and drained as for a software abort and retires
-with ``ENGINE_RESET``, without a record, and the head advances. When no AXI
+An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. The
+request takes effect in the cycle after the write, like every register write.
+A job that is active in that cycle, because its descriptor fetch has started,
+is aborted and drained as for a software abort and retires with
+``ENGINE_RESET``, without a record, and the head advances. When no AXI
 transaction is outstanding other than orphans, the scratchpad has completed
 every access it accepted and no unit holds an event, every unit except the
 register file, the ring head and tail, the fault log, the counters and the
@@ -922,9 +924,18 @@ register port accepts transfers throughout. The memory port keeps accepting
 the responses of orphaned transactions and completes the data of write bursts
 whose address was issued, so no write data is ever cut off.
 
+No job is accepted from the request until ``SWEEP_DONE``. A job that was not
+active when the request took effect stays in the ring, and its slot is
+fetched after the sweep and runs like any other. This holds for a job that
+the same ``CTRL`` write enables. An engine reset therefore retires at most
+one job, the one whose fetch had started, and never charges a fault to a job
+that starts after it.
+
 Faults that arrive from the request until the units are reset belong to the
 work that the reset aborted, such as a double-bit error found by a read that
-had started before the request. They are logged with the secondary bit and
-their own codes and never halt the engine, whatever their class. Only a
-class 4 fault reported while the reset's own sweep runs is logged as
-``RESET_FAULT``, and it leaves the engine halted when the sweep ends.
+had started before the request. This includes the cycle in which the request
+takes effect. They are logged with the secondary bit and their own codes,
+never become a job's first fault and never halt the engine, whatever their
+class. Only a class 4 fault reported while the reset's own sweep runs is
+logged as ``RESET_FAULT``, and it leaves the engine halted when the sweep
+ends.

@@ -379,6 +379,12 @@ step before the completion that END waits for:
 ``RECORD_ERR`` comes with ``retire_done`` and is taken during the
 retirement of its own job.
 
+The error manager raises ``engine_resetting`` in the cycle of the request
+itself (``sw_engine_reset``), one cycle ahead of its own register, so the
+command queue decides no descriptor fetch in that cycle. The reset meets a
+job only when ``job_active`` is already high in the request cycle, and no
+job becomes active again before the sweep ends.
+
 An engine reset, requested while no job is active or after the job it met
 has retired, waits until the DMA and the scratchpad are idle, with every
 port buffer empty, and no source holds an event before ``engine_rst_n``
@@ -388,12 +394,14 @@ event. A drain waits for the same before a retry, as part of its quiet
 condition.
 
 Events taken from the reset request until ``engine_rst_n`` falls belong to
-the work that the reset aborted. They are logged as secondary with their own
-codes and are never engine-fatal, whatever their class. They neither halt
-the engine nor change the ``ENGINE_RESET`` status of the job that the reset
-met. Only a class 4 event taken after ``engine_rst_n`` has fallen, while the
-reset's own sweep runs, is a fault of the reset. It is logged as
-``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
+the work that the reset aborted, those of the request cycle included. They
+are logged as secondary with their own codes and are never engine-fatal,
+whatever their class. They neither halt the engine nor become the first
+fault of the job that the reset met, whose status stays ``ENGINE_RESET``. A
+watchdog that would fire in the request cycle does not fire, because the
+reset ends the attempt. Only a class 4 event taken after ``engine_rst_n``
+has fallen, while the reset's own sweep runs, is a fault of the reset. It is
+logged as ``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
 
 Step window
 -----------
@@ -770,6 +778,8 @@ Job control
 The command queue pulses ``job_start`` with the descriptor fields once a
 descriptor and its mask have been fetched and checked, and holds
 ``job_active`` from the start of the descriptor fetch until ``retire_done``.
+It decides a new fetch only while ``engine_halted`` and ``engine_resetting``
+are low, and ``job_active`` rises in the cycle after that decision.
 The command processor sets its checkpoint to instruction 0 at ``job_start``
 and at no other time. It pulses ``job_end`` when END has completed. The error
 manager pulses ``job_restart`` after a drain that ends in a retry, in the
