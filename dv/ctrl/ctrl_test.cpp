@@ -1517,13 +1517,15 @@ void test_random_events(Env& env) {
         }
         expect.code = kEccDouble;
         expect.unit = kUnitSpad;
-        // distinct words decide whether a drain may retry
+        // distinct words decide whether a drain may retry, counting the faults
+        // of the first fault's cycle and the next, which the fake command
+        // processor raises before the abort stops it
         bool overflow = false;
         unsigned attempts = 0;
         for (unsigned a = 1; a <= failing && !overflow; ++a) {
           std::vector<uint32_t> seen;
           for (const Fault& fault : plan.faults) {
-            if (fault.attempt != a) continue;
+            if (fault.attempt != a || fault.after > 3 + 1) continue;
             uint32_t word = fault.addr >> 3;
             if (std::find(seen.begin(), seen.end(), word) == seen.end()) seen.push_back(word);
           }
