@@ -110,7 +110,8 @@ zero).
 ========== ================= ====== ============ ===============================================
 offset     name              access reset        fields
 ========== ================= ====== ============ ===============================================
-``0x000``  ``ID``            RO     0x534D4E01   block identifier
+``0x000``  ``ID``            RO     version      [3:0] minor version, [7:4] major version,
+                                                 [31:8] block code
 ``0x004``  ``BUILD``         RO     build        [7:0] ``NUM_PE``, [15:8] ``PE_MULTS``,
                                                  [31:16] ``SPAD_DEPTH``
 ``0x008``  ``CTRL``          RW     0            [0] ``ENABLE`` (RW), [1] ``ENGINE_RESET``
@@ -156,6 +157,11 @@ offset     name              access reset        fields
 ========== ================= ====== ============ ===============================================
 
 Counters are 32 bits and wrap. Reserved bits read zero.
+
+``ID`` identifies the block and the version of its design. The block code is
+0x534D4E, which is ASCII ``SMN``, and the version numbers are binary. The
+design before its first release is version 0.1, so its ``ID`` reads
+0x534D4E01, and release 1.0 reads 0x534D4E10.
 
 ``BUSY`` is set while a job is active, from the start of its descriptor fetch
 until it retires. ``SWEEP_DONE`` is set when the initialization sweep has

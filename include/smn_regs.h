@@ -3,7 +3,21 @@
 
 #include <stdint.h>
 
-#define SMN_ID_VALUE 0x534d4e01u
+/* ID, block code and version */
+#define SMN_ID_VALUE       0x534d4e01u
+#define SMN_ID_BLOCK_CODE  0x534d4eu
+#define SMN_VERSION_MAJOR  0u
+#define SMN_VERSION_MINOR  1u
+
+#define SMN_ID_BLOCK_SHIFT 8u
+#define SMN_ID_BLOCK_MASK  0xffffff00u
+#define SMN_ID_MAJOR_SHIFT 4u
+#define SMN_ID_MAJOR_MASK  0x000000f0u
+#define SMN_ID_MINOR_SHIFT 0u
+#define SMN_ID_MINOR_MASK  0x0000000fu
+#define SMN_ID_BLOCK(v)    (((v) & SMN_ID_BLOCK_MASK) >> SMN_ID_BLOCK_SHIFT)
+#define SMN_ID_MAJOR(v)    (((v) & SMN_ID_MAJOR_MASK) >> SMN_ID_MAJOR_SHIFT)
+#define SMN_ID_MINOR(v)    (((v) & SMN_ID_MINOR_MASK) >> SMN_ID_MINOR_SHIFT)
 
 /* register offsets */
 #define SMN_REG_ID             0x000u

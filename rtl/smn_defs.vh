@@ -241,7 +241,12 @@
 `define SMN_REG_FAULT_LOST      12'h09c
 `define SMN_REG_FAULT_DROPPED   12'h0a0
 
-`define SMN_ID_VALUE            32'h534d_4e01
+// identifier, version major.minor as two hex digits
+`define SMN_ID_BLOCK_CODE       24'h534d4e
+`define SMN_ID_VERSION          8'h01
+`define SMN_ID_VALUE            {`SMN_ID_BLOCK_CODE, `SMN_ID_VERSION}
+
+// fault log
 `define SMN_FAULT_LOG_DEPTH     16
 `define SMN_FAULT_LOG_AW        4
 
