@@ -3,12 +3,23 @@
 #include <string>
 
 #include "ctrl_env.h"
+#include "smn_regs.h"
 
 using namespace ctrl;
 
 namespace {
 
-constexpr uint32_t kIdValue = 0x534d4e01;
+constexpr uint32_t kIdValue = SMN_ID_VALUE;
+
+// the header's full value must be its own fields, and the block code ASCII "SMN"
+static_assert(SMN_ID_BLOCK_CODE == ((uint32_t{'S'} << 16) | (uint32_t{'M'} << 8) | uint32_t{'N'}), "ID block code");
+static_assert(SMN_ID_VALUE == ((SMN_ID_BLOCK_CODE << SMN_ID_BLOCK_SHIFT) | (SMN_VERSION_MAJOR << SMN_ID_MAJOR_SHIFT) |
+                               (SMN_VERSION_MINOR << SMN_ID_MINOR_SHIFT)),
+              "ID value and fields");
+static_assert((SMN_ID_BLOCK_MASK | SMN_ID_MAJOR_MASK | SMN_ID_MINOR_MASK) == 0xffffffffu &&
+                  (SMN_ID_BLOCK_MASK & (SMN_ID_MAJOR_MASK | SMN_ID_MINOR_MASK)) == 0 &&
+                  (SMN_ID_MAJOR_MASK & SMN_ID_MINOR_MASK) == 0,
+              "ID field masks");
 constexpr uint32_t kBuildValue = (2048u << 16) | (32u << 8) | 32u;
 
 struct Field {
@@ -115,6 +126,11 @@ void test_regs(Env& env) {
   env.reset(3);
   env.check_reg(kStatus, 0, "STATUS reset");
   env.check_reg(kId, kIdValue, "ID");
+  uint32_t id = env.read(kId);
+  report.check(SMN_ID_BLOCK(id) == SMN_ID_BLOCK_CODE, "ID block code 0x%06x", SMN_ID_BLOCK(id));
+  report.check(SMN_ID_MAJOR(id) == SMN_VERSION_MAJOR && SMN_ID_MINOR(id) == SMN_VERSION_MINOR,
+               "ID version %u.%u, header %u.%u", SMN_ID_MAJOR(id), SMN_ID_MINOR(id), SMN_VERSION_MAJOR,
+               SMN_VERSION_MINOR);
   env.check_reg(kBuild, kBuildValue, "BUILD");
   env.check_reg(kCtrl, 0, "CTRL reset");
   env.check_reg(kRingTail, 0, "RING_TAIL reset");

@@ -1,5 +1,8 @@
 `timescale 1ns / 1ps
 
+// the gate-level run gives no include folder, so the path is relative to this file
+`include "../../rtl/smn_defs.vh"
+
 module tb_gls_reset;
 
   parameter int RESET_CYCLES = 8;
@@ -152,7 +155,7 @@ module tb_gls_reset;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h00c;
-  localparam logic [31:0] ID_VALUE = 32'h534d_4e01;
+  localparam logic [31:0] ID_VALUE = `SMN_ID_VALUE;
   localparam int READ_LIMIT = 64;
 
   int failures = 0;

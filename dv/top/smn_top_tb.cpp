@@ -10,12 +10,13 @@
 #include "smn_cases.h"
 #include "smn_dump.h"
 #include "smn_env.h"
+#include "smn_regs.h"
 
 using namespace smn;
 
 namespace {
 
-constexpr uint32_t kIdValue = 0x534d4e01;
+constexpr uint32_t kIdValue = SMN_ID_VALUE;
 constexpr uint64_t kFaultBound = 2000;
 
 struct Layout {
