@@ -71,7 +71,7 @@ gls:
 gls-x: gls-netlist
 	@controls=$$($(gls_controls)); \
 	if [ -z "$$controls" ]; then echo "gls-x: no control outputs found in $(GLS_NETLIST)"; exit 1; fi; \
-	printf '%s\n' $(abspath $(MODEL_FILES)) $(abspath dv/gls/tb_gls_reset.sv) > $(GLS_DIR)/reset.f; \
+	printf '%s\n' +incdir+$(abspath rtl) $(abspath $(MODEL_FILES)) $(abspath dv/gls/tb_gls_reset.sv) > $(GLS_DIR)/reset.f; \
 	failed=0; \
 	for cycles in $(GLS_RESET_CYCLES); do \
 	  log=$(GLS_DIR)/reset_$$cycles.log; \
