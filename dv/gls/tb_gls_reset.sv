@@ -1,7 +1,6 @@
 `timescale 1ns / 1ps
 
-// the gate-level run gives no include folder, so the path is relative to this file
-`include "../../rtl/smn_defs.vh"
+`include "smn_defs.vh"
 
 module tb_gls_reset;
 
