@@ -46,7 +46,8 @@ module smn_dma_weight #(
   localparam PBEAT_W = PAY_W - 5;
   localparam CMD_W = AW + SAW + PBEAT_W + 8 + 16 + 16;
   localparam BUF_W = 2 + SAW + DW;
-  localparam VERDICT_W = 4 + AW;
+  localparam VERDICT_W = 2;
+  localparam REPORT_W = 2 + AW;
   localparam [3:0] VERDICT_ROOM = 4'd4;
   localparam LANDED_DEPTH = 8;
 
@@ -102,12 +103,19 @@ module smn_dma_weight #(
   wire [VERDICT_W-1:0] verdict_out;
   wire [          3:0] verdict_count;
   wire                 verdict_ok;
-  wire                 verdict_event;
-  wire                 verdict_tag;
   wire                 verdict_last;
-
-  reg  [          3:0] landed_reg;
   reg  [          3:0] checks_reg;
+
+  // events, raised as blocks land
+  wire [ REPORT_W-1:0] report_in;
+  wire                 report_valid;
+  wire                 report_pop;
+  wire [ REPORT_W-1:0] report_out;
+  wire                 report_event;
+  wire                 report_tag;
+  wire                 report_raise;
+  reg  [          3:0] landed_reg;
+  reg  [          3:0] reported_reg;
 
   // write acknowledgements of landed blocks
   wire                 landed_push;
@@ -140,6 +148,8 @@ module smn_dma_weight #(
   wire                 unused_burst_busy;
   wire                 unused_verdict_ready;
   wire [          3:0] unused_landed_count;
+  wire                 unused_report_ready;
+  wire [          3:0] unused_report_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg                  ev_valid_reg;
@@ -278,10 +288,11 @@ module smn_dma_weight #(
 
   assign verdict_push = crc_valid && crc_last && !abort;
   assign verdict_in = {
-    !pend_header_bad_reg && !pend_block_bad_reg && (crc_value == pend_crc_reg),
+    !pend_header_bad_reg && !pend_block_bad_reg && (crc_value == pend_crc_reg), pend_last_block_reg
+  };
+  assign report_in = {
     !pend_block_bad_reg && (pend_header_bad_reg || (crc_value != pend_crc_reg)),
     pend_header_bad_reg,
-    pend_last_block_reg,
     pend_addr_reg
   };
 
@@ -301,21 +312,47 @@ module smn_dma_weight #(
       .count    (verdict_count)
   );
 
-  assign {verdict_ok, verdict_event, verdict_tag, verdict_last} = verdict_out[VERDICT_W-1:AW];
-  // A passing block waits for the acknowledgement of its last write, so a
-  // tile read of another port cannot be granted ahead of a buffered write of
-  // the block. A failing block raises its event once it has landed.
-  assign verdict_pop = verdict_valid && (landed_reg != 4'd0) &&
-      (verdict_event ? !ev_valid_reg : (!verdict_ok || verdict_acked));
+  smn_fifo #(
+      .WIDTH(REPORT_W),
+      .DEPTH(8)
+  ) u_report (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (verdict_push),
+      .in_ready (unused_report_ready),
+      .in_data  (report_in),
+      .out_valid(report_valid),
+      .out_ready(report_pop),
+      .out_data (report_out),
+      .count    (unused_report_count)
+  );
 
-  // blocks whose last payload beat has left the buffer
+  // A failing block raises its event once it has landed, without waiting for
+  // the acknowledgements of the blocks ahead of it or of its own writes.
+  assign report_event = report_out[AW+1];
+  assign report_tag = report_out[AW];
+  assign report_pop = report_valid && (landed_reg != 4'd0) && (!report_event || !ev_valid_reg);
+  assign report_raise = report_pop && report_event;
+
+  // A passing block and the last block of a load wait for the acknowledgement
+  // of their last write, so nothing that follows a pulse or the done can be
+  // granted ahead of a buffered write of the load. A verdict leaves only after
+  // its block's event.
+  assign {verdict_ok, verdict_last} = verdict_out;
+  assign verdict_pop = verdict_valid && (reported_reg != 4'd0 || report_pop) &&
+      ((!verdict_ok && !verdict_last) || verdict_acked);
+
+  // landed blocks ahead of the events, events ahead of the verdicts
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      landed_reg <= 4'd0;
-      checks_reg <= 4'd0;
+      landed_reg   <= 4'd0;
+      reported_reg <= 4'd0;
+      checks_reg   <= 4'd0;
     end else begin
-      landed_reg <= landed_reg + {3'd0, landed_push} - {3'd0, verdict_pop};
-      checks_reg <= checks_reg + {3'd0, take_beat && !is_header && is_last} - {3'd0, verdict_pop};
+      landed_reg   <= landed_reg + {3'd0, landed_push} - {3'd0, report_pop};
+      reported_reg <= reported_reg + {3'd0, report_pop} - {3'd0, verdict_pop};
+      checks_reg   <= checks_reg + {3'd0, take_beat && !is_header && is_last} - {3'd0, verdict_pop};
     end
   end
 
@@ -363,7 +400,7 @@ module smn_dma_weight #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_valid_reg <= 1'b0;
-    end else if (verdict_pop && verdict_event) begin
+    end else if (report_raise) begin
       ev_valid_reg <= 1'b1;
     end else if (ev_ack) begin
       ev_valid_reg <= 1'b0;
@@ -371,9 +408,9 @@ module smn_dma_weight #(
   end
 
   always @(posedge clk) begin
-    if (verdict_pop && verdict_event) begin
-      ev_tag_reg  <= verdict_tag;
-      ev_addr_reg <= verdict_out[AW-1:0];
+    if (report_raise) begin
+      ev_tag_reg  <= report_tag;
+      ev_addr_reg <= report_out[AW-1:0];
     end
   end
 
