@@ -279,6 +279,8 @@ class Harness {
   uint64_t loads_done() const { return loads_done_; }
   uint64_t stores_done() const { return stores_done_; }
   uint64_t blocks_ok() const { return blocks_ok_; }
+  uint64_t weights_done() const { return weights_done_; }
+  uint64_t writes_acked() const { return writes_acked_; }
   uint64_t fetch_beats() const { return fetch_beats_; }
   uint64_t records_done() const { return records_done_; }
   uint64_t writes_made() const { return writes_made_; }
@@ -1107,8 +1109,10 @@ class Harness {
         if (check_data_)
           report_->check(block_index_ == command.blocks, "wt_done after %u of %u blocks",
                          block_index_, command.blocks);
+        check_weight_acks(command);
         weights_active_.pop_front();
         block_index_ = 0;
+        ++weights_done_;
       }
     }
     check_fetch(dut_->dq_rsp_valid, dut_->dq_rsp_data, dut_->dq_rsp_last, dut_->dq_rsp_err,
@@ -1178,6 +1182,21 @@ class Harness {
                    " (%" PRIu64 " acknowledged)",
                    cycle(), last, acked);
     if (last != 0 && cycle() > last_cycle + 8) ++blocks_late_ack_;
+  }
+
+  // every write of a weight load is acknowledged before its done, failing
+  // blocks included
+  void check_weight_acks(const WeightCommand& command) {
+    uint64_t acked = writes_acked_ - (dut_->spw_wack ? 1 : 0);
+    uint64_t last = 0;
+    for (uint32_t beat = 0; beat < command.blocks * (command.payload / kBeat); ++beat) {
+      auto found = last_write_.find(command.spad + beat * kBeat);
+      if (found != last_write_.end()) last = std::max(last, found->second.first);
+    }
+    report_->check(last <= acked,
+                   "wt_done at cycle %" PRIu64 " before the acknowledgement of write %" PRIu64
+                   " (%" PRIu64 " acknowledged)",
+                   cycle(), last, acked);
   }
 
   void check_fetch(bool valid, const VlWide<8>& data, bool last, bool err,
@@ -1353,6 +1372,7 @@ class Harness {
   uint64_t loads_done_ = 0;
   uint64_t stores_done_ = 0;
   uint64_t blocks_ok_ = 0;
+  uint64_t weights_done_ = 0;
   uint64_t fetch_beats_ = 0;
   uint64_t records_done_ = 0;
   unsigned orphans_seen_ = 0;
@@ -2330,6 +2350,118 @@ void test_weight_wack(Harness& harness) {
   harness.finish_checks();
 }
 
+// corrupts one block of a weight load in memory and expects its event
+void fail_block(Harness& harness, WeightCommand& command, unsigned block, int fault) {
+  uint64_t header = command.mem + uint64_t(block) * (command.payload + 32);
+  uint64_t byte = fault == 1 ? header + 32 + harness.random().below(command.payload)
+                             : header + 4 + harness.random().below(4);
+  harness.memory().set(byte, harness.memory().get(byte) ^ (1u << harness.random().below(8)));
+  command.fault[block] = fault;
+  harness.expected_events().insert({fault == 1 ? kEvCrc : kEvTag, header});
+}
+
+// The last block of a load fails its crc or tag check while the scratchpad
+// holds back every acknowledgement for 300 cycles. Its event follows its last
+// write within four cycles, also behind passing blocks that still wait for
+// their acknowledgements, it gets no pulse, and the done comes two cycles
+// after the acknowledgement of the load's last write. A clean load queued
+// behind keeps its order.
+void test_weight_last(Harness& harness) {
+  constexpr uint32_t kPayload = 64;
+  constexpr uint64_t kAckDelay = 300;
+  struct Case {
+    int fault;
+    unsigned blocks;
+    int earlier_fault;
+  };
+  const Case cases[] = {{1, 1, 0}, {1, 3, 0}, {2, 1, 0}, {2, 3, 0}, {1, 4, 2}, {2, 4, 1}};
+  harness.spad_ready = 100;
+  uint64_t mem = kWeightBase + 0x3000000;
+  for (const Case& test : cases) {
+    if (!harness.running()) break;
+    harness.wack_delay_min = kAckDelay;
+    harness.wack_delay_max = kAckDelay;
+    uint16_t tag = static_cast<uint16_t>(harness.random().next());
+    WeightCommand command = make_weights(harness, mem, kWeightSpad, test.blocks, kPayload, tag, 0);
+    unsigned last = test.blocks - 1;
+    fail_block(harness, command, last, test.fault);
+    if (test.earlier_fault) fail_block(harness, command, 1, test.earlier_fault);
+    unsigned passing = last - (test.earlier_fault ? 1 : 0);
+    uint64_t header = mem + uint64_t(last) * (kPayload + 32);
+    unsigned code = test.fault == 1 ? kEvCrc : kEvTag;
+    mem += uint64_t(test.blocks) * (kPayload + 32);
+    WeightCommand behind =
+        make_weights(harness, mem, kWeightSpad + 0x1000, 2, kPayload, tag ^ 0x5555, 0);
+    mem += 2 * (kPayload + 32) + 0x1000;
+
+    uint64_t blocks_before = harness.blocks_ok();
+    uint64_t done_before = harness.weights_done();
+    uint64_t writes = harness.writes_made() + test.blocks * (kPayload / kBeat);
+    size_t logged = harness.event_log().size();
+    harness.weight(command);
+    harness.weight(behind);
+
+    // first cycle after each of the four steps, whatever their order
+    uint64_t written = 0;
+    uint64_t raised = 0;
+    uint64_t acked = 0;
+    uint64_t finished = 0;
+    auto last_event = [&] {
+      const auto& log = harness.event_log();
+      for (size_t i = logged; i < log.size(); ++i)
+        if (log[i].second.address == header) return true;
+      return false;
+    };
+    harness.wait(
+        [&] {
+          uint64_t now = harness.cycle();
+          if (!written && harness.writes_made() >= writes) written = now;
+          if (!raised && last_event()) raised = now;
+          if (!acked && harness.writes_acked() >= writes) acked = now;
+          if (!finished && harness.weights_done() > done_before) finished = now;
+          return written && raised && acked && finished;
+        },
+        3000, "write, event, acknowledgement and done of the failing load");
+    if (!harness.running()) break;
+
+    std::printf("%s mismatch in block %u of %u: event %" PRIu64 ", acknowledgement %" PRIu64
+                ", done %" PRIu64 " cycles after the last write\n",
+                test.fault == 1 ? "crc" : "tag", last, test.blocks, raised - written,
+                acked - written, finished - written);
+    unsigned codes = 0;
+    for (size_t i = logged; i < harness.event_log().size(); ++i) {
+      const Event& event = harness.event_log()[i].second;
+      if (event.address == header) {
+        ++codes;
+        harness.report().check(event.code == code, "event 0x%02x for block %u, expected 0x%02x",
+                               event.code, last, code);
+      }
+    }
+    harness.report().check(codes == 1, "%u events for block %u", codes, last);
+    harness.report().check(raised - written <= 4,
+                           "event %" PRIu64 " cycles after the block's last write",
+                           raised - written);
+    harness.report().check(acked - written >= kAckDelay,
+                           "last write acknowledged after %" PRIu64 " cycles", acked - written);
+    harness.report().check(finished == acked + 2,
+                           "done %" PRIu64 " cycles after the last write, acknowledged after %" PRIu64,
+                           finished - written, acked - written);
+    harness.report().check(harness.blocks_ok() == blocks_before + passing,
+                           "%" PRIu64 " blocks ok at the done, expected %u",
+                           harness.blocks_ok() - blocks_before, passing);
+
+    harness.wack_delay_min = 6;
+    harness.wack_delay_max = 6;
+    drain(harness, 20000);
+    harness.report().check(harness.blocks_ok() == blocks_before + passing + 2 &&
+                               harness.weights_done() == done_before + 2,
+                           "%" PRIu64 " blocks ok and %" PRIu64 " loads done, expected %u and 2",
+                           harness.blocks_ok() - blocks_before,
+                           harness.weights_done() - done_before, passing + 2);
+  }
+  harness.finish_checks();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2358,6 +2490,7 @@ int main(int argc, char** argv) {
       {"load_wack", test_load_wack},
       {"spad_contract", test_spad_contract},
       {"weight_wack", test_weight_wack},
+      {"weight_last", test_weight_last},
   };
   harness.power_on();
   auto scenario = scenarios.find(test);
