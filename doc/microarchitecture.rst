@@ -290,8 +290,9 @@ word requests, and each of them is acknowledged. When the last beat of a
 LOAD came back with an error response and was not written, its done waits
 for the acknowledgements of every write made before it. An aborted LOAD
 gives no done. The same count holds back the ``wt_block_ok`` of a weight
-block and keeps the DMA's ``idle`` low (see DMA commands), so it is zero
-when an engine reset clears it together with the scratchpad.
+block and the ``wt_done`` of a weight load and keeps the DMA's ``idle`` low
+(see DMA commands), so it is zero when an engine reset clears it together
+with the scratchpad.
 
 Error rewrite port
 ------------------
@@ -721,7 +722,15 @@ write of its last beat. The check alone is not enough, because the last
 beats of a block may still wait in the ``dmaw`` buffer when its CRC passes,
 and a tile read on ``tld`` could then be granted ahead of them and read the
 previous sub-stage's words, whose check bits are valid. A block that fails
-raises its event and gets no pulse. ``wt_done`` pulses after the last block.
+gets no pulse. It raises its event as soon as its check has finished and it
+has landed, that is once the write of its last beat has been accepted. The
+event waits neither for the block's own acknowledgements nor for those of
+passing blocks ahead of it, so a slow scratchpad does not delay the fault.
+
+``wt_done`` pulses two cycles after ``dmaw_wack`` has acknowledged the last
+write of the load, whether or not its blocks passed, or later while an event
+of one of its blocks waits behind an earlier weight check event. Nothing that
+waits for the done can therefore meet a buffered write of the load.
 
 ``dq`` (descriptor and mask) and ``pf`` (program) fetch up to eight beats that
 do not cross a 4 KiB boundary and return them in order on ``*_rsp_*``, with
