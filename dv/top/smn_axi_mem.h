@@ -37,6 +37,12 @@ struct HoldRule {
   int count = 1;
 };
 
+struct ReadAddress {
+  uint64_t cycle = 0;
+  unsigned id = 0;
+  uint64_t address = 0;
+};
+
 struct ErrorEvent {
   uint64_t cycle = 0;
   bool write = false;
@@ -100,6 +106,8 @@ class AxiMemory {
   std::vector<HoldRule> hold_rules;
   std::vector<ErrorEvent> errors;
   std::vector<uint64_t> held_addresses;
+  // every read burst accepted, oldest first
+  std::vector<ReadAddress> read_addresses;
   // address ranges the design must never touch
   std::vector<std::pair<uint64_t, uint64_t>> forbidden;
   bool check_hazards = true;
@@ -368,6 +376,7 @@ class AxiMemory {
     }
     reads_[pins.arid].push_back(burst);
     read_order_.push_back(pins.arid);
+    read_addresses.push_back({cycle_, pins.arid, pins.araddr});
     ++reads_issued_;
     if (outstanding_reads() > kMaxOutstanding) {
       report_->fail("%u read bursts outstanding at cycle %" PRIu64, outstanding_reads(), cycle_);
