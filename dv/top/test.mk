@@ -209,3 +209,12 @@ top_d256_weight_blocks_MODEL := top_d256
 top_d256_weight_blocks_ARGS := +case=weight_blocks +same_cycle=1 +grant_trace
 # the fault-accounting cases check every accepted read against the log as well
 $(foreach case,fault_accounting fault_accounting_rows fault_accounting_withdrawn,$(eval top_$(case)_ARGS += +grant_trace))
+
+# engine resets met by a fetch, weight faults in the last block of a
+# sub-stage, and the first cycle after each reset
+top_default_CPP += dv/top/edge_cases.cpp
+EDGE_CASES := engine_reset_fetch crc_last_block tag_last_block engine_reset_first_cycle engine_reset_queued
+TESTS += $(addprefix top_,$(EDGE_CASES)) top_rst_n_one_cycle
+$(foreach case,$(EDGE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace))
+top_rst_n_one_cycle_MODEL := top_default
+top_rst_n_one_cycle_ARGS := +case=rst_n_one_cycle
