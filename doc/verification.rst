@@ -87,7 +87,8 @@ LOAD, STORE and memory-port rules         ``dma_load_*``, ``dma_store_*``,
                                           ``dma_store_release_*``, ``dma_load_wack_*``,
                                           ``top_store_load``, ``top_copy_range``
 weight blocks, CRC and tag                ``dma_weight_*``, ``top_crc_mismatch``,
-                                          ``top_ecc_prefetch``
+                                          ``top_ecc_prefetch``, ``top_crc_last_block``,
+                                          ``top_tag_last_block``
 tile reads of a block while the next      ``top_weight_blocks``,
 block of its half is written              ``top_weight_block_acks``,
                                           ``top_d256_weight_blocks``
@@ -130,7 +131,8 @@ retry and recovery                        ``top_recovery``, ``top_retry_exhaust`
                                           ``top_d256_late_end``,
                                           ``top_d256_late_boundary``
 descriptor and mask fetch errors          ``top_fetch_retry``, ``top_fetch_fail``,
-                                          ``top_fetch_abort``, ``top_fetch_watchdog``
+                                          ``top_fetch_abort``, ``top_fetch_watchdog``,
+                                          ``top_engine_reset_fetch``
 events, drain and fault accounting        ``ctrl_events``, ``ctrl_drain``,
                                           ``ctrl_random_events``, ``ctrl_errors``,
                                           ``dma_events_*``, ``top_drain_events``,
@@ -149,7 +151,11 @@ watchdog, abort and resets                ``top_watchdog``, ``top_abort``,
                                           ``top_engine_reset_read``,
                                           ``top_rst_n_attention``,
                                           ``top_engine_reset_attention``,
-                                          ``top_reset_traffic``, ``ctrl_reset``,
+                                          ``top_reset_traffic``,
+                                          ``top_engine_reset_fetch``,
+                                          ``top_engine_reset_first_cycle``,
+                                          ``top_engine_reset_queued``,
+                                          ``top_rst_n_one_cycle``, ``ctrl_reset``,
                                           ``cmdproc_abort``, ``cmdproc_small_abort``,
                                           ``cmdproc_reset``, ``array_abort_*``,
                                           ``spad_reset*``,
@@ -244,6 +250,90 @@ test                                  stimulus and checks
                                       returns), and that read's word is logged as a
                                       secondary ``ECC_DOUBLE`` fault of the drained attempt.
 ====================================  =======================================================
+
+Resets and weight faults
+------------------------
+
+The block has two resets, ``rst_n`` and the engine reset that a write to
+``CTRL.ENGINE_RESET`` requests. Each is tested alone, in mid-traffic and with
+an access in the first cycle after it ends. For the register port an engine
+reset ends in the first cycle in which ``STATUS`` shows ``RESETTING`` clear
+and ``SWEEP_DONE`` set. The tests take that cycle from the grant monitor's
+records of ``engine_rst_n`` and ``sweep_done`` and confirm it with ``STATUS``
+polls on both sides of it.
+
+============ ================================ =============================== =================================
+reset        alone                            in mid-traffic                  first cycle after it
+============ ================================ =============================== =================================
+``rst_n``    ``top_reset_traffic`` (at        ``top_reset_traffic``,          register read and write:
+             power-on)                        ``top_rst_n_midjob``,           ``top_reset_traffic``,
+                                              ``top_rst_n_attention``,        ``top_rst_n_midjob``,
+                                              ``top_rst_n_one_cycle``         ``top_rst_n_one_cycle``;
+                                                                              ``STATUS`` read and doorbell:
+                                                                              ``top_rst_n_attention``
+engine reset ``top_engine_reset_first_cycle`` ``top_engine_reset``,           ``STATUS`` read and doorbell:
+             (no job active)                  ``top_engine_reset_midjob``,    ``top_engine_reset_attention``,
+                                              ``top_engine_reset_read``,      ``top_engine_reset_first_cycle``;
+                                              ``top_engine_reset_attention``, ``ENGINE_RESET`` write and an
+                                              ``top_engine_reset_fetch``      orphan's read response:
+                                                                              ``top_engine_reset_first_cycle``
+============ ================================ =============================== =================================
+
+No test presents a memory response in the first cycle after ``rst_n``.
+``rst_n`` clears every orphan, so no transaction can be outstanding then, and
+the specification does not say what the block does with a response to a
+transaction issued before the reset.
+
+===================================  ==========================================================
+test                                 stimulus and checks
+===================================  ==========================================================
+``top_engine_reset_fetch``           The descriptor read of a job, and in other rounds its mask
+                                     read, is held for a few hundred cycles and answered with
+                                     OKAY or SLVERR while an engine reset written during the
+                                     hold waits for it. The engine must not be reset before the
+                                     response, the job must read nothing more, write nothing
+                                     and retire ``ENGINE_RESET`` with the head advanced and the
+                                     tag of its descriptor, or zero when the descriptor came
+                                     with an error. An error is logged once, secondary, with
+                                     the DMA, attempt 1 and its burst address. The job queued
+                                     behind runs after the sweep and matches the model.
+``top_crc_last_block``,              A GEMM of eight weight blocks, three a sub-stage, has a
+``top_tag_last_block``               CRC mismatch, or a tag or length mismatch, in the last
+                                     block of its second sub-stage or in its last block. That
+                                     block's bursts and those of a LOAD after the GEMM are held
+                                     until the tile loader is at work, and in every round
+                                     weight writes must still wait for their acknowledgement
+                                     when the block's last beat arrives. The fault is logged
+                                     once with the DMA and the block's address within 2,000
+                                     cycles of that beat, the port is quiet within 2,000
+                                     cycles of the log entry, and the retry and the next job
+                                     match the model.
+``top_engine_reset_first_cycle``     Two engine resets with no job active, the second written
+                                     in the first cycle after the first ends, which must start
+                                     a new reset. A doorbell and a ``STATUS`` read in the
+                                     first cycle after the second, and the job finds the
+                                     scratchpad swept. Then a read is orphaned by its time-out
+                                     and its response presented in the first cycle after the
+                                     engine reset of the halted engine, beside a doorbell. It
+                                     must be accepted in that cycle and dropped, no read may go
+                                     out on its ID before its last beat, and the next job
+                                     matches the model.
+``top_engine_reset_queued``          Jobs that wait in the ring while an engine reset takes
+                                     effect, with ``ENABLE`` set by the reset's own write or
+                                     rung in right behind it, are not fetched before the
+                                     sweep ends and then run. With the reset written 2 to 30
+                                     cycles after a doorbell, the job is retired
+                                     ``ENGINE_RESET`` exactly when its descriptor was read
+                                     before the reset ended, and one reset retires one job at
+                                     most. Every job that runs matches the model.
+``top_rst_n_one_cycle``              ``rst_n`` low for one edge amid the reads and writes of
+                                     two GEMMs, and then while an engine reset waits for a held
+                                     read. Every ready and valid is low in the cycle it falls.
+                                     A ``STATUS`` read and a ``RING_SIZE`` write are accepted
+                                     in the first cycle after it, every register holds its
+                                     reset value, the memory port stays idle without a ring,
+                                     and the next job matches the model.
+===================================  ==========================================================
 
 Invariants
 ----------
