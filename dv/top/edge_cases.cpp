@@ -831,7 +831,9 @@ void pulse_rst_n_once(Env& env, const char* what) {
   // +reset_assert_off=1 is for triage of checkers that fire on the reset, up to the first cycle after it
   if (plusarg_u64(env.context(), "reset_assert_off", 0)) env.context()->assertOn(false);
   env.mem.in_reset = true;
-  env.cycle();
+  // +rst_n_cycles=N lengthens the pulse, for triage
+  uint64_t cycles = std::max<uint64_t>(1, plusarg_u64(env.context(), "rst_n_cycles", 1));
+  for (uint64_t i = 0; i < cycles && env.running(); ++i) env.cycle();
   env.mem.in_reset = false;
   env.mem.hold_rules.clear();
   env.mem.error_rules.clear();
