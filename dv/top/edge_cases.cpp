@@ -172,7 +172,7 @@ void test_engine_reset_fetch(Env& env) {
     unsigned at_reset = 0;
     bool fell = false;
     auto reset_ended = [&] {
-      if (!fell && engine_in_reset(top_trace().state)) {
+      if (!fell && (engine_in_reset(top_trace().state) || first_engine_reset(mark))) {
         fell = true;
         at_reset = env.mem.outstanding();
       }
@@ -220,8 +220,7 @@ void test_engine_reset_fetch(Env& env) {
     for (size_t i = writes; i < env.writes.size(); ++i) {
       env.report().check(env.writes[i].cycle > ended,
                          "%s: write address 0x%" PRIx64 " on ID %u at cycle %" PRIu64 " before the engine reset ended",
-                         round.name,
-                         env.writes[i].address, env.writes[i].id, env.writes[i].cycle);
+                         round.name, env.writes[i].address, env.writes[i].id, env.writes[i].cycle);
     }
     env.report().check(fell && at_reset == 0, "%s: %u AXI transactions outstanding when the engine went into reset", round.name,
                        at_reset);
