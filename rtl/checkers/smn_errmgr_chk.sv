@@ -76,8 +76,11 @@ module smn_errmgr_chk #(
   retire_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> job_active && job_open_reg && !retired_reg);
+  // a job ended by rst_n itself is abandoned, not retired
   job_retires :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       job_active
   ) |-> retired_reg || retire_valid);
   done_follows_retire :

@@ -187,8 +187,10 @@ module smn_npu_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_done |-> retire_done_status >= `SMN_STATUS_OK &&
                       retire_done_status <= `SMN_STATUS_ENGINE_RESET);
+  // a job ended by rst_n itself is abandoned, not retired
   active_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(job_active) |-> retire_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $fell(job_active) |-> retire_done);
   record_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_done |-> records_reg == {1'b0, retire_record});
