@@ -651,8 +651,13 @@ JobResult Model::run_job(const JobScript& script) {
     if (static_cast<int>(attempt) == script.engine_reset_attempt ||
         static_cast<int>(attempt) == script.abort_attempt) {
       status = static_cast<int>(attempt) == script.abort_attempt ? kStatusAborted : kStatusEngineReset;
-      // an abort during the fetch still receives the descriptor beats in flight
-      if (!job.started) job.desc.tag = memory.read32(job.slot_address);
+      // An abort during the fetch still receives the descriptor beats in
+      // flight, unless the descriptor read of this attempt has an error.
+      bool descriptor_error = false;
+      for (const Injection& injection : script.injections) {
+        if (injection.attempt == attempt && injection.instr == kDescriptorFetch) descriptor_error = true;
+      }
+      if (!job.started && !descriptor_error) job.desc.tag = memory.read32(job.slot_address);
       result.saturations_exact = false;
       sat_total_exact_ = false;
       break;

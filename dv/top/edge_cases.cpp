@@ -244,12 +244,16 @@ void test_engine_reset_fetch(Env& env) {
     size_t first = env.results.size();
     env.run_model([&](unsigned job_slot) {
       JobScript script;
-      if (job_slot == victim.slot) script.engine_reset_attempt = 0;
+      if (job_slot == victim.slot) {
+        script.engine_reset_attempt = 0;
+        if (round.error && !round.mask) script.injections.push_back({0, kDescriptorFetch, kEvRdSlverr, kUnitDma, low});
+      }
       return script;
     });
     if (env.report().check(env.results.size() == first + 2, "%s: the model ran %zu jobs", round.name,
                            env.results.size() - first)) {
       env.report().check_eq(env.results[first].status, kStatusEngineReset, "model status of the job met in its fetch");
+      env.report().check_eq(env.results[first].tag, want_tag, "model tag of the job met in its fetch");
       env.report().check_eq(env.results[first + 1].status, kStatusOk, "status of the job after the engine reset");
     }
     for (size_t i = writes; i < env.writes.size(); ++i) {
