@@ -102,6 +102,7 @@ module smn_spad #(
   localparam [NUM_PORTS-1:0] WRITE_PORTS = 9'b1_1011_1000;
   localparam [NUM_PORTS-1:0] READ_PORTS = 9'b0_0111_0111;
   localparam [NUM_PORTS-1:0] WORD_PORTS = 9'b1_0000_0000;
+  localparam [NUM_PORTS-1:0] WIDE_PORTS = 9'b0_0010_1010;
   // ports with byte strobes, which alone can merge, and ports whose slots
   // come from strobes or lane enables rather than from the parameter flag
   localparam [NUM_PORTS-1:0] MERGE_PORTS = 9'b0_0011_1000;
@@ -142,6 +143,14 @@ module smn_spad #(
   localparam [2:0] OP_MERGE = 3'd3;
   localparam [2:0] OP_CHECK = 3'd4;
   localparam [2:0] OP_FIX = 3'd5;
+
+  // port of each write acknowledgement, one for every write port
+  function integer writer_port;
+    input integer writer;
+    begin
+      writer_port = {28'd0, WACK_PORT[writer*4+:4]};
+    end
+  endfunction
 
   // a read-modify-write holds its bank until its write
   function op_locks;
@@ -215,36 +224,36 @@ module smn_spad #(
   // sweep
   reg                   sweep_active_reg;
   reg [PARAM_ROW_W-1:0] sweep_row_reg;
-  reg                   sweep_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_active_reg <= 1'b1;
       sweep_row_reg    <= {PARAM_ROW_W{1'b0}};
-      sweep_done_reg   <= 1'b0;
     end else if (sweep_active_reg) begin
       sweep_row_reg <= sweep_row_reg + 1'b1;
       if (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]) begin
         sweep_active_reg <= 1'b0;
-        sweep_done_reg   <= 1'b1;
       end
     end
   end
 
-  assign sweep_done = sweep_done_reg;
+  assign sweep_done = !sweep_active_reg;
 
   // request decode
   wire [      NUM_PORTS-1:0] port_param;
-  wire [      NUM_PORTS-1:0] port_carry;
   wire [NUM_PORTS*BANKS-1:0] port_banks;
   wire [    NUM_PORTS*3-1:0] port_group;
-  wire [    NUM_PORTS*3-1:0] port_lane;
-  wire [    NUM_PORTS*8-1:0] port_slots;
   wire [   NUM_PORTS*11-1:0] port_row;
-  wire [   NUM_PORTS*11-1:0] port_next_row;
   wire [NUM_PORTS*LANES-1:0] port_lanes;
-  wire [NUM_PORTS*LANES-1:0] port_merge;
   wire [NUM_PORTS*LANES-1:0] port_partial;
+  // the buffers keep only the fields that their port can vary
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    NUM_PORTS*3-1:0] port_lane;
+  wire [      NUM_PORTS-1:0] port_carry;
+  wire [    NUM_PORTS*8-1:0] port_slots;
+  wire [   NUM_PORTS*11-1:0] port_next_row;
+  wire [NUM_PORTS*LANES-1:0] port_merge;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
   genvar lane;
@@ -323,17 +332,9 @@ module smn_spad #(
 
   // request buffers
   localparam E_PARAM = 0;
-  localparam E_WRITE = 1;
-  localparam E_CARRY = 2;
-  localparam E_GROUP = 3;
-  localparam E_START = 6;
-  localparam E_SLOTS = 9;
-  localparam E_LANES = 17;
-  localparam E_MERGE = 25;
-  localparam E_ROW = 33;
-  localparam E_NEXT_ROW = 44;
-  localparam E_BANKS = 55;
-  localparam ENTRY_W = E_BANKS + BANKS;
+  localparam E_ROW = 1;
+  localparam E_BANKS = 12;
+  localparam E_FIELDS = E_BANKS + BANKS;
 
   wire                           open_now;
   wire                           open_next;
@@ -351,7 +352,6 @@ module smn_spad #(
   wire [ NUM_PORTS*WIDE_W/8-1:0] head_wstrb;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        NUM_PORTS*3-1:0] head_start;
-  wire [    NUM_PORTS*LANES-1:0] head_lanes;
   wire [    NUM_PORTS*LANES-1:0] head_merge;
   wire [       NUM_PORTS*11-1:0] head_row;
   wire [       NUM_PORTS*11-1:0] head_next_row;
@@ -370,65 +370,119 @@ module smn_spad #(
   wire [      (NUM_SRC-1)*3-1:0] port_inflight_next;
   wire [          NUM_PORTS-1:0] wack_room_next;
 
-  assign open_now = rst_n && sweep_done_reg;
-  assign open_next = sweep_done_reg || (sweep_active_reg &&
-      (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]));
+  assign open_now  = rst_n && !sweep_active_reg;
+  assign open_next = !sweep_active_reg || (sweep_row_reg == SWEEP_LAST[PARAM_ROW_W-1:0]);
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_buffer
+      // An entry holds only the fields that its port can vary, because
+      // synthesis ties or merges the others and the entries have no reset.
+      localparam MIXED = WRITE_PORTS[port] && READ_PORTS[port];
+      localparam RETURNS = port < NUM_SRC - 1;
+      localparam SLOTS = WIDE_PORTS[port] ? LANES : LANES / 2;
       localparam DATA_W = !WRITE_PORTS[port] || (port == P_ERW) ? 0 :
-          ((port == P_RQW) || (port == P_LNM)) ? WIDE_W : `SMN_AXI_DW;
+          WIDE_PORTS[port] ? WIDE_W : `SMN_AXI_DW;
+      localparam STARTS = !WORD_PORTS[port] || RETURNS || (DATA_W != 0);
+      localparam O_START = E_FIELDS;
+      localparam O_WRITE = O_START + (STARTS ? 3 : 0);
+      localparam O_CARRY = O_WRITE + (MIXED ? 1 : 0);
+      localparam O_GROUP = O_CARRY + (RETURNS ? 1 : 0);
+      localparam O_SLOTS = O_GROUP + (RETURNS ? 3 : 0);
+      localparam O_MERGE = O_SLOTS + (SHAPED_PORTS[port] ? SLOTS : 0);
+      localparam O_NEXT_ROW = O_MERGE + (MERGE_PORTS[port] ? LANES : 0);
+      localparam CONTROL_W = O_NEXT_ROW + (WORD_PORTS[port] ? 0 : 11);
       localparam STRB_W = MERGE_PORTS[port] ? DATA_W / 8 : 0;
-      localparam WIDTH = ENTRY_W + DATA_W + STRB_W;
+      localparam WIDTH = CONTROL_W + DATA_W + STRB_W;
 
-      wire [ENTRY_W-1:0] control;
-      wire [  WIDTH-1:0] push_entry;
-      wire [  WIDTH-1:0] entry;
+      wire [WIDTH-1:0] push_entry;
+      wire [WIDTH-1:0] entry;
 
-      assign control = {
-        port_banks[port*BANKS+:BANKS],
-        port_next_row[port*11+:11],
-        port_row[port*11+:11],
-        port_merge[port*LANES+:LANES],
-        port_lanes[port*LANES+:LANES],
-        port_slots[port*8+:8],
-        port_lane[port*3+:3],
-        port_group[port*3+:3],
-        port_carry[port],
-        port_write[port],
-        port_param[port]
-      };
+      assign push_entry[E_PARAM] = port_param[port];
+      assign push_entry[E_ROW+:11] = port_row[port*11+:11];
+      assign push_entry[E_BANKS+:BANKS] = port_banks[port*BANKS+:BANKS];
+
+      assign head_param[port] = entry[E_PARAM];
+      assign head_row[port*11+:11] = entry[E_ROW+:11];
+      assign head_banks[port*BANKS+:BANKS] = entry[E_BANKS+:BANKS];
+
+      // a word request that neither returns nor carries data finds its
+      // lane in its banks alone
+      if (STARTS) begin : g_start
+        assign push_entry[O_START+:3] = port_lane[port*3+:3];
+        assign head_start[port*3+:3]  = entry[O_START+:3];
+      end else begin : g_no_start
+        assign head_start[port*3+:3] = 3'd0;
+      end
+
+      if (MIXED) begin : g_write
+        assign push_entry[O_WRITE] = port_write[port];
+        assign head_write[port] = entry[O_WRITE];
+      end else begin : g_fixed_write
+        assign head_write[port] = WRITE_PORTS[port];
+      end
+
+      if (RETURNS) begin : g_return
+        assign push_entry[O_CARRY] = port_carry[port];
+        assign push_entry[O_GROUP+:3] = port_group[port*3+:3];
+        assign head_carry[port] = entry[O_CARRY];
+        assign head_group[port*3+:3] = entry[O_GROUP+:3];
+      end else begin : g_no_return
+        assign head_carry[port] = 1'b0;
+        assign head_group[port*3+:3] = 3'd0;
+      end
+
+      // a port without strobes or lane enables fills its slots from the start
+      if (SHAPED_PORTS[port]) begin : g_slots
+        assign push_entry[O_SLOTS+:SLOTS] = port_slots[port*8+:SLOTS];
+        if (SLOTS < LANES) begin : g_narrow
+          assign head_slots[port*8+:8] = {{(LANES - SLOTS) {1'b0}}, entry[O_SLOTS+:SLOTS]};
+        end else begin : g_wide
+          assign head_slots[port*8+:8] = entry[O_SLOTS+:SLOTS];
+        end
+      end else begin : g_fixed_slots
+        assign head_slots[port*8+:8] = (head_param[port] || WORD_PORTS[port]) ? 8'h01 : 8'h0f;
+      end
+
+      if (MERGE_PORTS[port]) begin : g_merge
+        assign push_entry[O_MERGE+:LANES] = port_merge[port*LANES+:LANES];
+        assign head_merge[port*LANES+:LANES] = entry[O_MERGE+:LANES];
+      end else begin : g_no_merge
+        assign head_merge[port*LANES+:LANES] = {LANES{1'b0}};
+      end
+
+      // a word request never reaches past its start lane, so it has no next row
+      if (WORD_PORTS[port]) begin : g_word
+        assign head_next_row[port*11+:11] = head_row[port*11+:11];
+      end else begin : g_next_row
+        assign push_entry[O_NEXT_ROW+:11] = port_next_row[port*11+:11];
+        assign head_next_row[port*11+:11] = entry[O_NEXT_ROW+:11];
+      end
 
       // write data and strobes stay in request order until the grant
       if (DATA_W == 0) begin : g_control
-        assign push_entry = control;
         assign head_wdata[port*WIDE_W+:WIDE_W] = {WIDE_W{1'b0}};
-      end else if (STRB_W == 0) begin : g_data
-        assign push_entry = {port_wdata[port*WIDE_W+:DATA_W], control};
-        assign head_wdata[port*WIDE_W+:WIDE_W] = {
-          {(WIDE_W - DATA_W) {1'b0}}, entry[ENTRY_W+:DATA_W]
-        };
-      end else begin : g_strobes
-        assign push_entry = {
-          port_wstrb[port*WIDE_W/8+:STRB_W], port_wdata[port*WIDE_W+:DATA_W], control
-        };
+      end else begin : g_data
+        assign push_entry[CONTROL_W+:DATA_W] = port_wdata[port*WIDE_W+:DATA_W];
         if (DATA_W < WIDE_W) begin : g_narrow
           assign head_wdata[port*WIDE_W+:WIDE_W] = {
-            {(WIDE_W - DATA_W) {1'b0}}, entry[ENTRY_W+:DATA_W]
+            {(WIDE_W - DATA_W) {1'b0}}, entry[CONTROL_W+:DATA_W]
           };
         end else begin : g_wide
-          assign head_wdata[port*WIDE_W+:WIDE_W] = entry[ENTRY_W+:DATA_W];
+          assign head_wdata[port*WIDE_W+:WIDE_W] = entry[CONTROL_W+:DATA_W];
         end
       end
 
       if (STRB_W == 0) begin : g_fixed_strobes
         assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = port_wstrb[port*WIDE_W/8+:WIDE_W/8];
-      end else if (STRB_W < WIDE_W / 8) begin : g_narrow_strobes
-        assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = {
-          {(WIDE_W / 8 - STRB_W) {1'b0}}, entry[ENTRY_W+DATA_W+:STRB_W]
-        };
-      end else begin : g_wide_strobes
-        assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = entry[ENTRY_W+DATA_W+:STRB_W];
+      end else begin : g_strobes
+        assign push_entry[CONTROL_W+DATA_W+:STRB_W] = port_wstrb[port*WIDE_W/8+:STRB_W];
+        if (STRB_W < WIDE_W / 8) begin : g_narrow_strobes
+          assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = {
+            {(WIDE_W / 8 - STRB_W) {1'b0}}, entry[CONTROL_W+DATA_W+:STRB_W]
+          };
+        end else begin : g_wide_strobes
+          assign head_wstrb[port*WIDE_W/8+:WIDE_W/8] = entry[CONTROL_W+DATA_W+:STRB_W];
+        end
       end
 
       smn_spad_buffer #(
@@ -445,18 +499,6 @@ module smn_spad #(
           .head_entry(entry),
           .count     (buffer_count[port*2+:2])
       );
-
-      assign head_param[port] = entry[E_PARAM];
-      assign head_write[port] = entry[E_WRITE];
-      assign head_carry[port] = entry[E_CARRY];
-      assign head_group[port*3+:3] = entry[E_GROUP+:3];
-      assign head_start[port*3+:3] = entry[E_START+:3];
-      assign head_slots[port*8+:8] = entry[E_SLOTS+:8];
-      assign head_lanes[port*LANES+:LANES] = entry[E_LANES+:LANES];
-      assign head_merge[port*LANES+:LANES] = entry[E_MERGE+:LANES];
-      assign head_row[port*11+:11] = entry[E_ROW+:11];
-      assign head_next_row[port*11+:11] = entry[E_NEXT_ROW+:11];
-      assign head_banks[port*BANKS+:BANKS] = entry[E_BANKS+:BANKS];
 
       // A head is granted only with room in its event queue for the
       // events of every request of its port still in the bank pipeline and
@@ -530,7 +572,8 @@ module smn_spad #(
 
   // lane operations and rows of the heads, for the banks
   wire [         NUM_PORTS-1:0] bank_grant;
-  wire [ NUM_PORTS*LANES*3-1:0] head_lane_op;
+  wire [ NUM_PORTS*LANES*2-1:0] head_lane_op;
+  wire [       NUM_PORTS*3-1:0] head_param_op;
   wire [NUM_PORTS*LANES*11-1:0] head_lane_row;
 
   assign bank_grant = port_grant & ~param_grant;
@@ -544,11 +587,15 @@ module smn_spad #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         assign head_lane_row[(port*LANES+lane)*11+:11] = wraps[lane] ?
             head_next_row[port*11+:11] : head_row[port*11+:11];
-        assign head_lane_op[(port*LANES+lane)*3+:3] =
-            !head_lanes[port*LANES+lane] ? OP_IDLE :
-            !head_write[port] ? OP_READ :
-            head_merge[port*LANES+lane] ? OP_MERGE : OP_WRITE;
+
+        // a bank is granted only the lanes of the request, so its
+        // operation needs no test of the lane
+        assign head_lane_op[(port*LANES+lane)*2+:2] = !head_write[port] ? OP_READ[1:0] :
+            head_merge[port*LANES+lane] ? OP_MERGE[1:0] : OP_WRITE[1:0];
       end
+
+      assign head_param_op[port*3+:3] = !head_slots[port*8] ? OP_IDLE :
+          !head_write[port] ? OP_READ : head_merge[port*LANES] ? OP_MERGE : OP_WRITE;
     end
   endgenerate
 
@@ -632,47 +679,54 @@ module smn_spad #(
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
-        reg     [          2:0] op_next;
-        reg     [         10:0] row_next;
-        reg     [NUM_PORTS-1:0] owner_next;
-        reg     [          2:0] op1_reg;
-        reg     [    ROW_W-1:0] row1_reg;
-        reg     [NUM_PORTS-1:0] owner1_reg;
-        reg     [   WORD_W-1:0] wdata1;
-        reg     [          7:0] wstrb1;
-        wire    [    ROW_W-1:0] rd_row;
+        reg     [         1:0] op_next;
+        reg     [        10:0] row_next;
+        reg     [NUM_WACK-1:0] owner_next;
+        reg     [         1:0] op1_reg;
+        reg     [   ROW_W-1:0] row1_reg;
+        reg     [NUM_WACK-1:0] owner1_reg;
+        reg     [  WORD_W-1:0] wdata1;
+        reg     [         7:0] wstrb1;
+        wire    [   ROW_W-1:0] rd_row;
         // only the parameter store serves the scrubber
         /* verilator lint_off UNUSEDSIGNAL */
-        wire    [          2:0] rd_op;
-        wire                    rd_single;
-        wire    [    ROW_W-1:0] late_row;
+        wire    [         2:0] rd_op;
+        wire                   rd_single;
+        wire    [   ROW_W-1:0] late_row;
         /* verilator lint_on UNUSEDSIGNAL */
-        wire                    locked;
-        reg                     busy_reg;
+        wire                   locked;
+        reg                    busy_reg;
 
-        // the granted heads, one owner a bank
-        integer                 source;
+        // The granted heads, one owner a bank. A bank has no check or fix,
+        // so its operation keeps the two low bits, and only the write ports
+        // are recorded as owners.
+        integer                source;
+        integer                writer;
         always @(*) begin
-          op_next = OP_IDLE;
+          op_next = OP_IDLE[1:0];
           row_next = 11'd0;
-          owner_next = {NUM_PORTS{1'b0}};
+          owner_next = {NUM_WACK{1'b0}};
           if (sweep_active_reg) begin
-            op_next = ({{(32 - PARAM_ROW_W) {1'b0}}, sweep_row_reg} < SPAD_DEPTH) ? OP_WRITE : OP_IDLE;
+            op_next = ({{(32 - PARAM_ROW_W) {1'b0}}, sweep_row_reg} < SPAD_DEPTH) ? OP_WRITE[1:0] :
+                OP_IDLE[1:0];
             row_next = sweep_row_reg;
           end else begin
             for (source = 0; source < NUM_PORTS; source = source + 1) begin
               if (bank_grant[source] && head_banks[source*BANKS+group*LANES+lane]) begin
-                op_next = op_next | head_lane_op[(source*LANES+lane)*3+:3];
+                op_next  = op_next | head_lane_op[(source*LANES+lane)*2+:2];
                 row_next = row_next | head_lane_row[(source*LANES+lane)*11+:11];
-                owner_next[source] = 1'b1;
               end
+            end
+            for (writer = 0; writer < NUM_WACK; writer = writer + 1) begin
+              source = writer_port(writer);
+              owner_next[writer] = bank_grant[source] && head_banks[source*BANKS+group*LANES+lane];
             end
           end
         end
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            op1_reg <= OP_IDLE;
+            op1_reg <= OP_IDLE[1:0];
           end else begin
             op1_reg <= op_next;
           end
@@ -685,7 +739,7 @@ module smn_spad #(
           if (!rst_n) begin
             busy_reg <= 1'b0;
           end else begin
-            busy_reg <= op_locks(op_next) || locked;
+            busy_reg <= op_locks({1'b0, op_next}) || locked;
           end
         end
 
@@ -699,8 +753,9 @@ module smn_spad #(
         always @(*) begin
           wdata1 = {WORD_W{1'b0}};
           wstrb1 = 8'd0;
-          for (source = 0; source < NUM_PORTS; source = source + 1) begin
-            if (owner1_reg[source]) begin
+          for (writer = 0; writer < NUM_WACK; writer = writer + 1) begin
+            source = writer_port(writer);
+            if (owner1_reg[writer]) begin
               wdata1 = wdata1 | port_lane_wdata[(source*LANES+lane)*WORD_W+:WORD_W];
               wstrb1 = wstrb1 | port_lane_wstrb[(source*LANES+lane)*8+:8];
             end
@@ -708,11 +763,12 @@ module smn_spad #(
         end
 
         smn_spad_bank #(
-            .DEPTH(SPAD_DEPTH)
+            .DEPTH (SPAD_DEPTH),
+            .CHECKS(0)
         ) u_bank (
             .clk      (clk),
             .rst_n    (rst_n),
-            .op1      (op1_reg),
+            .op1      ({1'b0, op1_reg}),
             .row1     (row1_reg),
             .wdata1   (wdata1),
             .wstrb1   (wstrb1),
@@ -734,10 +790,10 @@ module smn_spad #(
   // parameter store
   reg     [            2:0] param_op_next;
   reg     [PARAM_ROW_W-1:0] param_row_next;
-  reg     [  NUM_PORTS-1:0] param_owner_next;
+  reg     [   NUM_WACK-1:0] param_owner_next;
   reg     [            2:0] param_op1_reg;
   reg     [PARAM_ROW_W-1:0] param_row1_reg;
-  reg     [  NUM_PORTS-1:0] param_owner1_reg;
+  reg     [   NUM_WACK-1:0] param_owner1_reg;
   reg     [     WORD_W-1:0] param_wdata1;
   reg     [            7:0] param_wstrb1;
   reg                       param_busy_reg;
@@ -754,10 +810,11 @@ module smn_spad #(
   wire                      param_corr;
 
   integer                   param_source;
+  integer                   param_writer;
   always @(*) begin
     param_op_next = OP_IDLE;
     param_row_next = {PARAM_ROW_W{1'b0}};
-    param_owner_next = {NUM_PORTS{1'b0}};
+    param_owner_next = {NUM_WACK{1'b0}};
     if (sweep_active_reg) begin
       param_op_next  = OP_WRITE;
       param_row_next = sweep_row_reg;
@@ -767,10 +824,12 @@ module smn_spad #(
     end else begin
       for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
         if (param_grant[param_source]) begin
-          param_op_next = param_op_next | head_lane_op[(param_source*LANES)*3+:3];
+          param_op_next  = param_op_next | head_param_op[param_source*3+:3];
           param_row_next = param_row_next | head_row[param_source*11+:PARAM_ROW_W];
-          param_owner_next[param_source] = 1'b1;
         end
+      end
+      for (param_writer = 0; param_writer < NUM_WACK; param_writer = param_writer + 1) begin
+        param_owner_next[param_writer] = param_grant[writer_port(param_writer)];
       end
     end
   end
@@ -801,8 +860,9 @@ module smn_spad #(
   always @(*) begin
     param_wdata1 = {WORD_W{1'b0}};
     param_wstrb1 = 8'd0;
-    for (param_source = 0; param_source < NUM_PORTS; param_source = param_source + 1) begin
-      if (param_owner1_reg[param_source]) begin
+    for (param_writer = 0; param_writer < NUM_WACK; param_writer = param_writer + 1) begin
+      param_source = writer_port(param_writer);
+      if (param_owner1_reg[param_writer]) begin
         param_wdata1 = param_wdata1 | port_lane_wdata[(param_source*LANES)*WORD_W+:WORD_W];
         param_wstrb1 = param_wstrb1 | port_lane_wstrb[(param_source*LANES)*8+:8];
       end
@@ -810,7 +870,8 @@ module smn_spad #(
   end
 
   smn_spad_bank #(
-      .DEPTH(`SMN_PARAM_DEPTH)
+      .DEPTH (`SMN_PARAM_DEPTH),
+      .CHECKS(1)
   ) u_param_bank (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -838,7 +899,7 @@ module smn_spad #(
   smn_scrubber u_scrubber (
       .clk         (clk),
       .rst_n       (rst_n),
-      .enable      (sweep_done_reg),
+      .enable      (!sweep_active_reg),
       .ev_room     (evq_count[SRC_SCRUB*EVQ_COUNT_W+:EVQ_COUNT_W] < EVQ_DEPTH),
       .req_valid   (scrub_req),
       .req_fix     (scrub_fix),
@@ -862,6 +923,10 @@ module smn_spad #(
   wire [           NUM_SRC-2:0] port_rsp_valid;
   wire [(NUM_SRC-1)*WIDE_W-1:0] port_rsp_data;
   wire [           NUM_SRC-2:0] port_rsp_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // only a port that only writes lends its stages to its acknowledgements
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     (NUM_SRC-1)*4-1:0] port_stages;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
@@ -904,6 +969,7 @@ module smn_spad #(
           .rsp_valid    (port_rsp_valid[port]),
           .rsp_data     (rsp_data),
           .rsp_poison   (port_rsp_poison[port]),
+          .stages       (port_stages[port*4+:4]),
           .inflight     (port_inflight[port*3+:3]),
           .inflight_next(port_inflight_next[port*3+:3]),
           .ev_push      (ev_push[port]),
@@ -969,13 +1035,36 @@ module smn_spad #(
     for (writer = 0; writer < NUM_WACK; writer = writer + 1) begin : g_wack
       localparam WPORT = WACK_PORT[writer*4+:4];
 
+      wire       accept;
+      wire [3:0] stages;
+
+      assign accept = port_grant[WPORT] && head_write[WPORT];
+
+      // the pipeline of a port that only writes holds exactly these stages
+      if ((WPORT < NUM_SRC - 1) && !READ_PORTS[WPORT]) begin : g_port_stages
+        assign stages = port_stages[WPORT*4+:4];
+      end else begin : g_stages
+        reg [3:0] stage_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            stage_reg <= 4'd0;
+          end else begin
+            stage_reg <= {stage_reg[2:0], accept};
+          end
+        end
+
+        assign stages = stage_reg;
+      end
+
       smn_spad_wack #(
           .DEPTH(WACK_DEPTH),
           .SEQ_W(SEQ_W)
       ) u_wack (
           .clk             (clk),
           .rst_n           (rst_n),
-          .accept          (port_grant[WPORT] && head_write[WPORT]),
+          .accept          (accept),
+          .stages          (stages),
           .posted          (ev_posted_next),
           .taken           (ev_taken),
           .wack            (wack[writer]),

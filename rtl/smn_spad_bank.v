@@ -1,7 +1,8 @@
 `include "smn_defs.vh"
 
 module smn_spad_bank #(
-    parameter DEPTH = 2048
+    parameter DEPTH  = 2048,
+    parameter CHECKS = 1
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -30,11 +31,14 @@ module smn_spad_bank #(
   localparam [2:0] OP_CHECK = 3'd4;
   localparam [2:0] OP_FIX = 3'd5;
 
-  reg  [       2:0] op2_reg;
+  // only a bank that serves the scrubber keeps the top bit of its operations
+  localparam OP_W = CHECKS ? 3 : 2;
+
+  reg  [  OP_W-1:0] op2_reg;
   reg  [ ROW_W-1:0] row2_reg;
   reg  [WORD_W-1:0] wdata2_reg;
   reg  [       7:0] wstrb2_reg;
-  reg  [       2:0] op3_reg;
+  reg  [  OP_W-1:0] op3_reg;
   reg  [ ROW_W-1:0] row3_reg;
   reg  [WORD_W-1:0] wdata3_reg;
   reg  [       7:0] wstrb3_reg;
@@ -43,6 +47,8 @@ module smn_spad_bank #(
   reg  [ ROW_W-1:0] row4_reg;
   reg  [WORD_W-1:0] merged4_reg;
 
+  wire [       2:0] op2;
+  wire [       2:0] op3;
   wire              locks1;
   wire              locks2;
   wire              locks3;
@@ -63,13 +69,23 @@ module smn_spad_bank #(
   // macro and check stages behind the request register
   always @(posedge clk) begin
     if (!rst_n) begin
-      op2_reg <= OP_IDLE;
-      op3_reg <= OP_IDLE;
+      op2_reg <= OP_IDLE[OP_W-1:0];
+      op3_reg <= OP_IDLE[OP_W-1:0];
     end else begin
-      op2_reg <= op1;
+      op2_reg <= op1[OP_W-1:0];
       op3_reg <= op2_reg;
     end
   end
+
+  generate
+    if (CHECKS) begin : g_checks
+      assign op2 = op2_reg;
+      assign op3 = op3_reg;
+    end else begin : g_no_checks
+      assign op2 = {1'b0, op2_reg};
+      assign op3 = {1'b0, op3_reg};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     row2_reg   <= row1;
@@ -80,8 +96,7 @@ module smn_spad_bank #(
     wstrb3_reg <= wstrb2_reg;
   end
 
-  assign reads2 = (op2_reg == OP_READ) || (op2_reg == OP_MERGE) ||
-      (op2_reg == OP_CHECK) || (op2_reg == OP_FIX);
+  assign reads2 = (op2 == OP_READ) || (op2 == OP_MERGE) || (op2 == OP_CHECK) || (op2 == OP_FIX);
 
   always @(posedge clk) begin
     if (reads2) begin
@@ -91,8 +106,8 @@ module smn_spad_bank #(
 
   // read-modify-write holds the bank until its write in stage four
   assign locks1 = (op1 == OP_MERGE) || (op1 == OP_FIX);
-  assign locks2 = (op2_reg == OP_MERGE) || (op2_reg == OP_FIX);
-  assign locks3 = (op3_reg == OP_MERGE) || (op3_reg == OP_FIX);
+  assign locks2 = (op2 == OP_MERGE) || (op2 == OP_FIX);
+  assign locks3 = (op3 == OP_MERGE) || (op3 == OP_FIX);
   assign busy = locks1 || locks2 || locks3;
 
   // what the stages behind the request register still hold in the next cycle
@@ -114,7 +129,7 @@ module smn_spad_bank #(
     end
   endgenerate
 
-  assign write_back = (op3_reg == OP_MERGE) || ((op3_reg == OP_FIX) && err_single);
+  assign write_back = (op3 == OP_MERGE) || ((op3 == OP_FIX) && err_single);
 
   // the merged word is registered before it is encoded, because decode,
   // merge and encode together do not fit one cycle in front of the macro
@@ -154,13 +169,12 @@ module smn_spad_bank #(
       .rdata(ram_rdata)
   );
 
-  assign rd_op = op3_reg;
+  assign rd_op = op3;
   assign rd_row = row3_reg;
   assign late_row = row4_reg;
   assign rd_data = corrected;
-  assign rd_single = err_single && (op3_reg != OP_IDLE) && (op3_reg != OP_WRITE);
-  assign rd_double = err_double && (op3_reg != OP_IDLE) && (op3_reg != OP_WRITE);
-  assign corr = err_single &&
-      ((op3_reg == OP_READ) || (op3_reg == OP_MERGE) || (op3_reg == OP_FIX));
+  assign rd_single = err_single && (op3 != OP_IDLE) && (op3 != OP_WRITE);
+  assign rd_double = err_double && (op3 != OP_IDLE) && (op3 != OP_WRITE);
+  assign corr = err_single && ((op3 == OP_READ) || (op3 == OP_MERGE) || (op3 == OP_FIX));
 
 endmodule

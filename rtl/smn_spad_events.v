@@ -36,6 +36,22 @@ module smn_spad_events #(
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
   localparam SRC_W = $clog2(NUM_SRC);
+  localparam CODE_W = `SMN_CODE_W;
+  localparam [CODE_W-1:0] CODE_NONE = `SMN_EV_NONE;
+
+  // code bits that some source sets apart from their value after reset
+  function [CODE_W-1:0] code_changes;
+    input integer sources;
+    integer index;
+    begin
+      code_changes = {CODE_W{1'b0}};
+      for (index = 0; index < sources; index = index + 1) begin
+        code_changes = code_changes | (SRC_CODE[index*CODE_W+:CODE_W] ^ CODE_NONE);
+      end
+    end
+  endfunction
+
+  localparam [CODE_W-1:0] CODE_CHANGES = code_changes(NUM_SRC);
 
   wire    [      NUM_SRC-1:0] nonempty;
   wire    [  NUM_SRC*SAW-1:0] head_addr;
@@ -51,7 +67,6 @@ module smn_spad_events #(
   reg     [        SEQ_W-1:0] taken_reg;
   reg                         ev_valid_reg;
   reg                         ev_last_reg;
-  reg     [  `SMN_CODE_W-1:0] ev_code_reg;
   reg     [  `SMN_UNIT_W-1:0] ev_unit_reg;
   reg     [          SAW-1:3] ev_addr_reg;
 
@@ -86,7 +101,7 @@ module smn_spad_events #(
       reg  [  PTR_W-1:0] wr_ptr_reg;
       reg  [  PTR_W-1:0] rd_ptr_reg;
       reg  [COUNT_W-1:0] count_reg;
-      reg  [  LANES-1:0] shown_reg;
+      wire [  LANES-1:0] shown;
       wire [    SAW-1:0] base_addr;
       wire               base_carry;
       wire [  LANES-1:0] head_mask;
@@ -97,7 +112,7 @@ module smn_spad_events #(
       reg  [ SLOT_W-1:0] slot;
 
       // words of the head entry not yet presented, lowest address first
-      assign remaining = head_mask & ~shown_reg;
+      assign remaining = head_mask & ~shown;
       assign lowest = remaining & (~remaining + {{(LANES - 1) {1'b0}}, 1'b1});
 
       integer lane;
@@ -118,7 +133,6 @@ module smn_spad_events #(
           wr_ptr_reg <= {PTR_W{1'b0}};
           rd_ptr_reg <= {PTR_W{1'b0}};
           count_reg  <= {COUNT_W{1'b0}};
-          shown_reg  <= {LANES{1'b0}};
         end else begin
           if (push[source]) begin
             wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -127,12 +141,28 @@ module smn_spad_events #(
             rd_ptr_reg <= rd_ptr_reg + 1'b1;
           end
           count_reg <= count_after;
-          if (pop) begin
-            shown_reg <= {LANES{1'b0}};
+        end
+      end
+
+      // The last slot of a source is always the last word of its entry, and
+      // the entry leaves as it is shown, so that slot is never marked. A
+      // source of one slot marks none.
+      if (SLOTS > 1) begin : g_shown
+        reg [SLOTS-2:0] shown_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            shown_reg <= {(SLOTS - 1) {1'b0}};
+          end else if (pop) begin
+            shown_reg <= {(SLOTS - 1) {1'b0}};
           end else if (present[source]) begin
-            shown_reg <= shown_reg | lowest;
+            shown_reg <= shown_reg | lowest[SLOTS-2:0];
           end
         end
+
+        assign shown = {{(LANES - SLOTS + 1) {1'b0}}, shown_reg};
+      end else begin : g_single
+        assign shown = {LANES{1'b0}};
       end
 
       always @(posedge clk) begin
@@ -173,7 +203,11 @@ module smn_spad_events #(
         assign base_carry = carry_reg[rd_ptr_reg];
       end
 
-      if (SLOTS < LANES) begin : g_narrow
+      // an entry is pushed only with a word to report, so a source of one
+      // slot needs no mask
+      if (SLOTS == 1) begin : g_single_mask
+        assign head_mask = {{(LANES - 1) {1'b0}}, 1'b1};
+      end else if (SLOTS < LANES) begin : g_narrow
         reg [SLOTS-1:0] mask_reg[0:DEPTH-1];
 
         always @(posedge clk) begin
@@ -247,7 +281,6 @@ module smn_spad_events #(
       taken_reg    <= {SEQ_W{1'b0}};
       ev_valid_reg <= 1'b0;
       ev_last_reg  <= 1'b0;
-      ev_code_reg  <= `SMN_EV_NONE;
       ev_unit_reg  <= {`SMN_UNIT_W{1'b0}};
     end else begin
       if (ev_valid_reg && ev_ready && ev_last_reg) begin
@@ -258,7 +291,6 @@ module smn_spad_events #(
       end
       if (load) begin
         ev_last_reg <= head_last[select];
-        ev_code_reg <= SRC_CODE[select*`SMN_CODE_W+:`SMN_CODE_W];
         ev_unit_reg <= SRC_UNIT[select*`SMN_UNIT_W+:`SMN_UNIT_W];
         if (head_last[select]) begin
           next_reg <= next_reg + 1'b1;
@@ -273,10 +305,31 @@ module smn_spad_events #(
     end
   end
 
+  // only the code bits that a source can change are registered
+  genvar code_bit;
+  generate
+    for (code_bit = 0; code_bit < CODE_W; code_bit = code_bit + 1) begin : g_code
+      if (CODE_CHANGES[code_bit]) begin : g_changes
+        reg code_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            code_reg <= CODE_NONE[code_bit];
+          end else if (load) begin
+            code_reg <= SRC_CODE[select*CODE_W+code_bit];
+          end
+        end
+
+        assign ev_code[code_bit] = code_reg;
+      end else begin : g_fixed
+        assign ev_code[code_bit] = CODE_NONE[code_bit];
+      end
+    end
+  endgenerate
+
   assign posted   = posted_reg;
   assign taken    = taken_reg;
   assign ev_valid = ev_valid_reg;
-  assign ev_code  = ev_code_reg;
   assign ev_unit  = ev_unit_reg;
   assign ev_addr  = {{(`SMN_AXI_AW - SAW) {1'b0}}, ev_addr_reg, 3'b000};
 

@@ -27,6 +27,7 @@ module smn_spad_port #(
     output wire                                           rsp_valid,
     output wire [                             DATA_W-1:0] rsp_data,
     output wire                                           rsp_poison,
+    output wire [                                    3:0] stages,
     output wire [                                    2:0] inflight,
     output wire [                                    2:0] inflight_next,
     output wire                                           ev_push,
@@ -205,19 +206,7 @@ module smn_spad_port #(
   // return register
   generate
     if (READS) begin : g_return
-      reg              rsp_valid_reg;
       reg [DATA_W-1:0] rsp_data_reg;
-      reg              rsp_poison_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          rsp_valid_reg  <= 1'b0;
-          rsp_poison_reg <= 1'b0;
-        end else begin
-          rsp_valid_reg  <= valid_reg[2] && read4;
-          rsp_poison_reg <= valid_reg[2] && read4 && any_double;
-        end
-      end
 
       always @(posedge clk) begin
         if (valid_reg[2] && read4) begin
@@ -225,15 +214,37 @@ module smn_spad_port #(
         end
       end
 
-      assign rsp_valid  = rsp_valid_reg;
-      assign rsp_data   = rsp_data_reg;
-      assign rsp_poison = rsp_poison_reg;
+      // a port that only reads answers every request, so the last stage
+      // and the event flag serve as its response flags
+      if (WRITES) begin : g_flags
+        reg rsp_valid_reg;
+        reg rsp_poison_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            rsp_valid_reg  <= 1'b0;
+            rsp_poison_reg <= 1'b0;
+          end else begin
+            rsp_valid_reg  <= valid_reg[2] && read4;
+            rsp_poison_reg <= valid_reg[2] && read4 && any_double;
+          end
+        end
+
+        assign rsp_valid  = rsp_valid_reg;
+        assign rsp_poison = rsp_poison_reg;
+      end else begin : g_read_flags
+        assign rsp_valid  = valid_reg[3];
+        assign rsp_poison = ev_push_reg;
+      end
+
+      assign rsp_data = rsp_data_reg;
     end else begin : g_no_return
       assign rsp_valid  = 1'b0;
       assign rsp_data   = {DATA_W{1'b0}};
       assign rsp_poison = 1'b0;
     end
   endgenerate
+  assign stages = valid_reg;
   assign inflight = {2'b00, valid_reg[0]} + {2'b00, valid_reg[1]} + {2'b00, valid_reg[2]} +
       {2'b00, valid_reg[3]};
   assign inflight_next = {2'b00, accept} + {2'b00, valid_reg[0]} + {2'b00, valid_reg[1]} +
