@@ -90,11 +90,13 @@ stays high until the next engine reset. Ready falls in the cycle after
 ``engine_rst_n`` falls, so a handshake in the first cycle of a reset is lost
 together with the requester's own state, which the same reset clears.
 
-A request is decoded into its group, its lanes in bank order, its wrap into
-the next row or group and its merged lanes as it enters the buffer. The head
-of the buffer holds the decoded request and feeds the banks in the cycle of
-its grant, so a request that enters an empty buffer can be granted in the
-cycle after its handshake.
+A request is decoded into its banks, its rows, its wrap into the next row or
+group and its merged lanes as it enters the buffer. The head of the buffer
+holds the decoded request and feeds the banks in the cycle of its grant, so a
+request that enters an empty buffer can be granted in the cycle after its
+handshake. The entries have no reset, so an entry holds only the fields that
+its port can vary, and the head forms the others from the port's fixed width,
+direction and strobes.
 
 Responses and acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
