@@ -99,7 +99,7 @@ module smn_accum_chk (
   // fill pipeline
   hold_follows_input :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   hold_valid_reg |-> $past(in_valid_reg && !abort));
+                   $past(rst_n) && hold_valid_reg |-> $past(in_valid_reg && !abort));
 
   // bank states
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank

@@ -70,7 +70,9 @@ module smn_cmdq_chk (
 
   // a job is accepted only under the fetch rules
   accept_rules :
-  assert property (@(posedge clk) disable iff (engine_in_reset) $rose(
+  assert property (@(posedge clk) disable iff (engine_in_reset) $past(
+      rst_n && engine_rst_n
+  ) && $rose(
       job_active
   ) |-> $past(
       cfg_enable && sweep_done && !engine_halted && !engine_resetting && ring_head != ring_tail
@@ -81,10 +83,15 @@ module smn_cmdq_chk (
   assert property (@(posedge clk) disable iff (engine_in_reset)
       retire_valid |-> job_active && idle);
   active_ends_with_retire :
-  assert property (@(posedge clk) disable iff (engine_in_reset) $fell(job_active) |-> retire_done);
+  assert property (@(posedge clk) disable iff (engine_in_reset) $past(
+      rst_n && engine_rst_n
+  ) && $fell(
+      job_active
+  ) |-> retire_done);
   retire_ends_active :
-  assert property (@(posedge clk) disable iff (engine_in_reset)
-      retire_done |-> !job_active && $past(
+  assert property (@(posedge clk) disable iff (engine_in_reset) $past(
+      rst_n && engine_rst_n
+  ) && retire_done |-> !job_active && $past(
       job_active
   ));
 
@@ -92,7 +99,9 @@ module smn_cmdq_chk (
   no_start_under_abort :
   assert property (@(posedge clk) disable iff (engine_in_reset) job_start |-> !abort);
   no_request_after_abort :
-  assert property (@(posedge clk) disable iff (engine_in_reset) $rose(
+  assert property (@(posedge clk) disable iff (engine_in_reset) $past(
+      rst_n && engine_rst_n
+  ) && $rose(
       fetch_req_valid
   ) |-> !$past(
       abort
@@ -109,9 +118,12 @@ module smn_cmdq_chk (
   busy_while_holding :
   assert property (@(posedge clk) disable iff (engine_in_reset) ev_valid |-> !idle);
 
-  // the head moves only on retirement or a ring reset
+  // the head moves only on retirement or a ring reset, and rst_n clears it
+  // without either
   head_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_head != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ring_head != $past(
       ring_head
   ) |-> retire_done || $past(
       ring_reset

@@ -155,7 +155,7 @@ module smn_cover #(
   // only back-to-back words are left to see
   c_spad_erw_burst :
   cover property (@(posedge clk) disable iff (!rst_n)
-      erw_req_valid && erw_req_ready && $past(erw_req_valid && erw_req_ready));
+      erw_req_valid && erw_req_ready && $past(rst_n && erw_req_valid && erw_req_ready));
 
   // full queues
   c_dma_reads_full :

@@ -255,8 +255,9 @@ module smn_dma_chk (
 
   // gate, orphans and the write data fence
   a_gate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_new && m_axi_awid == `SMN_ID_ACT_STORE |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && aw_new && m_axi_awid == `SMN_ID_ACT_STORE |-> $past(
       write_gate_open
   ));
   a_ar_orphan :
@@ -265,9 +266,11 @@ module smn_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_new |-> !wr_orphans_reg[m_axi_awid == `SMN_ID_RECORD]);
   a_aw_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> !$past(wr_fence));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && aw_new |-> !$past(wr_fence));
   a_abort_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ar_new |-> !$past(
       abort
   ) || m_axi_arid == `SMN_ID_FETCH);
 

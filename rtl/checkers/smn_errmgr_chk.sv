@@ -88,12 +88,15 @@ module smn_errmgr_chk #(
 
   // restarts and fault retirements come after a completed drain
   restart_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) job_restart |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && job_restart |-> $past(
       engine_abort && all_idle
   ));
   fault_retire_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
       engine_abort && all_idle
   ));
   engine_statuses_without_record :
@@ -122,7 +125,9 @@ module smn_errmgr_chk #(
   engine_reset_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !engine_rst_n |=> engine_rst_n);
   engine_reset_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       engine_rst_n
   ) |-> $past(
       dma_idle && spad_idle && ev_valid == '0

@@ -176,7 +176,11 @@ module smn_npu_top_chk #(
 
   // every accepted job retires exactly once with a status
   accept_after_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_active) |-> !job_open_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      job_active
+  ) |-> !job_open_reg);
   retire_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> job_open_reg && !retire_seen_reg);
@@ -238,7 +242,9 @@ module smn_npu_top_chk #(
   logged_soon :
   assert property (@(posedge clk) disable iff (!rst_n) unlogged_reg <= 8'd40);
   abort_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
       engine_abort
   ) |-> $past(
       job_fatal_taken(
@@ -255,8 +261,9 @@ module smn_npu_top_chk #(
   // the event would be taken during the next job. The scrubber's events
   // belong to no job.
   end_leaves_no_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
       !job_event_held(
           ev_valid, ev_unit
       ) && accum_idle && !dma_event_hold && spad_evq_count == 28'd0 && spad_inflight == 14'd0

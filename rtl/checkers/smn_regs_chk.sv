@@ -60,7 +60,9 @@ module smn_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_tail == '0 || ring_tail < cfg_ring_size);
   ring_reset_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_reset |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ring_reset |-> $past(
       !cfg_enable && !job_active
   ));
 
