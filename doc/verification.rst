@@ -335,6 +335,13 @@ test                                 stimulus and checks
                                      and the next job matches the model.
 ===================================  ==========================================================
 
+A checker property that compares a signal with its value in the cycle before
+skips the first cycle after each reset that disables it (``rst_n``, and in
+the command queue's checker the engine reset as well), because ``rst_n`` may
+last a single cycle and the earlier value then belongs to the state before
+the reset. A comparison in the consequent of ``|=>`` needs no such term,
+since an attempt that spans a reset is disabled.
+
 Invariants
 ----------
 
