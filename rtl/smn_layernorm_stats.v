@@ -29,7 +29,9 @@ module smn_layernorm_stats (
   localparam HALF_W = 13;
   localparam HALF_SQ_W = 20;
   localparam SQ_W = 25;
-  localparam SQUARE_W = 2 * SUM_W;
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
+  localparam CROSS_W = SUM_W;
   localparam TERM_W = VAR_W + 1;
 
   genvar pair;
@@ -228,7 +230,7 @@ module smn_layernorm_stats (
     row_sq_reg  <= acc_sq[SQ_W-1:1];
   end
 
-  // stage 5, H*S2 in three parts and S1*S1
+  // stage 5, H*S2 and S1*S1 in three parts each
   // each part reads a copy of the chunk count, which synthesis must keep
   // apart to keep the loads low
   // the count is fixed for a step, so the copies may follow it a cycle late
@@ -241,18 +243,28 @@ module smn_layernorm_stats (
     chunks_reg[2] <= row_chunks;
   end
 
-  reg                        term_valid_reg;
-  reg         [   SUM_W-1:0] term_sum_reg;
-  reg         [        13:0] part_low_reg;
-  reg         [        13:0] part_mid_reg;
-  reg         [        10:0] part_high_reg;
-  reg         [  TERM_W-1:2] square_reg;
+  reg                 term_valid_reg;
+  reg  [   SUM_W-1:0] term_sum_reg;
+  reg  [        13:0] part_low_reg;
+  reg  [        13:0] part_mid_reg;
+  reg  [        10:0] part_high_reg;
+  reg  [2*HIGH_W-2:2] high_sq_reg;
+  reg  [ 2*LOW_W-1:2] low_sq_reg;
+  reg  [ CROSS_W-1:0] cross_term_reg;
 
-  // S1*S1 is at most 2^34, so the top bit of the product is never set, and
-  // a square is 0 or 1 modulo 4, with bit 0 that of S1
+  // S1*S1 = high^2 * 2^18 + high*low * 2^10 + low^2, from the signed high
+  // half and the unsigned low half of S1, so that no multiply is wider than
+  // the parts of H*S2
+  wire [   LOW_W-1:0] row_low = row_sum_reg[LOW_W-1:0];
+  wire [  HIGH_W-1:0] row_high = row_sum_reg[SUM_W-1:LOW_W];
+
+  // both squares keep bits 1 and 0 out of their registers, since bit 1 is
+  // always clear and bit 0 is that of the root, which term_sum_reg holds
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SQUARE_W-1:0] square = $signed(row_sum_reg) * $signed(row_sum_reg);
+  wire [2*HIGH_W-1:0] high_sq = $signed(row_high) * $signed(row_high);
+  wire [ 2*LOW_W-1:0] low_sq = row_low * row_low;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ CROSS_W-1:0] cross_term = $signed(row_high) * $signed({1'b0, row_low});
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -264,13 +276,16 @@ module smn_layernorm_stats (
 
   wire [SQ_W-1:0] row_sq = {row_sq_reg, row_sum_reg[0]};
 
-  // H*S2 stays below 2^35, so the high part keeps eleven bits
+  // H*S2 stays below 2^35, so the high part keeps eleven bits, and high^2 is
+  // at most 2^16
   always @(posedge clk) begin
-    term_sum_reg  <= row_sum_reg;
-    part_low_reg  <= chunks_reg[0] * row_sq[8:0];
-    part_mid_reg  <= chunks_reg[1] * row_sq[17:9];
-    part_high_reg <= chunks_reg[2] * row_sq[24:18];
-    square_reg    <= square[TERM_W-1:2];
+    term_sum_reg   <= row_sum_reg;
+    part_low_reg   <= chunks_reg[0] * row_sq[8:0];
+    part_mid_reg   <= chunks_reg[1] * row_sq[17:9];
+    part_high_reg  <= chunks_reg[2] * row_sq[24:18];
+    high_sq_reg    <= high_sq[2*HIGH_W-2:2];
+    low_sq_reg     <= low_sq[2*LOW_W-1:2];
+    cross_term_reg <= cross_term;
   end
 
   // stage 6, V = H*S2 - S1*S1, below 2^34 for int8 rows of up to 1,024
@@ -278,12 +293,23 @@ module smn_layernorm_stats (
   reg [SUM_W-1:0] var_sum_reg;
   reg [VAR_W-1:2] var_reg;
 
+  // the low and high parts of H*S2 do not overlap, and nor do the squares
+  // of the two halves of S1, so each pair is a single operand of the sum
+  wire [TERM_W-1:0] square_outer = {
+    high_sq_reg, 1'b0, term_sum_reg[LOW_W], low_sq_reg, 1'b0, term_sum_reg[0]
+  };
+  wire [TERM_W-1:0] square_cross = {
+    {(TERM_W - CROSS_W - LOW_W - 1) {cross_term_reg[CROSS_W-1]}},
+    cross_term_reg,
+    {(LOW_W + 1) {1'b0}}
+  };
+
   // the difference is never negative and stays below 2^34, and it ends in
   // two copies of bit 0 of S1, which are left to the sum
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TERM_W-1:0] variance = {{(TERM_W - 20) {1'b0}}, part_low_reg, 6'd0} +
-                               {{(TERM_W - 29) {1'b0}}, part_mid_reg, 15'd0} +
-                               {part_high_reg, 24'd0} - {square_reg, 1'b0, term_sum_reg[0]};
+  wire [TERM_W-1:0] variance = {part_high_reg, 4'd0, part_low_reg, 6'd0} +
+                               {{(TERM_W - 29) {1'b0}}, part_mid_reg, 15'd0} -
+                               square_outer - square_cross;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
