@@ -309,7 +309,7 @@ module smn_layernorm_stats (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TERM_W-1:0] variance = {part_high_reg, 4'd0, part_low_reg, 6'd0} +
                                {{(TERM_W - 29) {1'b0}}, part_mid_reg, 15'd0} -
-                               square_outer - square_cross;
+                               (square_outer + square_cross);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
