@@ -76,6 +76,11 @@ top_spill_read_error_seed2_ARGS := +case=spill_read_error $(SRAM_SCOPES)
 TESTS += top_unused_words_mid_group
 top_unused_words_mid_group_MODEL := top_default
 top_unused_words_mid_group_ARGS := +case=unused_words +group_end=0 $(SRAM_SCOPES)
+# a poll that sees HALTED while the timed-out job is still draining
+TESTS += top_axi_timeout_seed1006
+top_axi_timeout_seed1006_MODEL := top_default
+top_axi_timeout_seed1006_SEED := 1006
+top_axi_timeout_seed1006_ARGS := +case=axi_timeout $(SRAM_SCOPES)
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top
