@@ -81,6 +81,12 @@ TESTS += top_axi_timeout_seed1006
 top_axi_timeout_seed1006_MODEL := top_default
 top_axi_timeout_seed1006_SEED := 1006
 top_axi_timeout_seed1006_ARGS := +case=axi_timeout $(SRAM_SCOPES)
+# the second faulty write burst is the 33rd from the first, whose response
+# is held, so it is never issued and the first one times out instead
+TESTS += top_slverr_drain_seed1013
+top_slverr_drain_seed1013_MODEL := top_default
+top_slverr_drain_seed1013_SEED := 1013
+top_slverr_drain_seed1013_ARGS := +case=slverr_drain $(SRAM_SCOPES)
 
 # top level, smallest build
 top_d256_TOP := smn_npu_top
@@ -208,6 +214,11 @@ $(foreach case,$(SPAD_RULE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval
 TESTS += top_weight_block_acks
 top_weight_block_acks_MODEL := top_default
 top_weight_block_acks_ARGS := +case=weight_blocks +check_acks=1 +grant_trace $(SRAM_SCOPES)
+# no round reads STATUS in the first cycle after the engine reset ends
+TESTS += top_engine_reset_attention_seed1015
+top_engine_reset_attention_seed1015_MODEL := top_default
+top_engine_reset_attention_seed1015_SEED := 1015
+top_engine_reset_attention_seed1015_ARGS := +case=engine_reset_attention +grant_trace $(SRAM_SCOPES)
 # 32-byte tile reads, which can share a cycle with a weight write of their half
 TESTS += top_d256_weight_blocks
 top_d256_weight_blocks_MODEL := top_d256
