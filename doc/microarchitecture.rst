@@ -90,11 +90,13 @@ stays high until the next engine reset. Ready falls in the cycle after
 ``engine_rst_n`` falls, so a handshake in the first cycle of a reset is lost
 together with the requester's own state, which the same reset clears.
 
-A request is decoded into its group, its lanes in bank order, its wrap into
-the next row or group and its merged lanes as it enters the buffer. The head
-of the buffer holds the decoded request and feeds the banks in the cycle of
-its grant, so a request that enters an empty buffer can be granted in the
-cycle after its handshake.
+A request is decoded into its banks, its rows, its wrap into the next row or
+group and its merged lanes as it enters the buffer. The head of the buffer
+holds the decoded request and feeds the banks in the cycle of its grant, so a
+request that enters an empty buffer can be granted in the cycle after its
+handshake. The entries have no reset, so an entry holds only the fields that
+its port can vary, and the head forms the others from the port's fixed width,
+direction and strobes.
 
 Responses and acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,8 +292,9 @@ word requests, and each of them is acknowledged. When the last beat of a
 LOAD came back with an error response and was not written, its done waits
 for the acknowledgements of every write made before it. An aborted LOAD
 gives no done. The same count holds back the ``wt_block_ok`` of a weight
-block and keeps the DMA's ``idle`` low (see DMA commands), so it is zero
-when an engine reset clears it together with the scratchpad.
+block and the ``wt_done`` of a weight load and keeps the DMA's ``idle`` low
+(see DMA commands), so it is zero when an engine reset clears it together
+with the scratchpad.
 
 Error rewrite port
 ------------------
@@ -379,6 +382,12 @@ step before the completion that END waits for:
 ``RECORD_ERR`` comes with ``retire_done`` and is taken during the
 retirement of its own job.
 
+The error manager raises ``engine_resetting`` in the cycle of the request
+itself (``sw_engine_reset``), one cycle ahead of its own register, so the
+command queue decides no descriptor fetch in that cycle. The reset meets a
+job only when ``job_active`` is already high in the request cycle, and no
+job becomes active again before the sweep ends.
+
 An engine reset, requested while no job is active or after the job it met
 has retired, waits until the DMA and the scratchpad are idle, with every
 port buffer empty, and no source holds an event before ``engine_rst_n``
@@ -388,12 +397,14 @@ event. A drain waits for the same before a retry, as part of its quiet
 condition.
 
 Events taken from the reset request until ``engine_rst_n`` falls belong to
-the work that the reset aborted. They are logged as secondary with their own
-codes and are never engine-fatal, whatever their class. They neither halt
-the engine nor change the ``ENGINE_RESET`` status of the job that the reset
-met. Only a class 4 event taken after ``engine_rst_n`` has fallen, while the
-reset's own sweep runs, is a fault of the reset. It is logged as
-``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
+the work that the reset aborted, those of the request cycle included. They
+are logged as secondary with their own codes and are never engine-fatal,
+whatever their class. They neither halt the engine nor become the first
+fault of the job that the reset met, whose status stays ``ENGINE_RESET``. A
+watchdog that would fire in the request cycle does not fire, because the
+reset ends the attempt. Only a class 4 event taken after ``engine_rst_n``
+has fallen, while the reset's own sweep runs, is a fault of the reset. It is
+logged as ``RESET_FAULT`` and leaves ``HALTED`` set when the sweep ends.
 
 Step window
 -----------
@@ -721,7 +732,15 @@ write of its last beat. The check alone is not enough, because the last
 beats of a block may still wait in the ``dmaw`` buffer when its CRC passes,
 and a tile read on ``tld`` could then be granted ahead of them and read the
 previous sub-stage's words, whose check bits are valid. A block that fails
-raises its event and gets no pulse. ``wt_done`` pulses after the last block.
+gets no pulse. It raises its event as soon as its check has finished and it
+has landed, that is once the write of its last beat has been accepted. The
+event waits neither for the block's own acknowledgements nor for those of
+passing blocks ahead of it, so a slow scratchpad does not delay the fault.
+
+``wt_done`` pulses two cycles after ``dmaw_wack`` has acknowledged the last
+write of the load, whether or not its blocks passed, or later while an event
+of one of its blocks waits behind an earlier weight check event. Nothing that
+waits for the done can therefore meet a buffered write of the load.
 
 ``dq`` (descriptor and mask) and ``pf`` (program) fetch up to eight beats that
 do not cross a 4 KiB boundary and return them in order on ``*_rsp_*``, with
@@ -770,6 +789,8 @@ Job control
 The command queue pulses ``job_start`` with the descriptor fields once a
 descriptor and its mask have been fetched and checked, and holds
 ``job_active`` from the start of the descriptor fetch until ``retire_done``.
+It decides a new fetch only while ``engine_halted`` and ``engine_resetting``
+are low, and ``job_active`` rises in the cycle after that decision.
 The command processor sets its checkpoint to instruction 0 at ``job_start``
 and at no other time. It pulses ``job_end`` when END has completed. The error
 manager pulses ``job_restart`` after a drain that ends in a retry, in the
