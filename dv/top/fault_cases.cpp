@@ -163,6 +163,8 @@ void test_slverr_drain(Env& env) {
     if (!run_until(env, [&] { return env.mem.held_addresses.size() >= held + 2; }, 400000, "two responses held")) return;
     uint64_t burst_first = env.mem.held_addresses[held];
     uint64_t burst_second = env.mem.held_addresses[held + 1];
+    std::printf("%s responses held for the bursts at 0x%" PRIx64 " and 0x%" PRIx64 "\n", write ? "write" : "read", burst_first,
+                burst_second);
     env.mem.release_held(write, burst_first, burst_first + 1);
     if (!run_until(env, [&] { return env.fault_windows.size() > windows; }, 20000, "first error posted")) return;
     env.idle(20 + env.random().below(200));
@@ -188,15 +190,20 @@ void test_slverr_drain(Env& env) {
   env.model.dont_care.fill(stored.y_mem, 1, y_bytes(stored));
   software_abort(write_abort, true, beat_inside(env, stored.y_mem, y_bytes(stored), 16));
 
+  // The second faulty beat lies 8 to 31 beats after the first, so no burst
+  // holds both, and the bursts from the first to the second, which all wait
+  // behind the held response, are at most the 32 allowed in flight.
+  auto second_after = [&](uint64_t address) { return address + kBeatBytes * (8 + env.random().below(24)); };
+
   Job read_fault = new_job(0x22002);
   uint64_t x = instr_memory(read_fault.program[0]);
   uint64_t first = x + kBeatBytes * (8 + env.random().below(64));
-  fault_then_drain(read_fault, false, first, first + 1024 + kBeatBytes * env.random().below(32));
+  fault_then_drain(read_fault, false, first, second_after(first));
 
   Job write_fault = new_job(0x22003);
   uint64_t y = write_fault.gemms[0].y_mem;
   first = y + kBeatBytes * (8 + env.random().below(24));
-  fault_then_drain(write_fault, true, first, first + 1024 + kBeatBytes * env.random().below(32));
+  fault_then_drain(write_fault, true, first, second_after(first));
 
   gemm_job(env, layout, 0x22004, {make_gemm(env, 32, 2 * unit, 2 * unit)});
   env.ring_doorbell();
