@@ -483,10 +483,13 @@ std::string active_pins(Vsmn_npu_top* dut, bool interrupts = true) {
 // ignored, because RING_SIZE is zero again. For the engine reset no address
 // is presented anew on the memory port from the abort on, no transfer of the
 // memory port is accepted while the engine is held in reset, and a doorbell
-// goes in with a STATUS read in the first cycle in which STATUS shows the
-// reset done. The read one cycle before shows RESETTING in every other
-// round, so the cycle is exactly the first. The next layer must match the
-// model and the direct computation.
+// goes in in the first cycle in which STATUS shows the reset done. From the
+// second round on the end is expected as long after the engine leaves reset
+// as in the round before, and the polls stop 32 cycles ahead of it. Odd
+// rounds then read STATUS in the cycle before the end, which must still show
+// the reset under way, and even rounds read it with the doorbell, which must
+// show it done. The next layer must match the model and the direct
+// computation.
 void reset_amid_attention(Env& env, bool engine) {
   bring_up(env);
   env.model.build_all_steps();
@@ -497,6 +500,7 @@ void reset_amid_attention(Env& env, bool engine) {
   const uint64_t window = 16;
   uint64_t ring = kRingBase;
   unsigned reads_at_first = 0, polls_just_before = 0;
+  uint64_t sweep_cycles = 0;
 
   unsigned round = 0;
   for (unsigned target : targets) {
@@ -582,16 +586,25 @@ void reset_amid_attention(Env& env, bool engine) {
       uint64_t written = env.lite_write_accept_cycle();
 
       // STATUS polled from the engine reset on, as fast as the port answers
-      uint64_t fell = 0;
+      const uint64_t quiet = 32;
+      uint64_t fell = 0, left_reset = 0, expected = 0;
       bool polling = false;
+      bool aim_before = round % 2 == 1;
       std::vector<std::pair<uint64_t, uint32_t>> polls;
       auto done = [&] {
         uint32_t state = top_trace().state;
-        if (!fell && engine_in_reset(state)) fell = env.now();
+        uint64_t now = env.now();
+        if (!fell && engine_in_reset(state)) fell = now;
+        if (fell && !left_reset && !engine_in_reset(state)) {
+          left_reset = now;
+          if (sweep_cycles) expected = left_reset + sweep_cycles;
+        }
         bool end = fell && (state & kStateEngineRstN) && !(state & kStateResetting) && (state & kStateSweepDone);
         if (fell && !env.lite_busy()) {
           if (polling) polls.push_back({env.lite_read_accept_cycle(), env.last_read()});
-          polling = !end;
+          bool near = expected && now + quiet >= expected;
+          bool aimed = aim_before && expected && now + 2 == expected;
+          polling = !end && (!near || aimed);
           if (polling) env.start_read(kRegStatus, 0);
         }
         return end;
@@ -599,6 +612,7 @@ void reset_amid_attention(Env& env, bool engine) {
       if (!run_until(env, done, 200000, "the engine reset and its sweep")) return;
       // the state changed at the edge just passed, so a read at the next edge is the first to see it
       uint64_t first = env.now() + 1;
+      if (left_reset) sweep_cycles = first - left_reset;
       bool read_first = !env.lite_busy();
       if (read_first) env.start_read(kRegStatus, 0);
       env.start_write(kRegRingTail, env.tail(), 0xf, 0);
@@ -637,8 +651,9 @@ void reset_amid_attention(Env& env, bool engine) {
         if (in_reset && !rose && !engine_in_reset(record.detail)) rose = record.cycle;
       }
       std::printf("round %u: engine reset written at %" PRIu64 ", requested %" PRIu64 ", abort %" PRIu64 ", engine in reset %" PRIu64
-                  " to %" PRIu64 ", done for the doorbell at %" PRIu64 ", %zu STATUS polls, the last before it at %" PRIu64 "\n",
-                  round, written, requested, aborted, in_reset, rose, first, polls.size(), last_before);
+                  " to %" PRIu64 ", done for the doorbell at %" PRIu64 " (expected at %" PRIu64 "), %zu STATUS polls, the last before it at %" PRIu64
+                  "\n",
+                  round, written, requested, aborted, in_reset, rose, first, expected, polls.size(), last_before);
       env.report().check(requested && aborted && in_reset && rose, "round %u: the reset's steps are missing from the trace", round);
       std::vector<GrantRecord> presented = axi_records(mark, aborted, first, kAxiArPresented | kAxiAwPresented);
       env.report().check(presented.empty(),
