@@ -166,8 +166,13 @@ design before its first release is version 0.1, so its ``ID`` reads
 ``BUSY`` is set while a job is active, from the start of its descriptor fetch
 until it retires. ``SWEEP_DONE`` is set when the initialization sweep has
 finished (see Resets). ``HALTED`` is set by an engine-fatal fault and cleared
-by an engine reset. ``RESETTING`` is set from an ``ENGINE_RESET`` write until
-the engine reset and its sweep have finished.
+by an engine reset. A job's engine-fatal fault sets it when the fault is
+taken, before the job has drained and retired, so ``HALTED`` can be seen
+while ``BUSY`` is still set and ``LAST_STATUS`` still shows the job retired
+before. ``LAST_STATUS`` shows the job's ``ENGINE_FAULT`` from the cycle after
+``BUSY`` clears, so a read of it issued after a ``STATUS`` read that showed
+``BUSY`` clear returns that status. ``RESETTING`` is set from an
+``ENGINE_RESET`` write until the engine reset and its sweep have finished.
 
 The fault log keeps the last 16 faults. Attempts are numbered from 1, and
 ``FAULT_JOB`` is zero for a fault while no job is active or before a job's
@@ -838,8 +843,8 @@ that attempt's number. Then:
   error rewrite, the retry count rises, the write gate reopens and the
   command processor restarts at the checkpoint;
 * otherwise the job retires with ``FAILED`` (class 2), ``REJECTED`` (class 3)
-  or ``ENGINE_FAULT`` (class 4, with ``HALTED`` set), and the next job may
-  start unless the engine is halted.
+  or ``ENGINE_FAULT`` (class 4, with ``HALTED`` already set), and the next
+  job may start unless the engine is halted.
 
 Of the faults that reach the error manager in the same cycle, the first in
 source order becomes the job's first fault if it has none, and the most

@@ -226,8 +226,11 @@ Faults that the block can recover from are retried without software. A job
 that still fails retires with ``FAILED`` and its first fault in the record.
 Software reads ``FAULT_COUNT`` and the fault log for every fault, including
 corrected and secondary ones. After ``ENGINE_FAULT`` the engine is halted.
-Software then writes ``CTRL.ENGINE_RESET``, waits until ``STATUS.RESETTING``
-clears and resubmits the jobs it still needs. The reset may log secondary
-faults of the work it aborted, and these leave the engine running. If
-``STATUS.HALTED`` is still set once ``RESETTING`` has cleared, the reset's
-own sweep failed, and the fault log holds its ``RESET_FAULT``.
+``STATUS.HALTED`` can be set while the faulted job still drains (see the
+interface specification, Registers), so software that sees it first waits
+until ``STATUS.BUSY`` clears and then reads ``LAST_STATUS``. It then writes
+``CTRL.ENGINE_RESET``, waits until ``STATUS.RESETTING`` clears and resubmits
+the jobs it still needs. The reset may log secondary faults of the work it
+aborted, and these leave the engine running. If ``STATUS.HALTED`` is still
+set once ``RESETTING`` has cleared, the reset's own sweep failed, and the
+fault log holds its ``RESET_FAULT``.
