@@ -783,6 +783,16 @@ void test_axi_timeout(Env& env) {
   env.ring_doorbell();
   env.wait_idle(200000);
   env.report().check(env.read(kRegStatus) & kStatusHalted, "HALTED after the time-out");
+
+  // HALTED is set while the job still drains, so its status is read once it has retired
+  uint64_t halted = env.now();
+  uint32_t status = env.read(kRegStatus);
+  while ((status & kStatusBusy) && env.running() && env.now() - halted < 20000) status = env.read(kRegStatus);
+  if (!env.report().check(!(status & kStatusBusy), "the timed-out job has not retired %" PRIu64 " cycles after HALTED",
+                          env.now() - halted)) {
+    return;
+  }
+  env.report().check(status & kStatusHalted, "HALTED after the timed-out job retired");
   env.report().check_eq(env.read(kRegLastStatus) & 0xff, kStatusEngineFault, "LAST_STATUS after the time-out");
 
   // the late response is accepted and dropped, then an engine reset
