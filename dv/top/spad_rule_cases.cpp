@@ -651,8 +651,8 @@ void reset_amid_attention(Env& env, bool engine) {
         if (in_reset && !rose && !engine_in_reset(record.detail)) rose = record.cycle;
       }
       std::printf("round %u: engine reset written at %" PRIu64 ", requested %" PRIu64 ", abort %" PRIu64 ", engine in reset %" PRIu64
-                  " to %" PRIu64 ", done for the doorbell at %" PRIu64 " (expected at %" PRIu64 "), %zu STATUS polls, the last before it at %" PRIu64
-                  "\n",
+                  " to %" PRIu64 ", done for the doorbell at %" PRIu64 " (expected at %" PRIu64 "), %zu STATUS polls,"
+                  " the last before it at %" PRIu64 "\n",
                   round, written, requested, aborted, in_reset, rose, first, expected, polls.size(), last_before);
       env.report().check(requested && aborted && in_reset && rose, "round %u: the reset's steps are missing from the trace", round);
       std::vector<GrantRecord> presented = axi_records(mark, aborted, first, kAxiArPresented | kAxiAwPresented);
