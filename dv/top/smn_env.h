@@ -331,7 +331,8 @@ class Env {
       uint32_t head = read(kRegRingHead);
       uint32_t status = read(kRegStatus);
       if (head == tail_ && !(status & kStatusBusy)) return true;
-      if (status & kStatusHalted) return true;
+      // a halted engine still retires its job, and BUSY clears once it has
+      if ((status & kStatusHalted) && !(status & kStatusBusy)) return true;
       if (now() - start > limit) {
         report_->fail("jobs not done within %" PRIu64 " cycles: head %u tail %u status 0x%x, %u reads and %u writes outstanding, "
                       "%" PRIu64 " reads and %" PRIu64 " writes issued, last write address at %" PRIu64,

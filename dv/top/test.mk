@@ -76,13 +76,13 @@ top_spill_read_error_seed2_ARGS := +case=spill_read_error $(SRAM_SCOPES)
 TESTS += top_unused_words_mid_group
 top_unused_words_mid_group_MODEL := top_default
 top_unused_words_mid_group_ARGS := +case=unused_words +group_end=0 $(SRAM_SCOPES)
-# a poll that sees HALTED while the timed-out job is still draining
+# a seed whose status poll sees HALTED while the timed-out job still drains
 TESTS += top_axi_timeout_seed1006
 top_axi_timeout_seed1006_MODEL := top_default
 top_axi_timeout_seed1006_SEED := 1006
 top_axi_timeout_seed1006_ARGS := +case=axi_timeout $(SRAM_SCOPES)
-# the second faulty write burst is the 33rd from the first, whose response
-# is held, so it is never issued and the first one times out instead
+# a seed that once placed the second faulty write burst beyond the writes
+# in flight
 TESTS += top_slverr_drain_seed1013
 top_slverr_drain_seed1013_MODEL := top_default
 top_slverr_drain_seed1013_SEED := 1013
@@ -214,7 +214,8 @@ $(foreach case,$(SPAD_RULE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval
 TESTS += top_weight_block_acks
 top_weight_block_acks_MODEL := top_default
 top_weight_block_acks_ARGS := +case=weight_blocks +check_acks=1 +grant_trace $(SRAM_SCOPES)
-# no round reads STATUS in the first cycle after the engine reset ends
+# a seed on which no round once read STATUS in the first cycle after the
+# engine reset ended
 TESTS += top_engine_reset_attention_seed1015
 top_engine_reset_attention_seed1015_MODEL := top_default
 top_engine_reset_attention_seed1015_SEED := 1015
