@@ -69,6 +69,7 @@ module smn_requant #(
   localparam TABLE_CNT_W = 6;
   localparam LANE_STAGES = 9;
   localparam SAT_STAGE = LANE_STAGES - 1;
+  localparam SAT_COUNT_W = $clog2(LANES + 1);
 
   // residual buffer, four rows cover the read latency at one row per two cycles
   localparam RES_DEPTH = 4;
@@ -80,7 +81,7 @@ module smn_requant #(
   // output buffer, deeper than the rows in flight between issue and write
   localparam OUT_DEPTH = 8;
   localparam OUT_PTR_W = 3;
-  localparam OUT_ENTRY_W = ROW_BYTES_W + SAW + 6 + 2;
+  localparam OUT_ENTRY_W = ROW_BYTES_W + SAW - 2 + 6 + 2;
 
   // writes waiting for their acknowledgement, at most as many as the
   // scratchpad lets a port have outstanding
@@ -164,7 +165,7 @@ module smn_requant #(
   reg act_residual_reg;
   reg [ROW_W:0] row_count_reg;
   reg [SAW-1:0] row_addr_reg;
-  reg row_gap_reg;
+  reg rd_valid_reg;
   reg [ROW_W:0] res_count_reg;
   reg [SAW-1:0] res_addr_reg;
   reg [TABLE_CNT_W-1:0] table_sent_reg;
@@ -179,16 +180,14 @@ module smn_requant #(
   wire table_rsp;
 
   wire issue_row = (issue_state_reg == IS_ROWS) && (row_count_reg != act_rows_reg) &&
-                   bank_full[act_bank_reg] && !row_gap_reg && out_room && res_ready;
+                   bank_full[act_bank_reg] && !rd_valid_reg && out_room && res_ready;
 
   assign order_pop = (issue_state_reg == IS_ROWS) && issue_row && row_last;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       issue_state_reg <= IS_IDLE;
-      row_gap_reg     <= 1'b0;
     end else begin
-      row_gap_reg <= issue_row;
       case (issue_state_reg)
         IS_IDLE: begin
           if (order_count_reg != 2'd0) begin
@@ -375,7 +374,7 @@ module smn_requant #(
   // residual buffer, filled only as far as the reads that res_want allows
   wire [ROW_BYTES_W-1:0] res_row;
   wire [            2:0] res_fill;
-  reg  [            2:0] fetch_pipe_reg;
+  reg  [            2:1] fetch_pipe_reg;
   wire                   res_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   res_room;
@@ -399,25 +398,25 @@ module smn_requant #(
   );
 
   // a row is issued only once its residual row is here and not yet claimed
-  wire [2:0] rows_fetching = {2'b00, fetch_pipe_reg[0]} + fetch_pipe_reg[1] + fetch_pipe_reg[2];
+  wire [2:0] rows_fetching = {2'b00, rd_valid_reg} + fetch_pipe_reg[1] + fetch_pipe_reg[2];
   assign res_held  = res_fill;
   assign res_ready = !act_residual_reg || (res_fill > rows_fetching);
 
   // partial-sum read, data two cycles after the request
-  reg             rd_valid_reg;
   reg [ROW_W-1:0] rd_row_reg;
   reg [      2:0] fetch_bank_reg;
   reg [      2:0] fetch_last_reg;
   reg [      2:0] fetch_res_reg;
-  reg [  SAW-1:0] fetch_addr_reg [0:2];
+  // the write drops address bits 1 and 0, so the row carries bits 2 and up
+  reg [  SAW-1:2] fetch_addr_reg [0:2];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       rd_valid_reg   <= 1'b0;
-      fetch_pipe_reg <= 3'd0;
+      fetch_pipe_reg <= 2'd0;
     end else begin
       rd_valid_reg   <= issue_row;
-      fetch_pipe_reg <= {fetch_pipe_reg[1:0], issue_row};
+      fetch_pipe_reg <= {fetch_pipe_reg[1], rd_valid_reg};
     end
   end
 
@@ -426,7 +425,7 @@ module smn_requant #(
     fetch_bank_reg    <= {fetch_bank_reg[1:0], act_bank_reg};
     fetch_last_reg    <= {fetch_last_reg[1:0], row_last};
     fetch_res_reg     <= {fetch_res_reg[1:0], act_residual_reg};
-    fetch_addr_reg[0] <= row_addr_reg;
+    fetch_addr_reg[0] <= row_addr_reg[SAW-1:2];
     fetch_addr_reg[1] <= fetch_addr_reg[0];
     fetch_addr_reg[2] <= fetch_addr_reg[1];
   end
@@ -460,7 +459,7 @@ module smn_requant #(
   reg [HALF_BYTES_W-1:0] upper_res_reg;
   reg                    upper_bank_reg;
   reg                    upper_last_reg;
-  reg [         SAW-1:0] upper_addr_reg;
+  reg [         SAW-1:2] upper_addr_reg;
 
   reg [      HALF_W-1:0] lane_acc_reg;
   reg [      HALF_W-1:0] lane_bias_reg;
@@ -475,7 +474,7 @@ module smn_requant #(
   reg [   LANE_STAGES:0] stage_bank_reg;
   reg [   LANE_STAGES:0] stage_upper_reg;
   reg [   LANE_STAGES:0] stage_last_reg;
-  reg [         SAW-1:0] stage_addr_reg  [0:LANE_STAGES];
+  reg [         SAW-1:2] stage_addr_reg  [0:LANE_STAGES];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -526,7 +525,7 @@ module smn_requant #(
   // bank of the release, registered beside release_reg
   assign ps_release_bank = upper_bank_reg;
 
-  assign lanes_busy = (fetch_pipe_reg != 3'd0) || rd_valid_reg || upper_valid_reg ||
+  assign lanes_busy = (fetch_pipe_reg != 2'd0) || rd_valid_reg || upper_valid_reg ||
                       (stage_valid_reg[LANE_STAGES-1:0] != {LANE_STAGES{1'b0}});
 
   // lanes
@@ -554,12 +553,12 @@ module smn_requant #(
   endgenerate
 
   // saturation count over the written columns
-  reg  [SAT_INC_W-1:0] sat_inc_reg;
-  reg  [SAT_INC_W-1:0] sat_sum;
-  wire [          5:0] sat_cols = ctx_cols_reg[stage_bank_reg[SAT_STAGE]];
+  reg  [SAT_COUNT_W-1:0] sat_inc_reg;
+  reg  [SAT_COUNT_W-1:0] sat_sum;
+  wire [            5:0] sat_cols = ctx_cols_reg[stage_bank_reg[SAT_STAGE]];
 
   always @(*) begin
-    sat_sum = {SAT_INC_W{1'b0}};
+    sat_sum = {SAT_COUNT_W{1'b0}};
     for (column = 0; column < LANES; column = column + 1) begin
       if (lane_sat[column] && ((stage_upper_reg[SAT_STAGE] ? LANES : 0) + column < sat_cols)) begin
         sat_sum = sat_sum + 1'b1;
@@ -569,13 +568,13 @@ module smn_requant #(
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      sat_inc_reg <= {SAT_INC_W{1'b0}};
+      sat_inc_reg <= {SAT_COUNT_W{1'b0}};
     end else begin
-      sat_inc_reg <= stage_valid_reg[SAT_STAGE] ? sat_sum : {SAT_INC_W{1'b0}};
+      sat_inc_reg <= stage_valid_reg[SAT_STAGE] ? sat_sum : {SAT_COUNT_W{1'b0}};
     end
   end
 
-  assign sat_inc = rst_n ? sat_inc_reg : {SAT_INC_W{1'b0}};
+  assign sat_inc = rst_n ? {{(SAT_INC_W - SAT_COUNT_W) {1'b0}}, sat_inc_reg} : {SAT_INC_W{1'b0}};
 
   // row assembly and output buffer
   reg  [HALF_BYTES_W-1:0] lower_result_reg;
@@ -638,10 +637,10 @@ module smn_requant #(
   // requests are withdrawn while abort is high, so an aborted pass writes
   // nothing from the first cycle of the abort on
   wire [ROW_BYTES_W-1:0] head_bytes = out_head[ROW_BYTES_W-1:0];
-  wire [        SAW-1:2] head_addr = out_head[ROW_BYTES_W+2+:SAW-2];
-  wire [            5:0] head_cols = out_head[ROW_BYTES_W+SAW+:6];
-  wire                   head_last = out_head[ROW_BYTES_W+SAW+6];
-  wire                   head_bank = out_head[ROW_BYTES_W+SAW+7];
+  wire [        SAW-1:2] head_addr = out_head[ROW_BYTES_W+:SAW-2];
+  wire [            5:0] head_cols = out_head[ROW_BYTES_W+SAW-2+:6];
+  wire                   head_last = out_head[ROW_BYTES_W+SAW+4];
+  wire                   head_bank = out_head[ROW_BYTES_W+SAW+5];
   wire [     STRB_W-1:0] head_mask = ({{(STRB_W - 1) {1'b0}}, 1'b1} << head_cols) - 1'b1;
 
   // only the row and its 4-byte offset are registered, since the rest of
