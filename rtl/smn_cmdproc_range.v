@@ -92,7 +92,11 @@ module smn_cmdproc_range #(
   reg  [ 23:0] mul_low_reg;
   reg  [ 23:0] mul_high_reg;
   reg  [ 31:0] mul_p_reg;
-  reg  [ 31:0] prod_reg                                                           [0:5];
+  reg  [ 31:0] prod_reg                                                           [0:3];
+  // the span reads this product 16 bits up in 44 bits, so its top four bits
+  // never count
+  reg  [ 27:0] span_prod_reg;
+  reg  [ 31:0] weight_prod_reg;
   wire         mul_phase = (phase_reg != PH_FIELDS) && (phase_reg <= PH_MUL_LAST);
   wire [  2:0] mul_slot = phase_reg[2:0] - 3'd1;
   wire [  2:0] prod_index = phase_reg[2:0] - PH_CAPTURE[2:0];
@@ -108,7 +112,11 @@ module smn_cmdproc_range #(
     mul_high_reg <= mul_a_reg * mul_b_reg[15:8];
     mul_p_reg <= {8'd0, mul_low_reg} + {mul_high_reg, 8'd0};
     if (phase_reg >= PH_CAPTURE && phase_reg <= PH_CAPTURE_LAST) begin
-      prod_reg[prod_index] <= mul_p_reg;
+      case (prod_index)
+        3'd4: span_prod_reg <= mul_p_reg[27:0];
+        3'd5: weight_prod_reg <= mul_p_reg;
+        default: prod_reg[prod_index[1:0]] <= mul_p_reg;
+      endcase
     end
   end
 
@@ -152,13 +160,13 @@ module smn_cmdproc_range #(
   // the unit's worst path between registers.
   always @(posedge clk) begin
     row_end_reg <= {1'd0, mem_first} + {25'd0, row_lines};
-    span_reg <= {12'd0, prod_reg[3]} + ({12'd0, prod_reg[4]} << 16);
+    span_reg <= {12'd0, prod_reg[3]} + ({16'd0, span_prod_reg} << 16);
     mem_low_reg <= {1'd0, row_end_reg[22:0]} + {1'd0, span_reg[22:0]};
     mem_end_reg <= {
       {9'd0, row_end_reg[35:23]} + {1'd0, span_reg[43:23]} + {21'd0, mem_low_reg[23]},
       mem_low_reg[22:0]
     };
-    wt_end_reg <= {1'd0, mem_first} + {4'd0, prod_reg[5]};
+    wt_end_reg <= {1'd0, mem_first} + {4'd0, weight_prod_reg};
   end
 
   always @(posedge clk) begin
@@ -320,7 +328,7 @@ module smn_cmdproc_range #(
   assign done      = run && (phase_reg == PH_DONE);
   assign bad       = verdict_bad_reg;
   assign nofit     = verdict_nofit_reg;
-  assign sub_lines = prod_reg[4][`SMN_SUB_LINES_W-1:0];
+  assign sub_lines = span_prod_reg[`SMN_SUB_LINES_W-1:0];
   assign rd0_lo    = rd0_lo_reg;
   assign rd0_hi    = rd0_hi_reg;
   assign rd1_lo    = rd1_lo_reg;
