@@ -240,17 +240,15 @@ not yet built.
   carry no line point, so `smn_npu_top` and much of the datapath are not
   measured by it, and a high figure says less than it would for
   procedural code.
-- The scratchpad with its request buffers meets setup and hold after
-  layout only narrowly (`make pnr UNIT=smn_spad`, sixth run, hold margin
-  40 ps): every net routed, no router violation, setup +23.5 ps at WC and
-  hold +20.7 ps at BC. The fifth run, whose only difference was a hold
-  margin of 20 ps, missed setup by 109.0 ps at WC (84 endpoints, from the
-  banks' check bits through the error decode into the ports' read data and
-  the correction count) and hold by 1.9 ps at BC. The 40 ps margin costs
-  10,780 hold buffers against 813, and 94 to 105 pins exceed the 320 ps
-  slew limit, which the layout's pass does not check. A register stage
-  between the banks' error decode and the ports' lane select would give
-  these paths room, at the cost of a longer read latency.
+- The scratchpad's setup slack after layout has moved by more than 100 ps
+  between runs that differ little: its sixth run (`make pnr UNIT=smn_spad`,
+  hold margin 40 ps) met by 23.5 ps at WC and the fifth, with a hold margin
+  of 20 ps, missed by 109.0 ps, on paths from the banks' check bits through
+  the error decode into the ports' read data. Its seventh run, on the RTL
+  that registers only the bits that can change, meets by 243.7 ps (those
+  paths by 291.0 ps), so a later netlist may still come closer to the
+  clock than this figure suggests. The 40 ps hold margin costs 12,470 hold
+  buffers in that run.
 - The routed netlists of the command processor, the requantizer and the
   scratchpad are proved equal to their RTL with free registers but not from
   reset (`make pnr`, check from reset). Each check ended without an
@@ -277,7 +275,9 @@ not yet built.
   could draw from a register without reset is not looked for.
 - The specification gives no minimum length for `rst_n`. The netlist leaves
   reset with known control outputs after one cycle and after eight, which
-  the top-level harness holds.
+  the top-level harness holds, and `top_rst_n_one_cycle` resets the RTL for
+  one cycle in mid-traffic and during an engine reset. No unit testbench
+  drives a reset of one cycle.
 - Synthesis of the default build turns 1,357 register bits into constants
   (677 before the scratchpad's request buffers, 9,090 before the registers
   of the units were reduced to the bits that change), taking each register that no reset sets to start at its
@@ -289,17 +289,7 @@ not yet built.
   of the fault-accounting tests comes from the top-level checker, so those
   tests cannot run on a netlist.
 - The layer-norm unit's synthesis alone in the results table was taken on
-  RTL before the scratchpad's request buffers, and so were the layouts of
-  the command queue, the register file, the accumulator and the command
-  processor, whose RTL has not changed since.
-- A descriptor fetch that makes a job active while a software engine reset
-  waits takes an event of the aborted work that arrives in that window as
-  the new job's first fault, not as a secondary one, and that job retires
-  with `ENGINE_RESET`. No test reaches the window.
-- When the last weight block of a sub-stage fails its CRC or tag check, its
-  done is given without waiting for the acknowledgements of its writes. The
-  job is aborted by the fault, so no tile read follows, but no test covers
-  the case.
+  an earlier revision, before the S1*S1 of its statistics was split.
 - The scratchpad's ports and their requesters are reset by the same
   synchronous reset, so in the first cycle of a reset a ready and a valid
   can both still be high from the cycle before. Such a handshake is void,
@@ -317,6 +307,25 @@ not yet built.
   could no longer be hit and was replaced by one of two words accepted in
   consecutive cycles (`c_spad_erw_burst`), so the error manager's hold of a
   refused word is not exercised.
+- The paths between registers of the default build, timed with ideal
+  unbuffered nets, move by up to about 200 ps when the RTL of another unit
+  changes. A change of the layer-norm statistics that left every other unit
+  as it was made two paths of the DMA's store burst and the tile sequencer
+  miss by 151 ps and 92 ps through nets of 66 to 200 loads, and a rewrite of
+  one expression that gives the same logic brought them back above zero.
+  Layout buffers such nets, and every unit meets after layout, but the
+  figure of `make synth` alone says little about a path's real margin.
+- The in-order matching of scratchpad responses is written six times, in the
+  activation stream, the tile loader, the requantizer, the softmax unit, the
+  layer-norm unit and the DMA's store path, each with its own count of reads
+  in flight and of reads dropped by an abort. One shared module with one
+  set of checker assertions would serve them all.
+- The specification does not say how a job retires when `ENGINE_RESET` is
+  written while its engine-fatal fault is still being drained (the
+  programming manual has software wait for `BUSY` to clear first), what the
+  block does with an AXI response presented in the first cycle after
+  `rst_n`, or whether an `ENGINE_RESET` written in the last cycle of
+  `RESETTING` starts another reset. No test reaches these cases.
 - The block is not released. On this tree `.ci/run`, `make synth`, `make
   pnr` of the scratchpad and of the six units that changed with it, `make
   gls`, `make gls-x` and `make layer-max` pass, but the routed netlists of
