@@ -201,10 +201,6 @@ module smn_cmdproc #(
   // tile sequencer
   wire tc_release;
   wire tc_half;
-  wire pass_start;
-  wire pass_start_bank;
-  wire pass_end;
-  wire pass_end_bank;
   wire tile_done;
   wire tile_idle;
   wire [1:0] half_ready;
@@ -427,11 +423,7 @@ module smn_cmdproc #(
       .tc_fire          (tc_valid && tc_ready),
       .tc_release       (tc_release),
       .tc_half          (tc_half),
-      .tc_loaded        (tc_loaded),
-      .pass_start       (pass_start),
-      .pass_start_bank  (pass_start_bank),
-      .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank)
+      .tc_loaded        (tc_loaded)
   );
 
   smn_tile_seq #(
@@ -503,10 +495,6 @@ module smn_cmdproc #(
       .rc_res_scale     (rc_res_scale),
       .rc_res_shift     (rc_res_shift),
       .rq_pass_done     (rq_pass_done && run_reg),
-      .pass_start       (pass_start),
-      .pass_start_bank  (pass_start_bank),
-      .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank),
       .step_done        (tile_done),
       .gemm_active      (gemm_active),
       .idle             (tile_idle)

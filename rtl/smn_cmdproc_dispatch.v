@@ -113,11 +113,7 @@ module smn_cmdproc_dispatch #(
     input  wire                         tc_fire,
     input  wire                         tc_release,
     input  wire                         tc_half,
-    input  wire                         tc_loaded,
-    input  wire                         pass_start,
-    input  wire                         pass_start_bank,
-    input  wire                         pass_end,
-    input  wire                         pass_end_bank
+    input  wire                         tc_loaded
 );
 
   localparam AW = `SMN_AXI_AW;
@@ -215,7 +211,6 @@ module smn_cmdproc_dispatch #(
   wire first_loaded;
   wire [1:0] half_empty;
   wire halves_idle;
-  wire [1:0] bank_busy;
 
   // window entry, in program order
   reg [2:0] step_port;
@@ -533,12 +528,7 @@ module smn_cmdproc_dispatch #(
       .half_ok0         (half_ok0),
       .half_ok1         (half_ok1),
       .halves_idle      (halves_idle),
-      .first_loaded     (first_loaded),
-      .pass_start       (pass_start),
-      .pass_start_bank  (pass_start_bank),
-      .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank),
-      .bank_busy        (bank_busy)
+      .first_loaded     (first_loaded)
   );
 
   assign idle = sb_empty && wtload_idle;

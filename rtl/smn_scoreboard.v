@@ -47,18 +47,14 @@ module smn_scoreboard (
     output wire [`SMN_SUB_BLOCKS_W-1:0] half_ok0,
     output wire [`SMN_SUB_BLOCKS_W-1:0] half_ok1,
     output wire                         halves_idle,
-    output wire                         first_loaded,
-    input  wire                         pass_start,
-    input  wire                         pass_start_bank,
-    input  wire                         pass_end,
-    input  wire                         pass_end_bank,
-    output wire [                  1:0] bank_busy
+    output wire                         first_loaded
 );
 
   localparam ENTRIES = 8;
   localparam ID_W = 3;
   localparam PTR_W = ID_W + 1;
   localparam PORTS = 6;
+  localparam DONE_PORTS = PORTS - 1;
 
   localparam [2:0] PORT_LD = 3'd0;
   localparam [2:0] PORT_ST = 3'd1;
@@ -91,15 +87,15 @@ module smn_scoreboard (
 
   // older entries each entry waits for: while their scratchpad ranges are
   // held, or until they complete
-  reg [         ENTRIES-1:0] wait_range_reg[      0:ENTRIES-1];
-  reg [         ENTRIES-1:0] wait_done_reg [      0:ENTRIES-1];
+  reg [         ENTRIES-2:0] wait_range_reg[      0:ENTRIES-1];
+  reg [         ENTRIES-2:0] wait_done_reg [      0:ENTRIES-1];
 
   // step order of each port: entered, started, read (stores) and done
   reg [            ID_W-1:0] order_reg     [0:PORTS*ENTRIES-1];
   reg [           PTR_W-1:0] tail_reg      [        0:PORTS-1];
   reg [           PTR_W-1:0] start_ptr_reg [        0:PORTS-1];
-  reg [           PTR_W-1:0] done_ptr_reg  [        0:PORTS-1];
-  reg [           PTR_W-1:0] read_ptr_reg;
+  reg [            ID_W-1:0] done_ptr_reg  [   0:DONE_PORTS-1];
+  reg [            ID_W-1:0] read_ptr_reg;
 
   // ranges are half-open, so touching ranges do not conflict
   function automatic spad_overlap;
@@ -129,6 +125,46 @@ module smn_scoreboard (
       one_hot = take ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << id) : {ENTRIES{1'b0}};
     end
   endfunction
+
+  // an entry never waits on itself, so a wait row is stored without its
+  // diagonal bit
+  function automatic [ENTRIES-2:0] drop_self;
+    input [ENTRIES-1:0] row;
+    input integer self;
+    integer i;
+    begin
+      for (i = 0; i < ENTRIES - 1; i = i + 1) begin
+        drop_self[i] = (i < self) ? row[i] : row[i+1];
+      end
+    end
+  endfunction
+
+  function automatic [ENTRIES-1:0] add_self;
+    input [ENTRIES-2:0] row;
+    input integer self;
+    integer i;
+    begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (i < self) begin
+          add_self[i] = row[i];
+        end else if (i > self) begin
+          add_self[i] = row[i-1];
+        end else begin
+          add_self[i] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  wire [ENTRIES-1:0] wait_range[0:ENTRIES-1];
+  wire [ENTRIES-1:0] wait_done [0:ENTRIES-1];
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_wait
+      assign wait_range[g] = add_self(wait_range_reg[g], g);
+      assign wait_done[g]  = add_self(wait_done_reg[g], g);
+    end
+  endgenerate
 
   // the new step against every entry, all of which are older
   wire                  cand_fence = enter_port == PORT_FENCE;
@@ -173,14 +209,13 @@ module smn_scoreboard (
   reg  [ENTRIES-1:0] blocked;
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      blocked[e] = |(wait_range_reg[e] & holds_range) || |(wait_done_reg[e] & valid_reg);
+      blocked[e] = |(wait_range[e] & holds_range) || |(wait_done[e] & valid_reg);
     end
   end
 
   // port heads and completions
-  reg [PORTS-1:0] port_done;
+  reg [DONE_PORTS-1:0] port_done;
   always @(*) begin
-    port_done            = {PORTS{1'b0}};
     port_done[PORT_LD]   = ld_done;
     port_done[PORT_ST]   = st_done;
     port_done[PORT_TILE] = tile_done;
@@ -189,14 +224,16 @@ module smn_scoreboard (
   end
 
   reg [ID_W-1:0] start_id[0:PORTS-1];
-  reg [ID_W-1:0] done_id[0:PORTS-1];
+  reg [ID_W-1:0] done_id[0:DONE_PORTS-1];
   reg [PORTS-1:0] waiting;
   integer p;
   always @(*) begin
     for (p = 0; p < PORTS; p = p + 1) begin
       start_id[p] = order_reg[{p[2:0], start_ptr_reg[p][ID_W-1:0]}];
-      done_id[p]  = order_reg[{p[2:0], done_ptr_reg[p][ID_W-1:0]}];
       waiting[p]  = tail_reg[p] != start_ptr_reg[p];
+    end
+    for (p = 0; p < DONE_PORTS; p = p + 1) begin
+      done_id[p] = order_reg[{p[2:0], done_ptr_reg[p]}];
     end
   end
 
@@ -205,13 +242,12 @@ module smn_scoreboard (
   integer r;
   always @(*) begin
     retiring = one_hot(start[PORT_FENCE], start_id[PORT_FENCE]);
-    for (r = 0; r < PORTS; r = r + 1) begin
+    for (r = 0; r < DONE_PORTS; r = r + 1) begin
       retiring = retiring | one_hot(port_done[r], done_id[r]);
     end
   end
-  wire [ID_W-1:0] read_id = order_reg[{PORT_ST, read_ptr_reg[ID_W-1:0]}];
+  wire [ID_W-1:0] read_id = order_reg[{PORT_ST, read_ptr_reg}];
 
-  genvar g;
   generate
     for (g = 0; g < PORTS; g = g + 1) begin : g_head
       assign head_go[g] = waiting[g] && !blocked[start_id[g]];
@@ -223,11 +259,13 @@ module smn_scoreboard (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_reg    <= {ENTRIES{1'b0}};
-      read_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg <= {ID_W{1'b0}};
       for (p = 0; p < PORTS; p = p + 1) begin
         tail_reg[p]      <= {PTR_W{1'b0}};
         start_ptr_reg[p] <= {PTR_W{1'b0}};
-        done_ptr_reg[p]  <= {PTR_W{1'b0}};
+      end
+      for (p = 0; p < DONE_PORTS; p = p + 1) begin
+        done_ptr_reg[p] <= {ID_W{1'b0}};
       end
     end else begin
       valid_reg <= (valid_reg & ~retiring) | one_hot(enter, free_id);
@@ -238,6 +276,8 @@ module smn_scoreboard (
         if (start[p]) begin
           start_ptr_reg[p] <= start_ptr_reg[p] + 1'b1;
         end
+      end
+      for (p = 0; p < DONE_PORTS; p = p + 1) begin
         if (port_done[p]) begin
           done_ptr_reg[p] <= done_ptr_reg[p] + 1'b1;
         end
@@ -289,16 +329,19 @@ module smn_scoreboard (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        wait_range_reg[e] <= {ENTRIES{1'b0}};
-        wait_done_reg[e]  <= {ENTRIES{1'b0}};
+        wait_range_reg[e] <= {(ENTRIES - 1) {1'b0}};
+        wait_done_reg[e]  <= {(ENTRIES - 1) {1'b0}};
       end
     end else if (enter) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        wait_range_reg[e][free_id] <= 1'b0;
-        wait_done_reg[e][free_id]  <= 1'b0;
+        if (free_id == e[ID_W-1:0]) begin
+          wait_range_reg[e] <= drop_self(range_hit, e);
+          wait_done_reg[e]  <= drop_self(done_hit, e);
+        end else begin
+          wait_range_reg[e] <= drop_self(wait_range[e] & ~one_hot(1'b1, free_id), e);
+          wait_done_reg[e]  <= drop_self(wait_done[e] & ~one_hot(1'b1, free_id), e);
+        end
       end
-      wait_range_reg[free_id] <= range_hit;
-      wait_done_reg[free_id]  <= done_hit;
     end
   end
 
@@ -378,24 +421,5 @@ module smn_scoreboard (
   // the last block of a GEMM's first sub-stage has passed its check
   assign first_loaded = wt_block_ok && half_first_reg[ok_half_reg]
                       && (half_ok_reg[ok_half_reg] + 8'd1 == half_blocks_reg[ok_half_reg]);
-
-  // partial-sum bank mirror, passes started and not yet drained
-  reg [1:0] bank_count_reg[0:1];
-  integer b;
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      bank_count_reg[0] <= 2'd0;
-      bank_count_reg[1] <= 2'd0;
-    end else begin
-      for (b = 0; b < 2; b = b + 1) begin
-        bank_count_reg[b] <= bank_count_reg[b]
-                           + ((pass_start && pass_start_bank == b[0]) ? 2'd1 : 2'd0)
-                           - ((pass_end && pass_end_bank == b[0]) ? 2'd1 : 2'd0);
-      end
-    end
-  end
-
-  assign bank_busy[0] = bank_count_reg[0] != 2'd0;
-  assign bank_busy[1] = bank_count_reg[1] != 2'd0;
 
 endmodule

@@ -69,10 +69,6 @@ module smn_tile_seq #(
     output wire [ `SMN_RES_SCALE_W-1:0] rc_res_scale,
     output wire [     `SMN_SHIFT_W-1:0] rc_res_shift,
     input  wire                         rq_pass_done,
-    output wire                         pass_start,
-    output wire                         pass_start_bank,
-    output wire                         pass_end,
-    output wire                         pass_end_bank,
     output wire                         step_done,
     output wire                         gemm_active,
     output wire                         idle
@@ -108,6 +104,7 @@ module smn_tile_seq #(
   localparam RC_W = RC_ROWS_W + RC_QUANT_W;
   localparam RC_DEPTH = 2;
   localparam PASS_DEPTH = 4;
+  localparam PASS_W = 2;
 
   // step constants
   reg busy_reg;
@@ -172,7 +169,7 @@ module smn_tile_seq #(
   reg [RC_W-1:0] rc_fifo_reg[0:RC_DEPTH-1];
   reg rc_head_reg;
   reg [1:0] rc_count_reg;
-  reg [2:0] pass_fifo_reg[0:PASS_DEPTH-1];
+  reg [PASS_W-1:0] pass_fifo_reg[0:PASS_DEPTH-1];
   reg [1:0] pass_head_reg;
   reg [1:0] pass_tail_reg;
   reg [2:0] pass_count_reg;
@@ -377,11 +374,11 @@ module smn_tile_seq #(
   always @(posedge clk) begin
     if (pass_push) begin
       rc_fifo_reg[rc_tail]         <= rc_push_rec;
-      pass_fifo_reg[pass_tail_reg] <= {gemm, last_chunk && last_block, bank_reg};
+      pass_fifo_reg[pass_tail_reg] <= {gemm, last_chunk && last_block};
     end
   end
 
-  wire [2:0] pass_head = pass_fifo_reg[pass_head_reg];
+  wire [PASS_W-1:0] pass_head = pass_fifo_reg[pass_head_reg];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -404,7 +401,7 @@ module smn_tile_seq #(
       rc_count_reg <= rc_count_reg + (pass_push ? 2'd1 : 2'd0) - (rc_pop ? 2'd1 : 2'd0);
       pass_count_reg <= pass_count_reg + (pass_push ? 3'd1 : 3'd0) - (pass_pop ? 3'd1 : 3'd0);
       gemm_passes_reg <= gemm_passes_reg + ((pass_push && gemm) ? 3'd1 : 3'd0)
-                       - ((pass_pop && pass_head[2]) ? 3'd1 : 3'd0);
+                       - ((pass_pop && pass_head[1]) ? 3'd1 : 3'd0);
     end
   end
 
@@ -435,11 +432,7 @@ module smn_tile_seq #(
           rc_shift, rc_gelu, rc_gelu_load, rc_residual, rc_res_addr, rc_res_scale, rc_res_shift} =
       rc_fifo_reg[rc_head_reg];
 
-  assign pass_start = pass_push;
-  assign pass_start_bank = bank_reg;
-  assign pass_end = pass_pop;
-  assign pass_end_bank = pass_head[0];
-  assign step_done = pass_pop && pass_head[1];
+  assign step_done = pass_pop && pass_head[0];
   assign gemm_active = (busy_reg && started_reg && gemm) || (tc_valid_reg && (tc_mode_reg == `SMN_MODE_8X4))
                      || (gemm_passes_reg != 3'd0);
   assign idle = !busy_reg && !tc_valid_reg && (pass_count_reg == 3'd0) && (rc_count_reg == 2'd0);

@@ -36,11 +36,7 @@ module m26_miter (
     input wire                         tc_fire,
     input wire                         tc_release,
     input wire                         tc_half,
-    input wire                         tc_loaded,
-    input wire                         pass_start,
-    input wire                         pass_start_bank,
-    input wire                         pass_end,
-    input wire                         pass_end_bank
+    input wire                         tc_loaded
 );
 
   localparam [2:0] PORT_FENCE = 3'd5;
@@ -48,7 +44,7 @@ module m26_miter (
   // 32-byte lines of the two weight halves, which no step writes
   localparam [15:0] WEIGHT_LINES = 16'h2000;
 
-  localparam OUT_W = 1 + 3 + 1 + 6 + 18 + 2 + 2 + 2 * `SMN_SUB_BLOCKS_W + 1 + 1 + 2;
+  localparam OUT_W = 1 + 3 + 1 + 6 + 18 + 2 + 2 + 2 * `SMN_SUB_BLOCKS_W + 1 + 1;
 
   wire [OUT_W-1:0] original_out;
   wire [OUT_W-1:0] mutant_out;
@@ -100,12 +96,7 @@ module m26_miter (
       .half_ok0         (original_out[40:33]),
       .half_ok1         (original_out[48:41]),
       .halves_idle      (original_out[49]),
-      .first_loaded     (original_out[50]),
-      .pass_start       (pass_start),
-      .pass_start_bank  (pass_start_bank),
-      .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank),
-      .bank_busy        (original_out[52:51])
+      .first_loaded     (original_out[50])
   );
 
   smn_scoreboard_m26 u_mutant (
@@ -155,12 +146,7 @@ module m26_miter (
       .half_ok0         (mutant_out[40:33]),
       .half_ok1         (mutant_out[48:41]),
       .halves_idle      (mutant_out[49]),
-      .first_loaded     (mutant_out[50]),
-      .pass_start       (pass_start),
-      .pass_start_bank  (pass_start_bank),
-      .pass_end         (pass_end),
-      .pass_end_bank    (pass_end_bank),
-      .bank_busy        (mutant_out[52:51])
+      .first_loaded     (mutant_out[50])
   );
 
   // reset in the first cycle
@@ -222,9 +208,9 @@ module m26_miter (
       assert (u_original.mem_lo_reg[entry] == u_mutant.mem_lo_reg[entry]);
       assert (u_original.mem_hi_reg[entry] == u_mutant.mem_hi_reg[entry]);
       assert (u_original.wait_done_reg[entry] == u_mutant.wait_done_reg[entry]);
-      assert ((u_original.wait_range_reg[entry] & ~u_mutant.wait_range_reg[entry]) == 8'd0);
+      assert ((u_original.wait_range_reg[entry] & ~u_mutant.wait_range_reg[entry]) == 7'd0);
       assert ((u_mutant.wait_range_reg[entry] & ~u_original.wait_range_reg[entry] &
-               ~u_original.wait_done_reg[entry]) == 8'd0);
+               ~u_original.wait_done_reg[entry]) == 7'd0);
       if (u_original.valid_reg[entry] && !u_original.fence_reg[entry] &&
           !u_original.rd0_en_reg[entry]) begin
         assert ((u_original.wr_en_reg[entry] &&
@@ -240,6 +226,8 @@ module m26_miter (
     for (port = 0; port < PORTS; port = port + 1) begin
       assert (u_original.tail_reg[port] == u_mutant.tail_reg[port]);
       assert (u_original.start_ptr_reg[port] == u_mutant.start_ptr_reg[port]);
+    end
+    for (port = 0; port < PORTS - 1; port = port + 1) begin
       assert (u_original.done_ptr_reg[port] == u_mutant.done_ptr_reg[port]);
     end
     for (other = 0; other < 2; other = other + 1) begin
@@ -247,7 +235,6 @@ module m26_miter (
       assert (u_original.half_ok_reg[other] == u_mutant.half_ok_reg[other]);
       assert (u_original.half_blocks_reg[other] == u_mutant.half_blocks_reg[other]);
       assert (u_original.mark_reg[other] == u_mutant.mark_reg[other]);
-      assert (u_original.bank_count_reg[other] == u_mutant.bank_count_reg[other]);
     end
     assert (u_original.half_first_reg == u_mutant.half_first_reg);
     assert (u_original.mark_valid_reg == u_mutant.mark_valid_reg);

@@ -77,12 +77,7 @@ module smn_scoreboard_formal (
       .half_ok0         (),
       .half_ok1         (),
       .halves_idle      (),
-      .first_loaded     (),
-      .pass_start       (1'b0),
-      .pass_start_bank  (1'b0),
-      .pass_end         (1'b0),
-      .pass_end_bank    (1'b0),
-      .bank_busy        ()
+      .first_loaded     ()
   );
 
   // reset first
@@ -202,7 +197,7 @@ module smn_scoreboard_formal (
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
-      wire [ENTRIES-1:0] waits_on = dut.wait_range_reg[entry] | dut.wait_done_reg[entry];
+      wire [ENTRIES-1:0] waits_on = dut.wait_range[entry] | dut.wait_done[entry];
       wire oldest = (older_reg[entry] & present) == '0;
 
       always_ff @(posedge clk) begin

@@ -79,7 +79,10 @@ module smn_cmdproc_chk #(
     input wire [                  7:0] sb_retiring,
     input wire [                  1:0] half_empty,
     input wire [                  1:0] half_ready,
-    input wire [                  1:0] bank_busy,
+    input wire                         pass_flush,
+    input wire                         pass_start,
+    input wire                         start_bank,
+    input wire                         pass_end,
     input wire                         enter,
     input wire [                  2:0] enter_slot,
     input wire [                  2:0] enter_port,
@@ -221,6 +224,34 @@ module smn_cmdproc_chk #(
   a_ev_single :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !ev_held)
   else $error("command processor found an event while it still held one");
+
+  // accumulator banks with passes started and not yet drained
+  localparam PASS_DEPTH = 4;
+
+  logic       pass_bank [PASS_DEPTH];
+  logic [1:0] pass_wr;
+  logic [1:0] pass_rd;
+  logic [1:0] bank_count[         2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pass_flush) begin
+      pass_wr <= '0;
+      pass_rd <= '0;
+      for (int b = 0; b < 2; b++) bank_count[b] <= '0;
+    end else begin
+      if (pass_start) begin
+        pass_bank[pass_wr] <= start_bank;
+        pass_wr <= pass_wr + 2'd1;
+      end
+      if (pass_end) pass_rd <= pass_rd + 2'd1;
+      for (int b = 0; b < 2; b++) begin
+        bank_count[b] <= bank_count[b] + 2'((pass_start && start_bank == b[0]) ? 1 : 0)
+                       - 2'((pass_end && pass_bank[pass_rd] == b[0]) ? 1 : 0);
+      end
+    end
+  end
+
+  wire [1:0] bank_busy = {bank_count[1] != 2'd0, bank_count[0] != 2'd0};
 
   a_end_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -497,7 +528,10 @@ bind smn_cmdproc smn_cmdproc_chk #(
     .sb_retiring   (u_dispatch.u_scoreboard.retiring),
     .half_empty    (u_dispatch.half_empty),
     .half_ready    (half_ready),
-    .bank_busy     (u_dispatch.bank_busy),
+    .pass_flush    (flush),
+    .pass_start    (u_tile_seq.pass_push),
+    .start_bank    (u_tile_seq.bank_reg),
+    .pass_end      (u_tile_seq.pass_pop),
     .enter         (u_dispatch.enter),
     .enter_slot    (u_dispatch.enter_slot),
     .enter_port    (u_dispatch.step_port),

@@ -269,7 +269,7 @@ bind smn_scoreboard smn_scoreboard_chk u_scoreboard_chk (
     .ln_done       (ln_done),
     .range_hit     (range_hit),
     .done_hit      (done_hit),
-    .wait_range    (wait_range_reg),
-    .wait_done     (wait_done_reg),
+    .wait_range    (wait_range),
+    .wait_done     (wait_done),
     .blocked       (blocked)
 );
