@@ -4,10 +4,10 @@
 #include <stdint.h>
 
 /* ID, block code and version */
-#define SMN_ID_VALUE       0x534d4e01u
+#define SMN_ID_VALUE       0x534d4e10u
 #define SMN_ID_BLOCK_CODE  0x534d4eu
-#define SMN_VERSION_MAJOR  0u
-#define SMN_VERSION_MINOR  1u
+#define SMN_VERSION_MAJOR  1u
+#define SMN_VERSION_MINOR  0u
 
 #define SMN_ID_BLOCK_SHIFT 8u
 #define SMN_ID_BLOCK_MASK  0xffffff00u

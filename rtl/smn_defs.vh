@@ -243,7 +243,7 @@
 
 // identifier, version major.minor as two hex digits
 `define SMN_ID_BLOCK_CODE       24'h534d4e
-`define SMN_ID_VERSION          8'h01
+`define SMN_ID_VERSION          8'h10
 `define SMN_ID_VALUE            {`SMN_ID_BLOCK_CODE, `SMN_ID_VERSION}
 
 // fault log
