@@ -158,7 +158,7 @@ others 600 s.
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 96 s to build and 8 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
-| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +23.5 ps (`smn_spad`, WC) and then +283.1 ps (`smn_dma`), worst hold +7.6 ps (`smn_accum`, BC); the scratchpad and the six units that changed with its request buffers laid out on this RTL, the command queue, register file, accumulator and command processor on earlier RTL; all eleven routed netlists equal to their RTL with free registers; from reset see the known issues | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +243.7 ps (`smn_spad`, WC) and then +357.6 ps (`smn_layernorm`), worst hold +7.6 ps (`smn_accum`, BC); nine units laid out on this RTL, and the softmax unit and the array, whose RTL has not changed since, on an earlier revision; all eleven routed netlists equal to their RTL with free registers and from reset | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.3% of line points (816 of 822) and 99.0% of branch points (1,433 of 1,448) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
@@ -249,22 +249,6 @@ not yet built.
   paths by 291.0 ps), so a later netlist may still come closer to the
   clock than this figure suggests. The 40 ps hold margin costs 12,470 hold
   buffers in that run.
-- The routed netlists of the command processor, the requantizer and the
-  scratchpad are proved equal to their RTL with free registers but not from
-  reset (`make pnr`, check from reset). Each check ended without an
-  answer: the command processor's after 3,369 s, the requantizer's after
-  3,600 s and again after 4,782 s (and after 1,200 s on the RTL with the
-  request buffers), and the scratchpad's with the request
-  buffers after 2,979 s (fifth layout run; not run on the sixth, whose
-  netlist is proved equal with free registers). In the command processor and
-  the requantizer synthesis now ties or merges only registers with a reset,
-  and the check finds that the step of its register relation holds but not
-  that every power-up of the RTL leads into it. The scratchpad still holds
-  constant and merged registers without a reset (among them constant bits
-  of the banks' operations and constant or merged bits of the request
-  buffers' `head_reg` and `tail_reg`; 742 of its RTL registers found no
-  partner), named in `syn/README.rst`. The other eight units
-  are proved equal in both modes.
 - The gate-level runs use cell models that carry no timing, so they check
   the netlist's logic but not its delays or hold. `make gls` runs one GEMM
   test on the default build, from the harness's random register values,
