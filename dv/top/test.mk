@@ -231,3 +231,10 @@ TESTS += top_fault_accounting_seed1054
 top_fault_accounting_seed1054_MODEL := top_default
 top_fault_accounting_seed1054_SEED := 1054
 top_fault_accounting_seed1054_ARGS := +case=fault_accounting +grant_trace $(SRAM_SCOPES)
+# the doorbell's write response comes 7 cycles after its address, and the
+# first watchdog interval is measured from the response
+TESTS += top_watchdog_seed1058
+top_watchdog_seed1058_MODEL := top_default
+top_watchdog_seed1058_SEED := 1058
+top_watchdog_seed1058_ARGS := +case=watchdog $(SRAM_SCOPES)
+top_watchdog_seed1058_POST := $(GEMM_CHECK)
