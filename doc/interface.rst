@@ -110,7 +110,8 @@ zero).
 ========== ================= ====== ============ ===============================================
 offset     name              access reset        fields
 ========== ================= ====== ============ ===============================================
-``0x000``  ``ID``            RO     0x534D4E01   block identifier
+``0x000``  ``ID``            RO     version      [3:0] minor version, [7:4] major version,
+                                                 [31:8] block code
 ``0x004``  ``BUILD``         RO     build        [7:0] ``NUM_PE``, [15:8] ``PE_MULTS``,
                                                  [31:16] ``SPAD_DEPTH``
 ``0x008``  ``CTRL``          RW     0            [0] ``ENABLE`` (RW), [1] ``ENGINE_RESET``
@@ -157,11 +158,21 @@ offset     name              access reset        fields
 
 Counters are 32 bits and wrap. Reserved bits read zero.
 
+``ID`` identifies the block and the version of its design. The block code is
+0x534D4E, which is ASCII ``SMN``, and the version numbers are binary. The
+design before its first release is version 0.1, so its ``ID`` reads
+0x534D4E01, and release 1.0 reads 0x534D4E10.
+
 ``BUSY`` is set while a job is active, from the start of its descriptor fetch
 until it retires. ``SWEEP_DONE`` is set when the initialization sweep has
 finished (see Resets). ``HALTED`` is set by an engine-fatal fault and cleared
-by an engine reset. ``RESETTING`` is set from an ``ENGINE_RESET`` write until
-the engine reset and its sweep have finished.
+by an engine reset. A job's engine-fatal fault sets it when the fault is
+taken, before the job has drained and retired, so ``HALTED`` can be seen
+while ``BUSY`` is still set and ``LAST_STATUS`` still shows the job retired
+before. ``LAST_STATUS`` shows the job's ``ENGINE_FAULT`` from the cycle after
+``BUSY`` clears, so a read of it issued after a ``STATUS`` read that showed
+``BUSY`` clear returns that status. ``RESETTING`` is set from an
+``ENGINE_RESET`` write until the engine reset and its sweep have finished.
 
 The fault log keeps the last 16 faults. Attempts are numbered from 1, and
 ``FAULT_JOB`` is zero for a fault while no job is active or before a job's
@@ -832,8 +843,8 @@ that attempt's number. Then:
   error rewrite, the retry count rises, the write gate reopens and the
   command processor restarts at the checkpoint;
 * otherwise the job retires with ``FAILED`` (class 2), ``REJECTED`` (class 3)
-  or ``ENGINE_FAULT`` (class 4, with ``HALTED`` set), and the next job may
-  start unless the engine is halted.
+  or ``ENGINE_FAULT`` (class 4, with ``HALTED`` already set), and the next
+  job may start unless the engine is halted.
 
 Of the faults that reach the error manager in the same cycle, the first in
 source order becomes the job's first fault if it has none, and the most
@@ -910,9 +921,11 @@ partial-sum banks, then sets ``SWEEP_DONE``. This takes about 2,048 cycles.
 No job starts before it ends, so no read meets a word that was never
 written. The register port works during the sweep.
 
-An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. If a
-job is active, it is aborted and drained as for a software abort and retires
-with ``ENGINE_RESET``, without a record, and the head advances. When no AXI
+An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. The
+request takes effect in the cycle after the write, like every register write.
+A job that is active in that cycle, because its descriptor fetch has started,
+is aborted and drained as for a software abort and retires with
+``ENGINE_RESET``, without a record, and the head advances. When no AXI
 transaction is outstanding other than orphans, the scratchpad has completed
 every access it accepted and no unit holds an event, every unit except the
 register file, the ring head and tail, the fault log, the counters and the
@@ -922,9 +935,18 @@ register port accepts transfers throughout. The memory port keeps accepting
 the responses of orphaned transactions and completes the data of write bursts
 whose address was issued, so no write data is ever cut off.
 
+No job is accepted from the request until ``SWEEP_DONE``. A job that was not
+active when the request took effect stays in the ring, and its slot is
+fetched after the sweep and runs like any other. This holds for a job that
+the same ``CTRL`` write enables. An engine reset therefore retires at most
+one job, the one whose fetch had started, and never charges a fault to a job
+that starts after it.
+
 Faults that arrive from the request until the units are reset belong to the
 work that the reset aborted, such as a double-bit error found by a read that
-had started before the request. They are logged with the secondary bit and
-their own codes and never halt the engine, whatever their class. Only a
-class 4 fault reported while the reset's own sweep runs is logged as
-``RESET_FAULT``, and it leaves the engine halted when the sweep ends.
+had started before the request. This includes the cycle in which the request
+takes effect. They are logged with the secondary bit and their own codes,
+never become a job's first fault and never halt the engine, whatever their
+class. Only a class 4 fault reported while the reset's own sweep runs is
+logged as ``RESET_FAULT``, and it leaves the engine halted when the sweep
+ends.

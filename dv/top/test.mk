@@ -76,13 +76,13 @@ top_spill_read_error_seed2_ARGS := +case=spill_read_error $(SRAM_SCOPES)
 TESTS += top_unused_words_mid_group
 top_unused_words_mid_group_MODEL := top_default
 top_unused_words_mid_group_ARGS := +case=unused_words +group_end=0 $(SRAM_SCOPES)
-# a poll that sees HALTED while the timed-out job is still draining
+# a seed whose status poll sees HALTED while the timed-out job still drains
 TESTS += top_axi_timeout_seed1006
 top_axi_timeout_seed1006_MODEL := top_default
 top_axi_timeout_seed1006_SEED := 1006
 top_axi_timeout_seed1006_ARGS := +case=axi_timeout $(SRAM_SCOPES)
-# the second faulty write burst is the 33rd from the first, whose response
-# is held, so it is never issued and the first one times out instead
+# a seed that once placed the second faulty write burst beyond the writes
+# in flight
 TESTS += top_slverr_drain_seed1013
 top_slverr_drain_seed1013_MODEL := top_default
 top_slverr_drain_seed1013_SEED := 1013
@@ -214,7 +214,8 @@ $(foreach case,$(SPAD_RULE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval
 TESTS += top_weight_block_acks
 top_weight_block_acks_MODEL := top_default
 top_weight_block_acks_ARGS := +case=weight_blocks +check_acks=1 +grant_trace $(SRAM_SCOPES)
-# no round reads STATUS in the first cycle after the engine reset ends
+# a seed on which no round once read STATUS in the first cycle after the
+# engine reset ended
 TESTS += top_engine_reset_attention_seed1015
 top_engine_reset_attention_seed1015_MODEL := top_default
 top_engine_reset_attention_seed1015_SEED := 1015
@@ -238,3 +239,12 @@ top_watchdog_seed1058_MODEL := top_default
 top_watchdog_seed1058_SEED := 1058
 top_watchdog_seed1058_ARGS := +case=watchdog $(SRAM_SCOPES)
 top_watchdog_seed1058_POST := $(GEMM_CHECK)
+
+# engine resets met by a fetch, weight faults in the last block of a
+# sub-stage, and the first cycle after each reset
+top_default_CPP += dv/top/edge_cases.cpp
+EDGE_CASES := engine_reset_fetch crc_last_block tag_last_block engine_reset_first_cycle engine_reset_queued
+TESTS += $(addprefix top_,$(EDGE_CASES)) top_rst_n_one_cycle
+$(foreach case,$(EDGE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace))
+top_rst_n_one_cycle_MODEL := top_default
+top_rst_n_one_cycle_ARGS := +case=rst_n_one_cycle

@@ -76,8 +76,11 @@ module smn_errmgr_chk #(
   retire_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> job_active && job_open_reg && !retired_reg);
+  // a job ended by rst_n itself is abandoned, not retired
   job_retires :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       job_active
   ) |-> retired_reg || retire_valid);
   done_follows_retire :
@@ -85,12 +88,15 @@ module smn_errmgr_chk #(
 
   // restarts and fault retirements come after a completed drain
   restart_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) job_restart |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && job_restart |-> $past(
       engine_abort && all_idle
   ));
   fault_retire_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
       engine_abort && all_idle
   ));
   engine_statuses_without_record :
@@ -119,7 +125,9 @@ module smn_errmgr_chk #(
   engine_reset_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !engine_rst_n |=> engine_rst_n);
   engine_reset_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       engine_rst_n
   ) |-> $past(
       dma_idle && spad_idle && ev_valid == '0
@@ -128,6 +136,8 @@ module smn_errmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) reset_waiting |=> engine_halted == $past(
       engine_halted
   ));
+  waiting_runs_no_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_waiting |-> !job_running);
 
   // fault log queue
   queue_never_overflows :
