@@ -41,6 +41,7 @@ struct ReadAddress {
   uint64_t cycle = 0;
   unsigned id = 0;
   uint64_t address = 0;
+  uint64_t presented = 0;  // cycle in which its valid rose
 };
 
 struct ErrorEvent {
@@ -124,6 +125,7 @@ class AxiMemory {
     r_presented_ = false;
     b_presented_ = false;
     w_in_burst_ = false;
+    ar_waiting_ = false;
     previous_ = AxiPins();
   }
 
@@ -228,7 +230,16 @@ class AxiMemory {
     cycle_ = cycle;
     check_stable(pins);
 
-    if (pins.arvalid && pins.arready) accept_read(pins);
+    if (!pins.arvalid) {
+      ar_waiting_ = false;
+    } else if (!ar_waiting_) {
+      ar_waiting_ = true;
+      ar_presented_ = cycle;
+    }
+    if (pins.arvalid && pins.arready) {
+      accept_read(pins);
+      ar_waiting_ = false;
+    }
     if (pins.awvalid && pins.awready) accept_write(pins);
 
     if (!in_reset && w_in_burst_ && !pins.wvalid) report_->fail("write data gap at cycle %" PRIu64, cycle);
@@ -376,7 +387,7 @@ class AxiMemory {
     }
     reads_[pins.arid].push_back(burst);
     read_order_.push_back(pins.arid);
-    read_addresses.push_back({cycle_, pins.arid, pins.araddr});
+    read_addresses.push_back({cycle_, pins.arid, pins.araddr, ar_presented_});
     ++reads_issued_;
     if (outstanding_reads() > kMaxOutstanding) {
       report_->fail("%u read bursts outstanding at cycle %" PRIu64, outstanding_reads(), cycle_);
@@ -502,6 +513,8 @@ class AxiMemory {
   Report* report_;
   Random random_;
   uint64_t cycle_ = 0;
+  bool ar_waiting_ = false;
+  uint64_t ar_presented_ = 0;
   std::map<unsigned, std::deque<ReadBurst>> reads_;
   std::map<unsigned, std::deque<WriteBurst>> writes_;
   std::deque<unsigned> read_order_;

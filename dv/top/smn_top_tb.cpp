@@ -1035,14 +1035,24 @@ void test_watchdog(Env& env) {
 
   // three attempts under the default RETRY_LIMIT of 2
   Job retried = slow_job(0x13000);
+  size_t reads_before = env.mem.read_addresses.size();
   env.ring_doorbell();
-  uint64_t doorbell = env.now();
   env.wait_idle(800000);
+
+  // The first attempt begins with the descriptor fetch, whose read address
+  // is the first sign of it on the pins. The doorbell's write response may
+  // come several cycles later.
+  uint64_t fetch = 0;
+  for (size_t i = reads_before; i < env.mem.read_addresses.size() && !fetch; ++i) {
+    const ReadAddress& read = env.mem.read_addresses[i];
+    if (read.id == 0 && read.address == env.slot_address(retried.slot)) fetch = read.presented;
+  }
+  env.report().check(fetch != 0, "no descriptor fetch of the job past the watchdog");
   timed_out(retried, 3);
   env.report().check_eq(env.results.at(0).status, kStatusFailed, "job past the watchdog, RETRY_LIMIT 2");
   env.report().check_eq(env.results.at(0).retries, 2, "retries past the watchdog");
   if (env.report().check(env.fault_windows.size() == 3, "fault interrupt seen %zu times, expected 3", env.fault_windows.size())) {
-    uint64_t previous = doorbell;
+    uint64_t previous = fetch;
     for (const auto& window : env.fault_windows) {
       uint64_t gap = window.posted - previous;
       std::printf("watchdog fault posted %" PRIu64 " cycles after the previous attempt began\n", gap);

@@ -232,8 +232,9 @@ TESTS += top_fault_accounting_seed1054
 top_fault_accounting_seed1054_MODEL := top_default
 top_fault_accounting_seed1054_SEED := 1054
 top_fault_accounting_seed1054_ARGS := +case=fault_accounting +grant_trace $(SRAM_SCOPES)
-# the doorbell's write response comes 7 cycles after its address, and the
-# first watchdog interval is measured from the response
+# a seed on which the doorbell's write response came 7 cycles after the write
+# was taken, so the first watchdog interval looked short when it was measured
+# from the response instead of from the descriptor fetch
 TESTS += top_watchdog_seed1058
 top_watchdog_seed1058_MODEL := top_default
 top_watchdog_seed1058_SEED := 1058
