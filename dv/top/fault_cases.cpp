@@ -1253,7 +1253,8 @@ void test_fault_accounting(Env& env) {
     take_log(env, acked, seen);
 
     // the parameter words are replaced before the next round
-    queue_program(env, layout, 0x2c100 + round, 8, {instr_load_param(blank, kParamFree, static_cast<unsigned>(zeros.size())), instr_end()});
+    Job rewrite = queue_program(env, layout, 0x2c100 + round, 8,
+                                {instr_load_param(blank, kParamFree, static_cast<unsigned>(zeros.size())), instr_end()});
     env.ring_doorbell();
     env.wait_idle(200000);
     env.idle(200);
@@ -1326,6 +1327,43 @@ void test_fault_accounting(Env& env) {
     if (env.results.size() == results + 2) {
       env.report().check_eq(env.results[results].status, retried ? kStatusOk : kStatusFailed, "job with the planted errors");
       env.report().check_eq(env.results[results + 1].status, kStatusOk, "parameter store job");
+    }
+
+    // The scrubber runs in idle cycles that the model does not know, so it
+    // may meet a planted word before the rewrite job's LOAD_PARAM replaces
+    // it. That class 1 fault is then the job's first fault. Either outcome
+    // is accepted, and a first fault must match its own log entry.
+    const FaultEntry* rewrite_first = nullptr;
+    for (size_t i = first_seen; i < seen.size() && !rewrite_first; ++i) {
+      if (seen[i].job == rewrite.tag && !seen[i].secondary) rewrite_first = &seen[i];
+    }
+    uint64_t rewrite_record = env.slot_address(rewrite.slot) + kRecordOffset;
+    uint32_t rewrite_info = env.mem.memory.read32(rewrite_record);
+    uint64_t rewrite_address = env.mem.memory.read32(rewrite_record + 0x10) |
+                               (static_cast<uint64_t>(env.mem.memory.read32(rewrite_record + 0x14)) << 32);
+    bool rewrite_fault = (rewrite_info & 0x7fff0000u) != 0 || rewrite_address != 0;
+    if (rewrite_fault) {
+      std::printf("round %u: parameter store job retired with the scrubber's fault at 0x%" PRIx64 " as its first fault\n", round,
+                  rewrite_address);
+      bool planted_word = rewrite_address >= kSpadParamBase && param_words.count(static_cast<uint32_t>(rewrite_address - kSpadParamBase));
+      planted_word = planted_word || param_words.count(static_cast<uint32_t>(rewrite_address));
+      env.report().check(planted_word, "round %u: parameter store job's first fault at 0x%" PRIx64 ", not a planted parameter word",
+                         round, rewrite_address);
+      uint32_t want_info = env.model.memory.read32(rewrite_record) | (static_cast<uint32_t>(kEvScrubDouble) << 16) |
+                           (static_cast<uint32_t>(kUnitScrubber) << 24) | (static_cast<uint32_t>(class_of(kEvScrubDouble)) << 28);
+      env.report().check_eq(rewrite_info, want_info, "record word 0 of the parameter store job");
+      bool logged = rewrite_first && rewrite_first->code == kEvScrubDouble && rewrite_first->unit == kUnitScrubber &&
+                    rewrite_first->fault_class == class_of(kEvScrubDouble) && rewrite_first->address == rewrite_address &&
+                    rewrite_first->attempt == 1;
+      if (!env.report().check(logged, "round %u: parameter store job's first fault does not match its first log entry", round) &&
+          rewrite_first) {
+        print_entry(*rewrite_first);
+      }
+      env.model.dont_care.fill(rewrite_record, 1, 4);
+      env.model.dont_care.fill(rewrite_record + 0x10, 1, 8);
+    } else if (!env.report().check(rewrite_first == nullptr, "round %u: parameter store job has a logged fault and none in its record",
+                                   round)) {
+      print_entry(*rewrite_first);
     }
   }
   uint32_t count = env.read(kRegFaultCount);

@@ -226,8 +226,9 @@ top_d256_weight_blocks_MODEL := top_d256
 top_d256_weight_blocks_ARGS := +case=weight_blocks +same_cycle=1 +grant_trace
 # the fault-accounting cases check every accepted read against the log as well
 $(foreach case,fault_accounting fault_accounting_rows fault_accounting_withdrawn,$(eval top_$(case)_ARGS += +grant_trace))
-# the scrubber's next pass meets a planted parameter word while the job that
-# rewrites the words runs, so that job's record carries the fault
+# a seed on which the scrubber's next pass met a planted parameter word while
+# the job that rewrites the words ran, so that job retired with the scrubber's
+# fault as its first fault
 TESTS += top_fault_accounting_seed1054
 top_fault_accounting_seed1054_MODEL := top_default
 top_fault_accounting_seed1054_SEED := 1054
