@@ -226,6 +226,21 @@ top_d256_weight_blocks_MODEL := top_d256
 top_d256_weight_blocks_ARGS := +case=weight_blocks +same_cycle=1 +grant_trace
 # the fault-accounting cases check every accepted read against the log as well
 $(foreach case,fault_accounting fault_accounting_rows fault_accounting_withdrawn,$(eval top_$(case)_ARGS += +grant_trace))
+# a seed on which the scrubber's next pass met a planted parameter word while
+# the job that rewrites the words ran, so that job retired with the scrubber's
+# fault as its first fault
+TESTS += top_fault_accounting_seed1054
+top_fault_accounting_seed1054_MODEL := top_default
+top_fault_accounting_seed1054_SEED := 1054
+top_fault_accounting_seed1054_ARGS := +case=fault_accounting +grant_trace $(SRAM_SCOPES)
+# a seed on which the doorbell's write response came 7 cycles after the write
+# was taken, so the first watchdog interval looked short when it was measured
+# from the response instead of from the descriptor fetch
+TESTS += top_watchdog_seed1058
+top_watchdog_seed1058_MODEL := top_default
+top_watchdog_seed1058_SEED := 1058
+top_watchdog_seed1058_ARGS := +case=watchdog $(SRAM_SCOPES)
+top_watchdog_seed1058_POST := $(GEMM_CHECK)
 
 # engine resets met by a fetch, weight faults in the last block of a
 # sub-stage, and the first cycle after each reset
