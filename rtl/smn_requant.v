@@ -641,20 +641,30 @@ module smn_requant #(
   wire [            5:0] head_cols = out_head[ROW_BYTES_W+SAW-2+:6];
   wire                   head_last = out_head[ROW_BYTES_W+SAW+4];
   wire                   head_bank = out_head[ROW_BYTES_W+SAW+5];
-  wire [     STRB_W-1:0] head_mask = ({{(STRB_W - 1) {1'b0}}, 1'b1} << head_cols) - 1'b1;
+
+  // the byte mask is a thermometer of the column count, so no carry chain
+  // follows the queue's read
+  wire [     STRB_W-1:0] head_mask;
+  genvar strobe;
+  generate
+    for (strobe = 0; strobe < STRB_W; strobe = strobe + 1) begin : g_mask
+      localparam [6:0] INDEX = strobe;
+      assign head_mask[strobe] = {1'b0, head_cols} > INDEX;
+    end
+  endgenerate
 
   // only the row and its 4-byte offset are registered, since the rest of
   // the window and the low address bits are always zero
-  reg                    rqw_valid_reg;
-  reg  [        SAW-1:3] rqw_addr_reg;
-  reg  [    WRITE_W-1:0] rqw_data_reg;
-  reg  [     STRB_W-1:0] rqw_strb_reg;
-  reg                    rqw_last_reg;
-  reg                    rqw_bank_reg;
+  reg                rqw_valid_reg;
+  reg  [    SAW-1:3] rqw_addr_reg;
+  reg  [WRITE_W-1:0] rqw_data_reg;
+  reg  [ STRB_W-1:0] rqw_strb_reg;
+  reg                rqw_last_reg;
+  reg                rqw_bank_reg;
 
-  wire                   rqw_fire = rqw_req_valid && rqw_req_ready;
-  wire                   rqw_free = !rqw_valid_reg || rqw_req_ready;
-  wire                   wack_room;
+  wire               rqw_fire = rqw_req_valid && rqw_req_ready;
+  wire               rqw_free = !rqw_valid_reg || rqw_req_ready;
+  wire               wack_room;
   assign out_pop = rqw_free && wack_room && out_valid;
 
   always @(posedge clk) begin
