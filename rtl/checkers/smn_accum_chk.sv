@@ -98,8 +98,11 @@ module smn_accum_chk (
 
   // fill pipeline
   hold_follows_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rst_n) && hold_valid_reg |-> $past(in_valid_reg && !abort));
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_reg |-> $past(
+      rst_n
+  ) && ($past(
+      in_valid_reg && !abort
+  )));
 
   // bank states
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -114,7 +117,9 @@ module smn_accum_chk (
 
   event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ev_valid && !ev_ready |=> ev_valid && $stable(ev_addr));
+                   ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_addr
+  ));
 
 endmodule
 

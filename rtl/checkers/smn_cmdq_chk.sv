@@ -89,11 +89,11 @@ module smn_cmdq_chk (
       job_active
   ) |-> retire_done);
   retire_ends_active :
-  assert property (@(posedge clk) disable iff (engine_in_reset) $past(
+  assert property (@(posedge clk) disable iff (engine_in_reset) retire_done |-> $past(
       rst_n && engine_rst_n
-  ) && retire_done |-> !job_active && $past(
+  ) && (!job_active && $past(
       job_active
-  ));
+  )));
 
   // an abort stops the fetch before the job starts
   no_start_under_abort :

@@ -255,24 +255,28 @@ module smn_dma_chk (
 
   // gate, orphans and the write data fence
   a_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new && m_axi_awid == `SMN_ID_ACT_STORE |-> $past(
       rst_n
-  ) && aw_new && m_axi_awid == `SMN_ID_ACT_STORE |-> $past(
+  ) && ($past(
       write_gate_open
-  ));
+  )));
   a_ar_orphan :
   assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !rd_orphans_reg[m_axi_arid[1:0]]);
   a_aw_orphan :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_new |-> !wr_orphans_reg[m_axi_awid == `SMN_ID_RECORD]);
   a_aw_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && aw_new |-> !$past(wr_fence));
-  a_abort_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> $past(
       rst_n
-  ) && ar_new |-> !$past(
+  ) && (!$past(
+      wr_fence
+  )));
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> $past(
+      rst_n
+  ) && (!$past(
       abort
-  ) || m_axi_arid == `SMN_ID_FETCH);
+  ) || m_axi_arid == `SMN_ID_FETCH));
 
   // command fields the unit relies on
   a_fetch_cmd :

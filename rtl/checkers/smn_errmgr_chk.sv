@@ -88,17 +88,17 @@ module smn_errmgr_chk #(
 
   // restarts and fault retirements come after a completed drain
   restart_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) job_restart |-> $past(
       rst_n
-  ) && job_restart |-> $past(
+  ) && ($past(
       engine_abort && all_idle
-  ));
+  )));
   fault_retire_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
       rst_n
-  ) && retire_valid && retire_status != `SMN_STATUS_OK |-> $past(
+  ) && ($past(
       engine_abort && all_idle
-  ));
+  )));
   engine_statuses_without_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> retire_record == (retire_status != `SMN_STATUS_ENGINE_FAULT &&

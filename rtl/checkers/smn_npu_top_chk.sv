@@ -193,8 +193,11 @@ module smn_npu_top_chk #(
                       retire_done_status <= `SMN_STATUS_ENGINE_RESET);
   // a job ended by rst_n itself is abandoned, not retired
   active_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $fell(job_active) |-> retire_done);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      job_active
+  ) |-> retire_done);
   record_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_done |-> records_reg == {1'b0, retire_record});
@@ -261,13 +264,13 @@ module smn_npu_top_chk #(
   // the event would be taken during the next job. The scrubber's events
   // belong to no job.
   end_leaves_no_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
       rst_n
-  ) && retire_valid && retire_status == `SMN_STATUS_OK |-> $past(
+  ) && ($past(
       !job_event_held(
           ev_valid, ev_unit
       ) && accum_idle && !dma_event_hold && spad_evq_count == 28'd0 && spad_inflight == 14'd0
-  ));
+  )));
 
   // trace for the testbench
   import "DPI-C" function void smn_top_trace(

@@ -146,11 +146,11 @@ module smn_requant_chk #(
 
   // a pass completes only with the acknowledgement of its last write
   done_after_wack :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> $past(
       rst_n
-  ) && pass_done |-> $past(
+  ) && ($past(
       rqw_wack
-  ));
+  )));
 
   wack_owed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -359,11 +359,11 @@ module smn_spad_chk #(
   generate
     for (writer = 0; writer < 5; writer = writer + 1) begin : g_wack
       a_wack_owed :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n) wack[writer] |-> $past(
           rst_n
-      ) && wack[writer] |-> $past(
+      ) && ($past(
           wack_outstanding[writer*4+:4]
-      ) != 4'd0);
+      ) != 4'd0));
 
       a_wack_bounded :
       assert property (@(posedge clk) disable iff (!rst_n) wack_outstanding[writer*4+:4] <= 4'd8);
