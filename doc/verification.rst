@@ -336,11 +336,16 @@ test                                 stimulus and checks
 ===================================  ==========================================================
 
 A checker property that compares a signal with its value in the cycle before
-skips the first cycle after each reset that disables it (``rst_n``, and in
-the command queue's checker the engine reset as well), because ``rst_n`` may
-last a single cycle and the earlier value then belongs to the state before
-the reset. A comparison in the consequent of ``|=>`` needs no such term,
-since an attempt that spans a reset is disabled.
+must not take the state before a reset for the cause of what it sees in the
+first cycle after it, because ``rst_n`` may last a single cycle (and in the
+command queue's checker the engine reset counts as well). Where the
+antecedent is an event that the reset itself can cause (a fall of
+``job_active``, a move of the ring head), the property skips that cycle.
+Where it is a flag that the reset clears (``hold_valid_reg``, a retirement,
+a write acknowledgement), the consequent requires that the cycle before was
+out of reset, so a flag left set by a missing reset still fails. A
+comparison in the consequent of ``|=>`` needs neither, since an attempt that
+spans a reset is disabled.
 
 Invariants
 ----------
