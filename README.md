@@ -153,8 +153,8 @@ others 600 s.
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +15 ps by the layout estimate, +62 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product that starts at a register among the 200 worst endpoints), 173,760 cells, 16 `fakeregfile_64x64` (an earlier revision) | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +5 ps by the layout estimate; with ideal unbuffered nets every path meets, the worst +22 ps (from `rst_n` into the layer-norm unit's `rd_row_reg`) and between registers +29 ps (a requantizer lane's product) | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 881,624 cells (176,526 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| default build at the slow corner, 2.5 ns | +46 ps by the layout estimate; with ideal unbuffered nets every path meets, the worst +13.7 ps (from `rst_n` into the DMA load burst's `beats_left_reg`) and between registers +18.3 ps (a requantizer lane's middle sum) | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 878,285 cells (176,364 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 96 s to build and 8 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
@@ -173,16 +173,16 @@ Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
 - Synthesis of the default build (`make synth`) meets the clock by the
-  layout estimate with only 5 ps to spare, on a path from a scratchpad
-  bank's check bits to a port's poison flag. With ideal unbuffered nets
-  every path meets, by 22 ps at the least. Earlier runs moved by up to
-  about 150 ps between runs on unchanged RTL.
-- The scratchpad alone (`make synth-unit UNIT=smn_spad`, RTL with the
-  request buffers) has no path from an input port to an output port, and
-  every path between registers meets with ideal unbuffered nets (worst
-  +348 ps), but paths from `rst_n` into the buffer entries miss by up to
-  174 ps on the unbuffered reset net, and the layout estimate's latest path
-  is one of them (+55 ps).
+  layout estimate with 46 ps to spare, and with ideal unbuffered nets every
+  path meets, by 13.7 ps at the least (18.3 ps between registers). Two runs
+  on the way to this RTL missed between registers by up to 161 ps on paths
+  that the runs before had met, as the next item and `syn/README.rst`
+  describe.
+- The scratchpad alone (`make synth-unit UNIT=smn_spad`) has no path from an
+  input port to an output port, and every path between registers meets with
+  ideal unbuffered nets (worst +225 ps), but paths from `rst_n` into the
+  request buffers miss by up to 146 ps on the unbuffered reset net. Its
+  layout meets.
 - Attention of the target layer (QK, SOFTMAX and AV of 4 heads) takes 4,495
   cycles against about 4,400 in the plan's budget, of which the array streams
   4,096. AV of the last head waits about 190 cycles for the last write of the
@@ -262,9 +262,9 @@ not yet built.
   the top-level harness holds, and `top_rst_n_one_cycle` resets the RTL for
   one cycle in mid-traffic and during an engine reset. No unit testbench
   drives a reset of one cycle.
-- Synthesis of the default build turns 1,357 register bits into constants
-  (677 before the scratchpad's request buffers, 9,090 before the registers
-  of the units were reduced to the bits that change), taking each register that no reset sets to start at its
+- Synthesis of the default build turns 957 register bits into constants
+  (1,357 before the scratchpad's registers were reduced to the bits that
+  change, 9,090 before those of the other units), taking each register that no reset sets to start at its
   constant value. Those bits are known from the start in the gate-level
   runs although the RTL starts them unknown. The log does not break them
   down by unit.
