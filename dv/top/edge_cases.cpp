@@ -23,24 +23,6 @@ bool shows_done(uint32_t status) {
   return !(status & (kStatusResetting | kStatusHalted)) && (status & kStatusSweepDone);
 }
 
-std::string active_outputs(Vsmn_npu_top* dut) {
-  std::string active;
-  auto add = [&](bool high, const char* name) {
-    if (high) active += std::string(" ") + name;
-  };
-  add(dut->s_axil_awready, "s_axil_awready");
-  add(dut->s_axil_wready, "s_axil_wready");
-  add(dut->s_axil_arready, "s_axil_arready");
-  add(dut->s_axil_bvalid, "s_axil_bvalid");
-  add(dut->s_axil_rvalid, "s_axil_rvalid");
-  add(dut->m_axi_arvalid, "m_axi_arvalid");
-  add(dut->m_axi_awvalid, "m_axi_awvalid");
-  add(dut->m_axi_wvalid, "m_axi_wvalid");
-  add(dut->m_axi_rready, "m_axi_rready");
-  add(dut->m_axi_bready, "m_axi_bready");
-  return active;
-}
-
 uint64_t first_engine_reset(size_t mark) {
   const std::vector<GrantRecord>& grants = top_trace().grants;
   for (size_t i = mark; i < grants.size(); ++i) {
@@ -829,7 +811,7 @@ void pulse_rst_n_once(Env& env, const char* what) {
   env.cycle();
   dut->rst_n = 0;
   dut->eval();
-  std::string active = active_outputs(dut);
+  std::string active = active_pins(dut, false);
   env.report().check(active.empty(), "%s:%s high in the cycle rst_n falls", what, active.c_str());
   // +reset_assert_off=1 is for triage of checkers that fire on the reset, up to the first cycle after it
   if (plusarg_u64(env.context(), "reset_assert_off", 0)) env.context()->assertOn(false);

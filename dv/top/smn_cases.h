@@ -26,6 +26,27 @@ struct CaseEntry {
   CaseEntry(const char* name, std::function<void(Env&)> run) { case_table()[name] = std::move(run); }
 };
 
+// the handshake outputs of both ports that are high, and the interrupts
+inline std::string active_pins(Vsmn_npu_top* dut, bool interrupts = true) {
+  std::string active;
+  auto add = [&](bool high, const char* name) {
+    if (high) active += std::string(" ") + name;
+  };
+  add(dut->s_axil_awready, "s_axil_awready");
+  add(dut->s_axil_wready, "s_axil_wready");
+  add(dut->s_axil_arready, "s_axil_arready");
+  add(dut->s_axil_bvalid, "s_axil_bvalid");
+  add(dut->s_axil_rvalid, "s_axil_rvalid");
+  add(dut->m_axi_arvalid, "m_axi_arvalid");
+  add(dut->m_axi_awvalid, "m_axi_awvalid");
+  add(dut->m_axi_wvalid, "m_axi_wvalid");
+  add(dut->m_axi_rready, "m_axi_rready");
+  add(dut->m_axi_bready, "m_axi_bready");
+  add(interrupts && dut->irq_done, "irq_done");
+  add(interrupts && dut->irq_fault, "irq_fault");
+  return active;
+}
+
 // memory of the images one test writes
 struct Images {
   Allocator progs{kProgBase};
