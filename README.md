@@ -120,10 +120,10 @@ eight minutes. Its CPU time was not measured, and it was not run on two
 cores. On an earlier tree it took 48 minutes 2 seconds on two cores (91 CPU
 minutes).
 
-`make formal` proves or checks nine jobs. In the first run above the
-event-queue proof took 240 s of wall time, the grant proof under changing
-room 37 s, the grant proof 5 s and the others 26 s or less, and `make
-formal-sim` takes about five seconds. The event-queue proof and the grant
+`make formal` proves or checks nine jobs. In the run above the event-queue
+proof took 211 s of wall time, the grant proof under changing room 47 s,
+the scoreboard 30 s, the grant proof 6 s and the others 16 s or less, and
+`make formal-sim` takes about five seconds. The event-queue proof and the grant
 proof under changing room have a wall-clock limit of 1,800 s and the
 others 600 s.
 
