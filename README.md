@@ -157,7 +157,7 @@ others 600 s.
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
 | layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +243.7 ps (`smn_spad`, WC) and then +357.6 ps (`smn_layernorm`), worst hold +7.6 ps (`smn_accum`, BC); nine units laid out on this RTL, and the softmax unit and the array, whose RTL has not changed since, on an earlier revision; all eleven routed netlists equal to their RTL with free registers and from reset | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
-| the seeded top-level tests of the default and smallest builds on seeds other than CI's, with the arguments of `make test` | 8,950 runs of 119 tests (80 seeds each of the short tests, 10 of the 11 long ones), about 306 million cycles, no output, memory image or status that differed from the model and no hang; 55 runs of five tests failed on faults of the tests themselves and on the order of `HALTED` and retirement, which the specification now states, and each of the 55 passes on the release RTL | no failure | the models of `make test` run by hand (not a make target) |
+| the seeded top-level tests of the default and smallest builds on seeds other than CI's, with the arguments of `make test` | 8,950 runs of 119 tests (80 seeds each of the short tests, 10 of the 11 long ones), about 306 million cycles, no output, memory image or status that differed from the model and no hang; 55 runs of five tests failed on faults of the tests themselves and on the order of `HALTED` and retirement, which the specification now states, and each of the 55 passes on the release RTL; on the release RTL the whole-layer test of each of the three other shipped builds passes on 20 new seeds (60 runs, 58 million cycles) | no failure | the models of `make test` run by hand (not a make target) |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (833 of 840) and 99.0% of branch points (1,441 of 1,455) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
