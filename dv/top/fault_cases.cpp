@@ -220,39 +220,18 @@ void test_slverr_drain(Env& env) {
 
 // resets
 
-// the ready and valid outputs that are high, by name
-std::string port_active(Vsmn_npu_top* dut) {
-  std::string active;
-  auto add = [&](bool high, const char* name) {
-    if (high) active += std::string(active.empty() ? "" : " ") + name;
-  };
-  add(dut->s_axil_awready, "s_axil_awready");
-  add(dut->s_axil_wready, "s_axil_wready");
-  add(dut->s_axil_arready, "s_axil_arready");
-  add(dut->s_axil_bvalid, "s_axil_bvalid");
-  add(dut->s_axil_rvalid, "s_axil_rvalid");
-  add(dut->m_axi_arvalid, "m_axi_arvalid");
-  add(dut->m_axi_awvalid, "m_axi_awvalid");
-  add(dut->m_axi_wvalid, "m_axi_wvalid");
-  add(dut->m_axi_rready, "m_axi_rready");
-  add(dut->m_axi_bready, "m_axi_bready");
-  return active;
-}
-
 // The memory keeps presenting its responses while rst_n is low, as an
 // interconnect on another reset would, and drops them when rst_n rises.
 void pulse_rst_n(Env& env, unsigned cycles) {
   Vsmn_npu_top* dut = env.dut();
   dut->rst_n = 0;
   dut->eval();
-  std::string active = port_active(dut);
+  std::string active = active_pins(dut, false);
   env.report().check(active.empty(), "%s high in the cycle rst_n falls, cycle %" PRIu64, active.c_str(), env.now());
   env.mem.in_reset = true;
   for (unsigned i = 0; i < cycles && env.running(); ++i) {
     env.cycle();
-    active = port_active(dut);
-    if (dut->irq_done) active += " irq_done";
-    if (dut->irq_fault) active += " irq_fault";
+    active = active_pins(dut);
     env.report().check(active.empty(), "%s high %u cycles into rst_n, cycle %" PRIu64, active.c_str(), i + 1, env.now());
   }
   env.mem.in_reset = false;
