@@ -87,14 +87,17 @@ A transaction that has no response (its last R beat, or its B) within
 response is still accepted, because ``rready`` and ``bready`` stay high for
 it, and then dropped. No new transaction is issued on an ID that has an
 orphan, and no new write address is issued until every orphaned write burst
-has sent its last data beat. Orphans survive an engine reset and are cleared
-only by ``rst_n``.
+has sent its last data beat. An orphan ends when its late response has been
+accepted, or at ``rst_n``. An engine reset leaves it.
 
 Register port rules
 ~~~~~~~~~~~~~~~~~~~
 
 Registers are 32 bits wide at word-aligned offsets of a 4 KiB space. Byte
-strobes are honoured on read-write fields. Reads of unmapped offsets return
+strobes are honoured on every field. A byte whose strobe is clear keeps its
+value, and a W1C or W1P bit in it does nothing. A partial write to
+``RING_TAIL`` is checked against ``RING_SIZE`` after its bytes have been
+merged into the register's value. Reads of unmapped offsets return
 zero and writes to them are ignored, and every response is ``OKAY``. A write
 and a read may be outstanding at once. Each completes independently, and a
 read issued in the same cycle as a write to the same register returns the
@@ -171,7 +174,11 @@ taken, before the job has drained and retired, so ``HALTED`` can be seen
 while ``BUSY`` is still set and ``LAST_STATUS`` still shows the job retired
 before. ``LAST_STATUS`` shows the job's ``ENGINE_FAULT`` from the cycle after
 ``BUSY`` clears, so a read of it issued after a ``STATUS`` read that showed
-``BUSY`` clear returns that status. ``RESETTING`` is set from an
+``BUSY`` clear returns that status. A ``RECORD_ERR`` is taken after its job
+has retired, so ``BUSY`` clears first, two cycles after the record's error
+response, and ``HALTED`` rises three cycles after that response, when
+``LAST_STATUS`` already shows ``ENGINE_FAULT``. No job is fetched in between.
+``RESETTING`` is set from an
 ``ENGINE_RESET`` write until the engine reset and its sweep have finished.
 
 The fault log keeps the last 16 faults. Attempts are numbered from 1, and
@@ -199,8 +206,8 @@ Interrupts
 is ``IRQ_STATUS.FAULT`` and ``IRQ_ENABLE.FAULT``. ``FAULT`` is set in the cycle
 after a fault is logged. Each retired job is counted as a completion after
 its head advance. ``DONE`` is set when the completions counted since the last
-time ``DONE`` was set reach ``COAL_COUNT``, or when ``COAL_TIMEOUT`` is not
-zero, at least one completion is counted, and ``COAL_TIMEOUT + 1`` cycles
+time ``DONE`` was set are at or above ``COAL_COUNT``, or when ``COAL_TIMEOUT``
+is not zero, at least one completion is counted, and ``COAL_TIMEOUT + 1`` cycles
 have passed since the oldest of them was counted. Setting
 ``DONE`` restarts the count. A write of one to a bit of ``IRQ_STATUS`` in the
 same cycle as the block sets it leaves it set.
@@ -256,6 +263,8 @@ register write while a job runs                  takes effect in the next cycle,
 fault, or during its drain
 ``ABORT`` in the same cycle as a class 4 fault   the fault is logged, the job retires with
                                                  ``ENGINE_FAULT``
+class 4 fault during the drain of a class 2 or   the job retires with ``ENGINE_FAULT`` and no
+3 fault or of an ``ABORT``                       record, and the engine halts
 ================================================ ==============================================
 
 Descriptor
@@ -455,6 +464,9 @@ word fields
 Addresses, row bytes and strides are multiples of 32, and row bytes is not
 zero. Row ``r`` moves ``row bytes`` bytes between memory address
 ``mem + r * mem_stride`` and scratchpad address ``spad + r * spad_stride``.
+Rows move in order of ``r``. Where rows land on the same bytes, as with a
+scratchpad stride below the row bytes (or 0) in a LOAD or such a memory
+stride in a STORE, the bytes of the last such row remain.
 Every scratchpad byte must lie in the activation region. A LOAD completes
 when its last byte has been written into the scratchpad, and a STORE when
 its last write response has returned.
@@ -498,7 +510,8 @@ The weights are ``N / NUM_PE`` blocks back to back in memory from the weight
 address, one per group of ``NUM_PE`` output columns (an N-tile). Blocks are
 loaded in sub-stages of ``blocks per sub-stage`` blocks into one 128 KiB weight
 half (``64 * SPAD_DEPTH`` bytes in a smaller build), alternating halves, while
-the array computes from the other half. A sub-stage must fit in one half.
+the array computes from the other half. The payloads of a sub-stage's blocks
+must fit in one half, where they are stored without their headers.
 The last sub-stage of a GEMM may hold fewer
 blocks, and the fit check uses the size of the largest sub-stage the GEMM
 actually has.
@@ -851,7 +864,9 @@ source order becomes the job's first fault if it has none, and the most
 severe class decides the action. Faults that arrive during a drain or a
 retirement, or while no job is active, are logged with the secondary bit and
 start nothing. Their attempt is the one being drained or retired, and 0 when
-no job is active. A class 4 fault during a drain still halts the engine,
+no job is active. A class 4 fault during a drain retires the job with
+``ENGINE_FAULT`` and no record, whether the drain was started by a class 2 or
+3 fault or by ``ABORT``, and still halts the engine,
 except during an engine reset (see Resets). The completion record write is
 never gated. A record write that gets an error
 response is a ``RECORD_ERR`` fault. The head still advances, ``LAST_STATUS``
@@ -861,7 +876,8 @@ A software ``ABORT`` drains the same way and retires the job as ``ABORTED``
 with no retry and no log entry. The write gate is closed during every drain,
 including those of a software abort and an engine reset, and reopens at the
 restart or at the retirement. The ``WATCHDOG`` counts the cycles of the
-current attempt.
+current attempt and stops when the attempt faults or is aborted, so it does
+not fire during a drain.
 
 Error rewrite
 ~~~~~~~~~~~~~
