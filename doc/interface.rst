@@ -90,6 +90,10 @@ orphan, and no new write address is issued until every orphaned write burst
 has sent its last data beat. An orphan ends when its late response has been
 accepted, or at ``rst_n``. An engine reset leaves it.
 
+The memory must present a response only on an ID that has a transaction
+outstanding. A response in the first cycle after ``rst_n``, or one to a
+transaction issued before ``rst_n``, is therefore not allowed.
+
 Register port rules
 ~~~~~~~~~~~~~~~~~~~
 
@@ -258,13 +262,19 @@ register write while a job runs                  takes effect in the next cycle,
 ``ABORT`` with no job active                     ignored
 ``ABORT`` during the descriptor or mask fetch    the beats in flight are received, the job does
                                                  not start and retires ``ABORTED`` with a record
-``ENGINE_RESET`` while resetting                 ignored
+``ENGINE_RESET`` while resetting                 ignored, but a write in the last cycle of
+                                                 ``RESETTING`` takes effect after it and starts
+                                                 a second reset
 ``ABORT`` in the same cycle as a class 2 or 3    the fault is logged, the job retires as aborted
 fault, or during its drain
 ``ABORT`` in the same cycle as a class 4 fault   the fault is logged, the job retires with
                                                  ``ENGINE_FAULT``
 class 4 fault during the drain of a class 2 or   the job retires with ``ENGINE_FAULT`` and no
 3 fault or of an ``ABORT``                       record, and the engine halts
+``ENGINE_RESET`` during the drain of a class 4   the job retires with ``ENGINE_RESET``, or with
+fault                                            ``ENGINE_FAULT`` if its drain ended before the
+                                                 request took effect, and the reset then runs
+                                                 and clears ``HALTED``
 ================================================ ==============================================
 
 Descriptor

@@ -320,9 +320,3 @@ not yet built.
   layer-norm unit and the DMA's store path, each with its own count of reads
   in flight and of reads dropped by an abort. One shared module with one
   set of checker assertions would serve them all.
-- The specification does not say how a job retires when `ENGINE_RESET` is
-  written while its engine-fatal fault is still being drained (the
-  programming manual has software wait for `BUSY` to clear first), what the
-  block does with an AXI response presented in the first cycle after
-  `rst_n`, or whether an `ENGINE_RESET` written in the last cycle of
-  `RESETTING` starts another reset. No test reaches these cases.
