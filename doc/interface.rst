@@ -951,7 +951,10 @@ An engine reset is requested by writing one to ``CTRL.ENGINE_RESET``. The
 request takes effect in the cycle after the write, like every register write.
 A job that is active in that cycle, because its descriptor fetch has started,
 is aborted and drained as for a software abort and retires with
-``ENGINE_RESET``, without a record, and the head advances. When no AXI
+``ENGINE_RESET``, without a record, and the head advances. A job whose END
+has completed, or whose drain has ended in its retirement, before that cycle
+is not aborted. It retires with the status already decided, with a record
+where that status has one, and the reset waits for it. When no AXI
 transaction is outstanding other than orphans, the scratchpad has completed
 every access it accepted and no unit holds an event, every unit except the
 register file, the ring head and tail, the fault log, the counters and the
