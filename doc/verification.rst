@@ -281,8 +281,7 @@ engine reset ``top_engine_reset_first_cycle`` ``top_engine_reset``,           ``
 
 No test presents a memory response in the first cycle after ``rst_n``.
 ``rst_n`` clears every orphan, so no transaction can be outstanding then, and
-the specification does not say what the block does with a response to a
-transaction issued before the reset.
+the specification does not allow the memory such a response.
 
 ===================================  ==========================================================
 test                                 stimulus and checks
