@@ -231,7 +231,8 @@ counts the completion. Every accepted job retires exactly once.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only
 while ``CTRL.ENABLE`` is clear and no job is active. Writes at other times are
-ignored. A write to ``RING_SIZE`` sets head and tail to zero. Clearing
+ignored. A write to ``RING_SIZE`` sets head and tail to zero, and
+``RING_HEAD`` reads zero from the cycle after the write. Clearing
 ``ENABLE`` lets the running job finish and stops the next fetch.
 
 Meeting requests on the ring

@@ -815,3 +815,6 @@ The error manager alone decides how a job retires. It pulses
 completion record is written (``retire_record``) and the first fault of the
 job. The command queue writes the record when asked, advances the ring head
 and pulses ``retire_done``.
+
+The register file raises ``ring_reset`` in the cycle of a ``RING_SIZE``
+write, so the head clears at the edge that takes the new size.

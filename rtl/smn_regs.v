@@ -99,7 +99,6 @@ module smn_regs (
   reg  [          AW-1:0] ring_base_reg;
   reg  [       IDX_W-1:0] ring_size_reg;
   reg  [       IDX_W-1:0] ring_tail_reg;
-  reg                     ring_reset_reg;
   reg  [             7:0] retry_limit_reg;
   reg  [            31:0] watchdog_reg;
   reg  [            31:0] axi_timeout_reg;
@@ -280,7 +279,6 @@ module smn_regs (
       ring_base_reg       <= {AW{1'b0}};
       ring_size_reg       <= {IDX_W{1'b0}};
       ring_tail_reg       <= {IDX_W{1'b0}};
-      ring_reset_reg      <= 1'b0;
       retry_limit_reg     <= RETRY_LIMIT_RESET[7:0];
       watchdog_reg        <= `SMN_WATCHDOG_RESET;
       axi_timeout_reg     <= `SMN_AXI_TIMEOUT_RESET;
@@ -293,7 +291,6 @@ module smn_regs (
     end else begin
       sw_engine_reset_reg <= write_ctrl && write_strb[0] && write_data[`SMN_CTRL_ENGINE_RESET];
       sw_abort_reg        <= write_ctrl && write_strb[0] && write_data[`SMN_CTRL_ABORT];
-      ring_reset_reg      <= write_ring_size;
       if (write_ctrl && write_strb[0]) begin
         enable_reg <= write_data[`SMN_CTRL_ENABLE];
       end
@@ -550,7 +547,8 @@ module smn_regs (
   assign cfg_ring_base = ring_base_reg;
   assign cfg_ring_size = ring_size_reg;
   assign ring_tail = ring_tail_reg;
-  assign ring_reset = ring_reset_reg;
+  // the head clears at the edge that takes the new size
+  assign ring_reset = write_ring_size;
   assign cfg_retry_limit = retry_limit_reg;
   assign cfg_watchdog = watchdog_reg;
   assign cfg_axi_timeout = axi_timeout_reg;

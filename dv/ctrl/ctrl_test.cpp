@@ -1599,6 +1599,44 @@ void test_random_events(Env& env) {
   report.check(env.drains_checked() > 0, "no drain was checked");
 }
 
+// RING_SIZE written below the head clears the head with the size
+void test_size_write(Env& env) {
+  smn::Report& report = env.report();
+  for (unsigned size = 2; size <= 5; ++size) {
+    bring_up(env, 6);
+    env.set_backpressure(0);
+    for (int j = 0; j < 5; ++j) run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+    env.check_reg(kRingHead, 5, "RING_HEAD after five jobs");
+    env.write(kCtrl, 0);
+    env.check_reg(kStatus, kStatSweepDone, "STATUS before the size write");
+
+    // RING_HEAD read in the cycle after the write
+    env.write_nowait(kRingSize, size);
+    env.cycle();
+    uint64_t written = env.last_aw_accept();
+    env.read_nowait(kRingHead);
+    env.until([&] { return !env.port_busy(); }, 100, "size write and head read");
+    report.check_eq(env.last_ar_accept(), written + 1, "cycle of the RING_HEAD read");
+    uint32_t head = env.read_results().empty() ? 0xdeadbeef : env.read_results().back();
+    env.read_results().clear();
+    report.check(head == 0, "RING_HEAD 0x%x in the cycle after RING_SIZE %u was written", head,
+                 size);
+    env.check_reg(kRingSize, size, "RING_SIZE");
+    env.check_reg(kRingTail, 0, "RING_TAIL after the size write");
+
+    // the next job runs from slot 0
+    env.setup_ring(env.slot_addr(0), size);
+    env.write(kCtrl, kCtrlEnable);
+    size_t index = env.retirements().size();
+    uint32_t tag = next_tag(env);
+    unsigned slot = run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+    report.check_eq(slot, 0, "slot of the job after the size write");
+    check_retirement(env, index, kOk, tag, 0, 0, 0, "job after the size write");
+    env.check_record(slot, kOk, 0, tag, 0, 0, 0, "job after the size write");
+    env.check_reg(kRingHead, 1, "RING_HEAD after the job");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1631,6 +1669,8 @@ int main(int argc, char** argv) {
     test_reset_wait(env);
   } else if (name == "ctrl_reset_fetch") {
     test_reset_fetch(env);
+  } else if (name == "ctrl_size_write") {
+    test_size_write(env);
   } else {
     report.fail("unknown test %s", name.c_str());
   }

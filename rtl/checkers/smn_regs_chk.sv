@@ -60,11 +60,7 @@ module smn_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_tail == '0 || ring_tail < cfg_ring_size);
   ring_reset_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_reset |-> $past(
-      rst_n
-  ) && ($past(
-      !cfg_enable && !job_active
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_reset |-> !cfg_enable && !job_active);
 
   // interrupts and log
   irq_lines :
