@@ -244,7 +244,11 @@ case                                             outcome
 doorbell write while a descriptor fetch is       the fetched job runs, and the new tail is used
 in flight                                        for the next decision
 tail moved back to the head while the head       the job already being fetched runs and retires
-slot is being fetched
+slot is being fetched                            once, and the tail advances with the head,
+                                                 which leaves the ring empty
+tail moved back to the head while the head       the job runs and retires once, and the tail
+slot's job runs, including the cycle of its      advances with the head, which leaves the ring
+head advance                                     empty
 register write while a job runs                  takes effect in the next cycle, with
                                                  ``RETRY_LIMIT`` read at each retry
                                                  decision and ``WATCHDOG`` and ``AXI_TIMEOUT``

@@ -816,5 +816,9 @@ completion record is written (``retire_record``) and the first fault of the
 job. The command queue writes the record when asked, advances the ring head
 and pulses ``retire_done``.
 
-The register file raises ``ring_reset`` in the cycle of a ``RING_SIZE``
-write, so the head clears at the edge that takes the new size.
+The command queue raises ``ring_advance`` in the cycle in which the head
+advances and gives the head's next value on ``ring_head_next``. If the tail,
+after a ``RING_TAIL`` write in that cycle, is on the retiring slot, the
+register file moves it to ``ring_head_next`` at the same edge. The register
+file raises ``ring_reset`` in the cycle of a ``RING_SIZE`` write, so the head
+clears at the edge that takes the new size.

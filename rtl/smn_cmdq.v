@@ -11,6 +11,8 @@ module smn_cmdq (
     input  wire [`SMN_RING_IDX_W-1:0] ring_tail,
     input  wire                       ring_reset,
     output wire [`SMN_RING_IDX_W-1:0] ring_head,
+    output wire                       ring_advance,
+    output wire [`SMN_RING_IDX_W-1:0] ring_head_next,
 
     input wire sweep_done,
     input wire engine_halted,
@@ -433,6 +435,8 @@ module smn_cmdq (
   end
 
   assign ring_head = head_reg;
+  assign ring_advance = finish_now;
+  assign ring_head_next = head_next;
   assign fetch_req_valid = (state_reg == ST_DESC_REQ) || (state_reg == ST_MASK_REQ);
   assign fetch_req_addr = (state_reg == ST_MASK_REQ) ? mask_addr : desc_addr;
   assign fetch_req_beats = (state_reg == ST_MASK_REQ) ? MASK_BEATS : DESC_BEATS;

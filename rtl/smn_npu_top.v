@@ -94,6 +94,8 @@ module smn_npu_top #(
   wire [   `SMN_RING_IDX_W-1:0] cfg_ring_size;
   wire [   `SMN_RING_IDX_W-1:0] ring_tail;
   wire                          ring_reset;
+  wire                          ring_advance;
+  wire [   `SMN_RING_IDX_W-1:0] ring_head_next;
   wire [   `SMN_RING_IDX_W-1:0] ring_head;
   wire [                   7:0] cfg_retry_limit;
   wire [                  31:0] cfg_watchdog;
@@ -417,6 +419,8 @@ module smn_npu_top #(
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .cfg_retry_limit       (cfg_retry_limit),
       .cfg_watchdog          (cfg_watchdog),
       .cfg_axi_timeout       (cfg_axi_timeout),
@@ -460,6 +464,8 @@ module smn_npu_top #(
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .sweep_done            (sweep_done),
       .engine_halted         (engine_halted),
       .engine_resetting      (engine_resetting),

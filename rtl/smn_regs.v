@@ -34,6 +34,8 @@ module smn_regs (
     output wire [`SMN_RING_IDX_W-1:0] ring_tail,
     output wire                       ring_reset,
     input  wire [`SMN_RING_IDX_W-1:0] ring_head,
+    input  wire                       ring_advance,
+    input  wire [`SMN_RING_IDX_W-1:0] ring_head_next,
     output wire [                7:0] cfg_retry_limit,
     output wire [               31:0] cfg_watchdog,
     output wire [               31:0] cfg_axi_timeout,
@@ -157,6 +159,9 @@ module smn_regs (
   wire                    write_irq_status;
   wire                    write_ring_size;
   wire                    write_ring_tail;
+  wire                    tail_accepted;
+  wire [       IDX_W-1:0] tail_requested;
+  wire                    tail_follows_head;
   // merged words are wider than the fields they update
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            31:0] tail_written;
@@ -263,6 +268,13 @@ module smn_regs (
   assign coal_timeout_written = merge(coal_timeout_reg, write_data, write_mask);
   assign fault_sel_written = merge({28'd0, fault_sel_reg}, write_data, write_mask);
 
+  // A tail on the retiring slot would read as a full ring once the head passes
+  // it, so the tail advances with the head. The compare uses the tail after
+  // this cycle's write, because the write can land on that slot.
+  assign tail_accepted = write_ring_tail && (tail_written[IDX_W-1:0] < ring_size_reg);
+  assign tail_requested = tail_accepted ? tail_written[IDX_W-1:0] : ring_tail_reg;
+  assign tail_follows_head = ring_advance && (tail_requested == ring_head);
+
   function [31:0] merge;
     input [31:0] old;
     input [31:0] data;
@@ -303,7 +315,9 @@ module smn_regs (
       if (write_ring_size) begin
         ring_size_reg <= size_written[IDX_W-1:0];
         ring_tail_reg <= {IDX_W{1'b0}};
-      end else if (write_ring_tail && tail_written[IDX_W-1:0] < ring_size_reg) begin
+      end else if (tail_follows_head) begin
+        ring_tail_reg <= ring_head_next;
+      end else if (tail_accepted) begin
         ring_tail_reg <= tail_written[IDX_W-1:0];
       end
       if (write_fire) begin

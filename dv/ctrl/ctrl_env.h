@@ -239,6 +239,7 @@ class Env {
   uint64_t job_starts() const { return job_starts_; }
   uint64_t fetch_requests() const { return fetch_requests_; }
   uint64_t last_mask_beat_at() const { return last_mask_beat_at_; }
+  bool record_done_due() const { return rec_pending_ && rec_done_at_ <= now(); }
   std::vector<uint64_t>& fetch_addresses() { return fetch_addresses_; }
   uint64_t irq_done_rises() const { return irq_done_rises_; }
   uint64_t last_irq_done_rise() const { return last_irq_done_rise_; }

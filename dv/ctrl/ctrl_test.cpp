@@ -1599,6 +1599,92 @@ void test_random_events(Env& env) {
   report.check(env.drains_checked() > 0, "no drain was checked");
 }
 
+// the tail moved back onto the slot of the active job, in a ring of 4 whose
+// head and tail are 3 and whose other slots still hold their old descriptors
+void test_tail_back(Env& env) {
+  smn::Report& report = env.report();
+  const unsigned size = 4;
+  const unsigned last = size - 1;
+  enum When { kDuringFetch, kWhileRunning, kAtHeadAdvance, kBeforeAbort, kBeforeEngineReset };
+  const char* const names[] = {"during the descriptor fetch", "while the job runs",
+                               "in the cycle of the head advance", "before an abort",
+                               "before an engine reset"};
+
+  for (unsigned when = kDuringFetch; when <= kBeforeEngineReset; ++when) {
+    const char* name = names[when];
+    bring_up(env, size);
+    env.set_backpressure(0);
+    for (unsigned slot = 0; slot < last; ++slot) {
+      run_one(env, legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+    }
+    env.check_reg(kRingHead, last, "RING_HEAD before the tail moves back");
+    size_t retired = env.retirements().size();
+    uint64_t resets = env.engine_resets();
+
+    // the job in the last slot, with a second one queued behind it while it runs
+    uint32_t tag = next_tag(env);
+    JobPlan plan;
+    plan.run_cycles = when == kAtHeadAdvance ? 40 : 300;
+    if (when == kBeforeAbort) {
+      plan.abort_in_run = true;
+      plan.abort_after = 60;
+    }
+    env.set_fetch_latency(when == kDuringFetch ? 40 : 6);
+    env.fetch_addresses().clear();
+    env.submit(legal_descriptor(env.rng(), tag), plan);
+    if (when != kDuringFetch && when != kAtHeadAdvance) {
+      env.submit(legal_descriptor(env.rng(), next_tag(env)), JobPlan());
+    }
+    env.doorbell();
+
+    // move the tail back to the head
+    if (when == kDuringFetch) {
+      env.until([&] { return !env.fetch_addresses().empty(); }, 1000, "descriptor fetch");
+      env.write(kRingTail, last);
+      report.check(env.fetch_addresses().size() == 1 && !env.cp_running(),
+                   "%s: tail written after the descriptor returned", name);
+    } else if (when == kAtHeadAdvance) {
+      env.until([&] { return env.record_done_due(); }, 2000, "record write");
+      env.write_nowait(kRingTail, last);
+      env.cycle();
+      uint64_t written = env.last_aw_accept();
+      env.wait_retirements(retired + 1, 100);
+      report.check(env.retirements().size() > retired &&
+                       env.retirements()[retired].cycle == written + 1,
+                   "%s: tail written at cycle %" PRIu64 ", not in the cycle of the head advance",
+                   name, written);
+    } else {
+      env.until([&] { return env.cp_running(); }, 1000, "job start");
+      env.write(kRingTail, last);
+      if (when == kBeforeEngineReset) env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+    }
+
+    // the job retires once and the ring is then empty
+    env.wait_retirements(retired + 1, 20000);
+    if (when == kBeforeEngineReset) {
+      env.until([&] { return env.read(kStatus) == kStatSweepDone; }, 2000, "engine reset");
+      report.check_eq(env.engine_resets(), resets + 1, "engine resets");
+    }
+    env.run(400);
+    uint8_t status = when == kBeforeAbort ? kAborted : kOk;
+    if (when == kBeforeEngineReset) status = kEngineReset;
+    report.check(env.retirements().size() == retired + 1,
+                 "%s: %zu retirements after the tail moved back, expected 1", name,
+                 env.retirements().size() - retired);
+    report.check(env.retirements()[retired].status == status &&
+                     env.retirements()[retired].tag == tag,
+                 "%s: retired status %u tag 0x%08x, expected status %u tag 0x%08x", name,
+                 env.retirements()[retired].status, env.retirements()[retired].tag, status, tag);
+    report.check(env.fetch_addresses().size() == 2,
+                 "%s: %zu fetches after the tail moved back, expected 2", name,
+                 env.fetch_addresses().size());
+    uint32_t head = env.read(kRingHead);
+    uint32_t tail = env.read(kRingTail);
+    report.check(head == 0 && tail == 0, "%s: RING_HEAD %u and RING_TAIL %u, expected 0 and 0",
+                 name, head, tail);
+  }
+}
+
 // RING_SIZE written below the head clears the head with the size
 void test_size_write(Env& env) {
   smn::Report& report = env.report();
@@ -1669,6 +1755,8 @@ int main(int argc, char** argv) {
     test_reset_wait(env);
   } else if (name == "ctrl_reset_fetch") {
     test_reset_fetch(env);
+  } else if (name == "ctrl_tail_back") {
+    test_tail_back(env);
   } else if (name == "ctrl_size_write") {
     test_size_write(env);
   } else {

@@ -107,6 +107,8 @@ module smn_ctrl_tb (
   wire [   `SMN_RING_IDX_W-1:0] cfg_ring_size;
   wire [   `SMN_RING_IDX_W-1:0] ring_tail;
   wire                          ring_reset;
+  wire                          ring_advance;
+  wire [   `SMN_RING_IDX_W-1:0] ring_head_next;
   wire [                   7:0] cfg_retry_limit;
   wire [                  31:0] cfg_watchdog;
   wire                          sw_abort;
@@ -175,6 +177,8 @@ module smn_ctrl_tb (
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .cfg_retry_limit       (cfg_retry_limit),
       .cfg_watchdog          (cfg_watchdog),
       .cfg_axi_timeout       (cfg_axi_timeout),
@@ -218,6 +222,8 @@ module smn_ctrl_tb (
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .sweep_done            (sweep_done),
       .engine_halted         (engine_halted),
       .engine_resetting      (engine_resetting),

@@ -1,5 +1,5 @@
 CTRL_TESTS := ctrl_regs ctrl_ring ctrl_desc ctrl_errors ctrl_reset ctrl_random ctrl_events \
-	ctrl_drain ctrl_random_events ctrl_reset_wait ctrl_reset_fetch ctrl_size_write
+	ctrl_drain ctrl_random_events ctrl_reset_wait ctrl_reset_fetch ctrl_tail_back ctrl_size_write
 TESTS += $(CTRL_TESTS)
 
 $(foreach test,$(CTRL_TESTS),$(eval $(test)_MODEL := ctrl))

@@ -13,6 +13,7 @@ module smn_cmdq_chk (
     input wire [`SMN_RING_IDX_W-1:0] ring_tail,
     input wire                       ring_reset,
     input wire [`SMN_RING_IDX_W-1:0] ring_head,
+    input wire                       ring_advance,
     input wire                       fetch_req_valid,
     input wire                       fetch_req_ready,
     input wire [    `SMN_AXI_AW-1:0] fetch_req_addr,
@@ -131,6 +132,12 @@ module smn_cmdq_chk (
   head_inside_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_head == '0 || ring_head < cfg_ring_size);
+  // the head never passes the tail, so an advance leaves the tail off the
+  // slot it retired
+  head_not_past_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_advance |=> ring_tail != $past(
+      ring_head
+  ));
 
   // coverage
   event_raised :
@@ -158,6 +165,7 @@ bind smn_cmdq smn_cmdq_chk u_cmdq_chk (
     .ring_tail       (ring_tail),
     .ring_reset      (ring_reset),
     .ring_head       (ring_head),
+    .ring_advance    (ring_advance),
     .fetch_req_valid (fetch_req_valid),
     .fetch_req_ready (fetch_req_ready),
     .fetch_req_addr  (fetch_req_addr),
