@@ -226,7 +226,10 @@ bytes 0 to 31 and receives the completion record in bytes 32 to 63.
 Software writes descriptors into the slots from ``RING_TAIL`` on and then
 writes the index after the last one to ``RING_TAIL``. The ring is empty when
 head and tail are equal, so it holds at most ``RING_SIZE - 1`` jobs. A write of
-a value not below ``RING_SIZE`` to ``RING_TAIL`` is ignored.
+a value not below ``RING_SIZE`` to ``RING_TAIL`` is ignored. Where software has
+moved the tail back onto the slot of the active job, the block advances
+``RING_TAIL`` with ``RING_HEAD`` when that job retires, so the ring is left
+empty.
 
 While ``CTRL.ENABLE`` is set, ``STATUS.SWEEP_DONE`` is set, the engine is not
 halted or resetting, no job is active and head differs from tail, the block
