@@ -751,7 +751,10 @@ When a fetch times out, its missing beats are returned at once with
 
 ``rec`` writes one 32-byte completion record. It is never gated by the write
 gate, and ``rec_done`` pulses with its write response, with ``rec_err`` set
-for an error response.
+for an error response. A record that times out is completed in the cycle
+after it is orphaned, with ``rec_err`` and ``rec_timeout`` set, because its
+response may never come. The command queue raises no ``RECORD_ERR`` for it,
+since the DMA's time-out event is already its fault.
 
 One read address is issued per cycle at most. The bursts of ``dq``, ``pf``
 and ``ld`` take turns in round robin, and a weight burst is issued only in a

@@ -63,6 +63,7 @@ module smn_cmdq (
     output wire [`SMN_AXI_DW-1:0] rec_data,
     input  wire                   rec_done,
     input  wire                   rec_err,
+    input  wire                   rec_timeout,
 
     output wire idle,
 
@@ -367,7 +368,8 @@ module smn_cmdq (
         end
         ST_REC_WAIT: begin
           if (rec_done) begin
-            if (rec_err) begin
+            // the DMA has logged a record time-out already
+            if (rec_err && !rec_timeout) begin
               ev_valid_reg <= 1'b1;
               ev_code_reg  <= `SMN_EV_RECORD_ERR;
               ev_addr_reg  <= rec_addr;

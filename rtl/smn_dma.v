@@ -100,6 +100,7 @@ module smn_dma (
     input  wire [`SMN_AXI_DW-1:0] rec_data,
     output wire                   rec_done,
     output wire                   rec_err,
+    output wire                   rec_timeout,
 
     output wire                    spw_req_valid,
     input  wire                    spw_req_ready,
@@ -287,6 +288,7 @@ module smn_dma (
       .rec_data       (rec_data),
       .rec_done       (rec_done),
       .rec_err        (rec_err),
+      .rec_timeout    (rec_timeout),
       .spr_req_valid  (spr_req_valid),
       .spr_req_ready  (spr_req_ready),
       .spr_req_addr   (spr_req_addr),

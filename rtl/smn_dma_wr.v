@@ -42,6 +42,7 @@ module smn_dma_wr (
     input  wire [`SMN_AXI_DW-1:0] rec_data,
     output wire                   rec_done,
     output wire                   rec_err,
+    output wire                   rec_timeout,
 
     output wire                    spr_req_valid,
     input  wire                    spr_req_ready,
@@ -227,6 +228,8 @@ module smn_dma_wr (
   reg  [      AW-1:0] tmo_addr_reg;
   reg                 rec_done_reg;
   reg                 rec_err_reg;
+  reg                 rec_timeout_reg;
+  wire                record_response;
   wire                orphaning;
 
   assign eng_rst_n = rst_n && engine_rst_n;
@@ -665,18 +668,25 @@ module smn_dma_wr (
 
   assign st_done = q_pop[Q_STORE] && !q_head_drop[Q_STORE] && store_head_last && !abort;
 
+  // A record that times out completes as failed once it is orphaned, because
+  // its response may never come. The time-out event is its only fault.
+  assign record_response = q_pop[Q_RECORD] && !q_head_orphan[Q_RECORD];
+
   always @(posedge clk) begin
     if (!eng_rst_n) begin
-      rec_done_reg <= 1'b0;
-      rec_err_reg  <= 1'b0;
+      rec_done_reg    <= 1'b0;
+      rec_err_reg     <= 1'b0;
+      rec_timeout_reg <= 1'b0;
     end else begin
-      rec_done_reg <= q_pop[Q_RECORD] && !q_head_orphan[Q_RECORD];
-      rec_err_reg  <= q_pop[Q_RECORD] && !q_head_orphan[Q_RECORD] && b_error;
+      rec_done_reg    <= record_response || q_tmo_take[Q_RECORD];
+      rec_err_reg     <= (record_response && b_error) || q_tmo_take[Q_RECORD];
+      rec_timeout_reg <= q_tmo_take[Q_RECORD];
     end
   end
 
   assign rec_done = rec_done_reg;
   assign rec_err = rec_err_reg;
+  assign rec_timeout = rec_timeout_reg;
 
   // response time-out
   assign q_tmo_take[Q_STORE] = q_tmo_valid[Q_STORE] && !tmo_valid_reg;

@@ -187,6 +187,7 @@ module smn_npu_top #(
   wire [                DW-1:0] rec_data;
   wire                          rec_done;
   wire                          rec_err;
+  wire                          rec_timeout;
 
   // program fetch
   wire                          pf_req_valid;
@@ -503,6 +504,7 @@ module smn_npu_top #(
       .rec_data              (rec_data),
       .rec_done              (rec_done),
       .rec_err               (rec_err),
+      .rec_timeout           (rec_timeout),
       .idle                  (cmdq_idle),
       .ev_valid              (ev_valid[EV_CMDQ]),
       .ev_code               (ev_code[EV_CMDQ*`SMN_CODE_W+:`SMN_CODE_W]),
@@ -778,6 +780,7 @@ module smn_npu_top #(
       .rec_data        (rec_data),
       .rec_done        (rec_done),
       .rec_err         (rec_err),
+      .rec_timeout     (rec_timeout),
       .spw_req_valid   (dmaw_req_valid),
       .spw_req_ready   (dmaw_req_ready),
       .spw_req_addr    (dmaw_req_addr),

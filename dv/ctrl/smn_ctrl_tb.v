@@ -261,6 +261,7 @@ module smn_ctrl_tb (
       .rec_data              (rec_data),
       .rec_done              (rec_done),
       .rec_err               (rec_err),
+      .rec_timeout           (1'b0),
       .idle                  (cmdq_idle),
       .ev_valid              (ev_valid[0]),
       .ev_code               (ev_code[0+:`SMN_CODE_W]),

@@ -283,6 +283,7 @@ class Harness {
   uint64_t writes_acked() const { return writes_acked_; }
   uint64_t fetch_beats() const { return fetch_beats_; }
   uint64_t records_done() const { return records_done_; }
+  uint64_t records_timed_out() const { return records_timed_out_; }
   uint64_t writes_made() const { return writes_made_; }
   uint64_t loads_late_ack() const { return loads_late_ack_; }
   uint64_t blocks_late_ack() const { return blocks_late_ack_; }
@@ -1119,7 +1120,17 @@ class Harness {
                 dq_active_, "dq");
     check_fetch(dut_->pf_rsp_valid, dut_->pf_rsp_data, dut_->pf_rsp_last, dut_->pf_rsp_err,
                 pf_active_, "pf");
-    if (dut_->rec_done) {
+    report_->check(dut_->rec_done || !dut_->rec_timeout, "rec_timeout without rec_done at cycle %" PRIu64,
+                   cycle());
+    if (dut_->rec_done && dut_->rec_timeout) {
+      if (records_active_.empty()) {
+        report_->fail("rec_timeout with no record");
+      } else {
+        check_record_timeout(records_active_.front().address);
+        records_active_.pop_front();
+        ++records_timed_out_;
+      }
+    } else if (dut_->rec_done) {
       if (records_active_.empty() || expected_record_err_.empty()) {
         report_->fail("rec_done with no record");
       } else {
@@ -1230,6 +1241,36 @@ class Harness {
     if (++entry.second == request.beats) active.pop_front();
   }
 
+  // a record without a response in time completes as failed when it is
+  // orphaned, and its late response is dropped
+  void check_record_timeout(uint64_t address) {
+    report_->check(dut_->rec_err, "rec_timeout without rec_err at cycle %" PRIu64, cycle());
+    uint64_t issued = ~0ull;
+    for (auto& burst : aw_order_)
+      if (burst.id == kIdRecord && burst.address == address && !burst.before_reset && !burst.orphan) {
+        issued = burst.issued_at;
+        burst.orphan = true;
+      }
+    for (auto& response : bresp_[kIdRecord])
+      if (response.address == address && !response.orphan) {
+        issued = response.issued_at;
+        response.orphan = true;
+      }
+    if (issued == ~0ull) {
+      report_->fail("rec_timeout at cycle %" PRIu64 " for a record with no write outstanding",
+                    cycle());
+      return;
+    }
+    // the time-out event of the record follows, and is checked as any other
+    lost_records_.insert(address);
+    uint64_t age = cycle() - issued;
+    report_->check(timeout != 0 && age >= timeout && (ev_hold_chance || ev_block || age <= timeout + 64),
+                   "record at 0x%010" PRIx64 " completed as timed out %" PRIu64
+                   " cycles after its address, time-out %u",
+                   address, age, timeout);
+    record_timeout_ages_.push_back(age);
+  }
+
   void observe_events() {
     // an event stays unchanged until it is taken, and the unit is not idle meanwhile
     bool was_waiting = ev_waiting_;
@@ -1265,7 +1306,10 @@ class Harness {
         if (burst.address == event.address) issued = burst.issued_at;
       for (auto& entry : bresp_)
         for (auto& response : entry.second)
-          if (response.address == event.address && !response.orphan) issued = response.issued_at;
+          if (response.address == event.address &&
+              (!response.orphan || lost_records_.count(event.address)))
+            issued = response.issued_at;
+      lost_records_.erase(event.address);
       // a response that came after the time-out may be on the bus before the event
       auto finished = finished_.find(event.address);
       if (issued == ~0ull && finished != finished_.end() && finished->second.second + 8 >= cycle())
@@ -1354,6 +1398,7 @@ class Harness {
   std::set<uint64_t> timed_out_;
   uint64_t withheld_address_ = ~0ull;
   std::deque<int> expected_record_err_;
+  std::set<uint64_t> lost_records_;
   std::map<uint64_t, std::pair<uint64_t, uint64_t>> finished_;
 
   std::deque<LoadCommand> loads_;
@@ -1375,6 +1420,7 @@ class Harness {
   uint64_t weights_done_ = 0;
   uint64_t fetch_beats_ = 0;
   uint64_t records_done_ = 0;
+  uint64_t records_timed_out_ = 0;
   unsigned orphans_seen_ = 0;
   std::vector<Event> events_;
   std::multiset<Event> expected_;
@@ -1397,6 +1443,7 @@ class Harness {
 
  public:
   std::vector<uint64_t> timeout_ages_;
+  std::vector<uint64_t> record_timeout_ages_;
 
  public:
   bool check_data_ = true;
@@ -1824,6 +1871,65 @@ void test_timeout(Harness& harness) {
     std::printf("time-out events %zu to %zu cycles after the address handshake, limit %u\n",
                 size_t(*std::min_element(ages.begin(), ages.end())),
                 size_t(*std::max_element(ages.begin(), ages.end())), harness.timeout);
+  harness.finish_checks();
+}
+
+// A record whose write response never comes, then one whose data the slave
+// never takes. Each completes with rec_err and rec_timeout in the cycle after
+// its time-out, the unit goes idle with the orphan outstanding, and after an
+// engine reset and the late response the next record is written normally.
+void test_record_timeout(Harness& harness) {
+  Random& random = harness.random();
+  harness.timeout = 150 + random.below(251);
+  harness.slave = SlaveConfig{20, 40, 10, 0, 0, 0};
+  for (unsigned round = 0; round < 4 && harness.running(); ++round) {
+    bool hold_data = round & 1;
+    uint64_t done = harness.records_done();
+    uint64_t timed_out = harness.records_timed_out();
+    size_t events = harness.events().size();
+    if (hold_data) {
+      harness.hold_wready = true;
+    } else {
+      harness.withhold_write(kIdRecord, 5000);
+    }
+    RecordRequest request = make_record(random);
+    harness.record(request);
+    if (!harness.wait([&] { return harness.records_timed_out() == timed_out + 1; },
+                      harness.timeout + 300,
+                      hold_data ? "record with its data held: completion after the time-out"
+                                : "record with no write response: completion after the time-out"))
+      return;
+    harness.report().check(harness.records_done() == done, "a timed-out record also completed");
+
+    // the orphan does not keep the unit busy, so the engine reset can go ahead
+    harness.wait([&] { return harness.idle(); }, 50, "idle with a record orphan");
+    harness.report().check(harness.writes_out() == 1, "%u writes outstanding with a record orphan",
+                           harness.writes_out());
+    harness.run(random.below(200));
+    harness.engine_reset();
+    harness.hold_wready = false;
+    harness.wait([&] { return harness.idle(); }, 50, "idle after the engine reset");
+    unsigned timeouts = 0;
+    for (size_t i = events; i < harness.events().size(); ++i)
+      if (harness.events()[i].code == kEvTimeout) {
+        ++timeouts;
+        harness.report().check(harness.events()[i].address == request.address,
+                               "time-out at 0x%010" PRIx64 ", record at 0x%010" PRIx64,
+                               harness.events()[i].address, request.address);
+      }
+    harness.report().check(timeouts == 1, "%u time-out events for one record", timeouts);
+
+    // the record identifier is free again once the late response is in
+    harness.wait([&] { return !harness.orphans_pending(); }, 30000, "late record response");
+    harness.record(make_record(random));
+    drain(harness, 20000);
+    harness.report().check(harness.records_done() == done + 1, "record after the orphan");
+  }
+  // orphaned in the cycle of the time-out, completed in the next
+  for (uint64_t age : harness.record_timeout_ages_)
+    harness.report().check(age == harness.timeout + 1,
+                           "record completed %" PRIu64 " cycles after its address, time-out %u",
+                           age, harness.timeout);
   harness.finish_checks();
 }
 
@@ -2487,6 +2593,7 @@ int main(int argc, char** argv) {
       {"store_release", test_store_release},
       {"events", test_events},
       {"timeout_edge", test_timeout_edge},
+      {"record_timeout", test_record_timeout},
       {"load_wack", test_load_wack},
       {"spad_contract", test_spad_contract},
       {"weight_wack", test_weight_wack},

@@ -2,7 +2,7 @@
 
 DMA_SCENARIOS := load store weight outstanding errors timeout poison reset \
 	load_stream store_stream load_priority store_release events timeout_edge load_wack \
-	spad_contract weight_wack weight_last
+	spad_contract weight_wack weight_last record_timeout
 DMA_SEEDS := 1 2 3
 
 dma_TOP := smn_dma
