@@ -856,6 +856,12 @@ except during an engine reset (see Resets). The completion record write is
 never gated. A record write that gets an error
 response is a ``RECORD_ERR`` fault. The head still advances, ``LAST_STATUS``
 shows ``ENGINE_FAULT`` and the engine halts.
+A record write that has no response within ``AXI_TIMEOUT`` cycles is logged
+once, as a secondary ``AXI_TIMEOUT`` of the DMA with the record's address,
+and not as a ``RECORD_ERR``. The job retires as after a ``RECORD_ERR``.
+``BUSY`` clears ``AXI_TIMEOUT + 2`` cycles after the record's address
+handshake, ``HALTED`` rises in the next cycle and no job is fetched in
+between.
 
 A software ``ABORT`` drains the same way and retires the job as ``ABORTED``
 with no retry and no log entry. The write gate is closed during every drain,

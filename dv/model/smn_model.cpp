@@ -734,8 +734,9 @@ JobResult Model::run_job(const JobScript& script) {
   }
   if (status == kStatusEngineReset) clear_scratchpad();
 
-  // A failed record write is logged as a secondary RECORD_ERR, which is not
-  // the job's first fault. The job then counts as an engine fault.
+  // A failed record write is logged as a secondary RECORD_ERR, or as a
+  // secondary AXI_TIMEOUT when it times out, and is not the job's first
+  // fault. The job then counts as an engine fault.
   if (script.record_error && result.record) {
     dont_care.fill(job.slot_address + kRecordOffset, 1, 32);
     status = kStatusEngineFault;

@@ -37,7 +37,7 @@ struct JobScript {
   std::vector<Injection> injections;
   int engine_reset_attempt = -1;  // an engine reset arrives during this attempt
   int abort_attempt = -1;         // a software abort arrives during this attempt
-  bool record_error = false;      // the completion record write gets an error response
+  bool record_error = false;      // the completion record write gets an error response or times out
 };
 
 struct JobResult {
