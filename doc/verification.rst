@@ -54,7 +54,8 @@ and GELU                                  ``top_gemm_boundary``, ``top_d256_gemm
                                           ``requant_arith``, ``requant_traffic``,
                                           ``requant_pe8``, ``requant_pe16``
 array throughput                          ``array_throughput_*``, ``top_perf_layer``,
-                                          ``top_perf_layer_shared``
+                                          ``top_perf_layer_shared``,
+                                          ``top_perf_tokens16``, ``top_perf_tokens32``
 attention (QK, AV) and head offsets       ``top_qk_av_random``, ``top_attn_random``,
                                           ``top_attn_heads4``, ``top_attn_heads36``,
                                           ``top_attn_odd_length``, ``top_av_unsigned``,

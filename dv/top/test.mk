@@ -250,3 +250,14 @@ TESTS += $(addprefix top_,$(EDGE_CASES)) top_rst_n_one_cycle
 $(foreach case,$(EDGE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace))
 top_rst_n_one_cycle_MODEL := top_default
 top_rst_n_one_cycle_ARGS := +case=rst_n_one_cycle
+
+# one GEMM of K 1,024 and N 512 at 16 and 32 tokens for each sub-stage size,
+# on the memory of the target layer, against the busy target of the layer's GEMMs
+top_default_CPP += dv/top/perf_cases.cpp
+TESTS += top_perf_tokens16 top_perf_tokens32
+top_perf_tokens16_MODEL := top_default
+top_perf_tokens16_ARGS := +case=perf_tokens16
+top_perf_tokens16_POST := $(GEMM_CHECK)
+top_perf_tokens32_MODEL := top_default
+top_perf_tokens32_ARGS := +case=perf_tokens32
+top_perf_tokens32_POST := $(GEMM_CHECK)

@@ -133,6 +133,7 @@ others 600 s.
 |---|---|---|---|
 | array busy in the projection and feed-forward GEMMs of the target layer, 200-cycle memory, X, Y and residual in different groups | 99.5% of GEMM cycles (49,152 of 49,384) | at least 85% | `make test`, test `top_perf_layer` |
 | the same with X, Y and residual in one group | 92.7% (49,152 of 53,046) | at least 85% | `make test`, test `top_perf_layer_shared` |
+| array busy in one GEMM of K 1,024 and N 512, 200-cycle memory, at 1, 2, 4 and 7 blocks per sub-stage | at 16 tokens 78.9%, 81.6%, 71.4% and 69.5% of GEMM cycles (best 8,192 of 10,044, missed); at 32 tokens 99.3% at 1 and 2 (16,384 of 16,498 and of 16,507) | at least 85% | `make test`, tests `top_perf_tokens16`, `top_perf_tokens32` |
 | job cycles of those six GEMMs with their loads and stores (no attention, no layer norm) | 51,857 (60,352 in one group) | whole layer in at most 64,000 | `make test`, tests `top_perf_layer`, `top_perf_layer_shared` |
 | the target layer (sequence 64, hidden 256, feed-forward 1,024, 4 heads), 200-cycle memory, the program of the programming manual | 58,370 cycles from the doorbell to the completion record | at most 64,000 | `make test`, test `top_layer_target` |
 | attention of the target layer, QK, SOFTMAX and AV of 4 heads, in the order and placement of the programming manual | 4,495 cycles | about 4,400 by the budget | `make test`, test `top_attn_cycles` |
@@ -204,6 +205,14 @@ not yet built.
   4,096. AV of the last head waits about 190 cycles for the last write of the
   AV before it, since both write columns of the same O rows and the step
   window holds back a write after write between two array steps as well.
+- At 16 tokens a GEMM misses the array busy target of 85% of GEMM cycles
+  (`top_perf_tokens16`, in `dv/known_failures.txt`). With K 1,024, N 512
+  and 200 cycles of memory latency the best is 81.6% at two blocks per
+  sub-stage, against 99.3% at 32 tokens. On the memory port the weight
+  blocks, 517 beats for 512 array rows each, arrive at 0.75 to 0.88 beats a
+  cycle and up to 790 cycles apart, because the reads of a sub-stage start
+  only when its half has been released, so the memory latency shows at
+  every sub-stage.
 - The activation stream keeps one row a cycle up to 8 cycles from
   handshake to data (its row buffer holds `SMN_SPAD_RD_LAT + 5` rows) and
   falls to 0.909 rows a cycle at 9 and 0.834 at 10 (`array_latency_*`). In
