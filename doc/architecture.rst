@@ -75,10 +75,17 @@ the bank while the array fills the other one.
 
 Weights come in blocks, one per N-tile, each checked by a CRC-32 and a tag
 before it is used. A sub-stage of one or more blocks fills one 128 KiB weight
-half while the array computes from the other half, so weight traffic hides
-behind compute from 16 tokens up. The array starts on a block as soon as that
-block has been checked and the scratchpad has acknowledged the write of its
-last beat.
+half while the array computes from the other half. The array starts on a
+block as soon as that block has been checked and the scratchpad has
+acknowledged the write of its last beat.
+
+The reads of a sub-stage start only when its half has been released, so the
+memory latency is paid once per sub-stage. Weight traffic hides behind compute
+from 32 tokens up, where the array is busy 99.3% of a GEMM's cycles (K 1,024,
+N 512, 200 cycles of memory latency). At 16 tokens a block of 517 beats feeds
+512 array rows, and the array is busy at most 81.6%, short of the 85% target.
+Both figures are measured by ``make test`` (``top_perf_tokens32``,
+``top_perf_tokens16``).
 
 The array is 32 processing elements of 32 bit-split 8x4 multipliers, each
 multiplier with a sign control on both operands and each element with two

@@ -143,10 +143,15 @@ Findings
        and Q and K in one group make the stream and the tile loader share
        banks.
      - medium
-     - The claim is restated with the overhead, and programs place the
-       stream source, the stationary operand and the destination in
-       different groups.
-     - ``top_perf_layer`` measures the busy fraction.
+     - The claim is restated with the overhead. Weight traffic is 512 bytes
+       per cycle divided by ``L``, plus about 1% for headers and biases at
+       ``K`` of 1,024, so at 16 tokens it exceeds the port and the array
+       misses the 85% target, and from 32 tokens up it hides behind
+       compute. Programs place the stream source, the stationary operand and
+       the destination in different groups.
+     - ``top_perf_tokens16`` (fails, a known issue), ``top_perf_tokens32``
+       and ``top_perf_layer`` measure the busy fraction at 16, 32 and 64
+       tokens.
    * - DR-14
      - A 32-lane requantizer costs as many partial-product bits as the array
        while busy an eighth of the time, and its rounding shift has no stage.

@@ -216,8 +216,11 @@ depends on ``NUM_PE`` and ``PE_MULTS`` (register ``BUILD``). The weight tag in
 the GEMM instruction and the block index form each block's tag, so a block
 fetched from a wrong address is caught even when its CRC is valid.
 The number of blocks per sub-stage trades prefetch depth against the wait for
-the first block. One or two blocks per sub-stage are enough for ``L`` of 16
-and more.
+the first block. One or two blocks per sub-stage keep the array busy for
+``L`` of 32 and more. At ``L`` of 16 a GEMM waits for its weights at any
+setting, and two blocks per sub-stage keep the array busiest (81.6% of GEMM
+cycles, against 78.9% at one, 71.4% at four and 69.5% at seven, for ``K`` of
+1,024, measured by ``make test`` in ``top_perf_tokens16``).
 
 Handling faults
 ---------------
