@@ -232,6 +232,19 @@ void check_jobs(Report& report) {
   report.check_eq(small_bad.first.code, kEvNoFit, "small build job past its rows");
   uint64_t deep_prog = small_ring.memory.read32(deep_slot + 4) | (static_cast<uint64_t>(small_ring.memory.read32(deep_slot + 8) & 0xff) << 32);
   report.check_eq(small_bad.first.address, deep_prog, "no-fit address is the LOAD");
+
+  // tail moved back onto the job being fetched
+  Model ring_model(build);
+  ring_model.memory = ring.memory;
+  ring_model.set_ring(kRingBase, 4);
+  ring_model.set_tail(3);
+  ring_model.run_job();
+  ring_model.set_tail(1, true);
+  report.check(ring_model.pending(), "the job at the head runs after the tail moved back onto it");
+  JobResult withdrawn_behind = ring_model.run_job();
+  report.check_eq(withdrawn_behind.tag, 0x101, "job at the head when the tail moved back");
+  report.check(!ring_model.pending() && ring_model.ring_head() == 2, "ring empty at slot 2 after that job, head %u",
+               ring_model.ring_head());
 }
 
 // Decode rules of the row steps: every variant is run as the only step of

@@ -21,6 +21,7 @@ void Model::reset() {
   ring_size_ = 0;
   head_ = 0;
   tail_ = 0;
+  empty_after_head_ = false;
   retry_limit_ = 2;
   halted_ = false;
   last_status_ = 0;
@@ -48,10 +49,15 @@ void Model::set_ring(uint64_t base, unsigned size) {
   ring_size_ = size & 0xffff;
   head_ = 0;
   tail_ = 0;
+  empty_after_head_ = false;
 }
 
-void Model::set_tail(unsigned tail) {
-  if (tail < ring_size_) tail_ = tail;
+// A tail moved back onto the slot of a job whose fetch has started leaves
+// that job to run and retire, and the ring is empty once it has.
+void Model::set_tail(unsigned tail, bool head_active) {
+  if (tail >= ring_size_) return;
+  empty_after_head_ = head_active && tail == head_ && head_ != tail_;
+  if (!empty_after_head_) tail_ = tail;
 }
 
 void Model::log_fault(const Fault& fault) { faults_.push_back(fault); }
@@ -735,8 +741,9 @@ JobResult Model::run_job(const JobScript& script) {
   if (status == kStatusEngineReset) clear_scratchpad();
 
   // A failed record write is logged as a secondary RECORD_ERR, which is not
-  // the job's first fault. The job then counts as an engine fault.
-  if (script.record_error && result.record) {
+  // the job's first fault. The job then counts as an engine fault, and so
+  // does a job whose record write is orphaned by the time-out.
+  if ((script.record_error || script.record_timeout) && result.record) {
     dont_care.fill(job.slot_address + kRecordOffset, 1, 32);
     status = kStatusEngineFault;
     result.status = status;
@@ -751,6 +758,8 @@ JobResult Model::run_job(const JobScript& script) {
   last_tag_ = job.desc.tag;
   ++jobs_done_;
   head_ = ring_size_ ? (head_ + 1) % ring_size_ : 0;
+  if (empty_after_head_) tail_ = head_;
+  empty_after_head_ = false;
   ++job_count_;
   return result;
 }

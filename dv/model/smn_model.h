@@ -38,6 +38,7 @@ struct JobScript {
   int engine_reset_attempt = -1;  // an engine reset arrives during this attempt
   int abort_attempt = -1;         // a software abort arrives during this attempt
   bool record_error = false;      // the completion record write gets an error response
+  bool record_timeout = false;    // the completion record write gets no response within AXI_TIMEOUT
 };
 
 struct JobResult {
@@ -89,10 +90,11 @@ class Model {
   void engine_reset();
 
   void set_ring(uint64_t base, unsigned size);
-  void set_tail(unsigned tail);
+  // head_active: the job in slot head has started its fetch
+  void set_tail(unsigned tail, bool head_active = false);
   void set_retry_limit(unsigned limit) { retry_limit_ = limit & 0xff; }
 
-  bool pending() const { return head_ != tail_ && !halted_; }
+  bool pending() const { return (head_ != tail_ || empty_after_head_) && !halted_; }
   // runs the job in slot head
   JobResult run_job(const JobScript& script = JobScript());
 
@@ -172,6 +174,7 @@ class Model {
   uint32_t ring_size_ = 0;
   uint32_t head_ = 0;
   uint32_t tail_ = 0;
+  bool empty_after_head_ = false;
   uint32_t retry_limit_ = 2;
   bool halted_ = false;
   uint32_t last_status_ = 0;
