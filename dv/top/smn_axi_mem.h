@@ -35,6 +35,7 @@ struct HoldRule {
   uint64_t high = 0;
   int id = -1;
   int count = 1;
+  bool data = false;  // a write burst's data instead: WREADY low from its address on
 };
 
 struct ReadAddress {
@@ -122,6 +123,7 @@ class AxiMemory {
     read_order_.clear();
     write_data_order_.clear();
     current_read_id_ = -1;
+    wready_held_ = false;
     r_presented_ = false;
     b_presented_ = false;
     w_in_burst_ = false;
@@ -130,6 +132,7 @@ class AxiMemory {
   }
 
   void release_held() {
+    wready_held_ = false;
     for (auto& entry : reads_) {
       for (auto& burst : entry.second) {
         if (burst.held) {
@@ -160,6 +163,7 @@ class AxiMemory {
       }
       return;
     }
+    if (wready_held_address_ >= low && wready_held_address_ < high) wready_held_ = false;
     for (auto& entry : writes_) {
       for (auto& burst : entry.second) {
         if (!burst.held || burst.address < low || burst.address >= high) continue;
@@ -203,7 +207,7 @@ class AxiMemory {
     pins.awready = !random_.chance(settings.aw_stall);
 
     pins.wready = false;
-    if (!write_data_order_.empty() && !random_.chance(settings.w_stall)) pins.wready = true;
+    if (!write_data_order_.empty() && !wready_held_ && !random_.chance(settings.w_stall)) pins.wready = true;
 
     if (!r_presented_) choose_read_beat();
     pins.rvalid = r_presented_;
@@ -418,7 +422,12 @@ class AxiMemory {
     for (auto& rule : hold_rules) {
       if (!rule.write || rule.count == 0 || (rule.id >= 0 && static_cast<unsigned>(rule.id) != pins.awid)) continue;
       if (burst.address < rule.high && high > rule.low) {
-        burst.held = true;
+        if (rule.data) {
+          wready_held_ = true;
+          wready_held_address_ = burst.address;
+        } else {
+          burst.held = true;
+        }
         held_addresses.push_back(burst.address);
         if (rule.count > 0) --rule.count;
         break;
@@ -525,6 +534,8 @@ class AxiMemory {
   bool b_presented_ = false;
   unsigned b_id_ = 0;
   bool w_in_burst_ = false;
+  bool wready_held_ = false;
+  uint64_t wready_held_address_ = 0;
   AxiPins previous_;
   uint64_t reads_issued_ = 0;
   uint64_t writes_issued_ = 0;

@@ -258,6 +258,7 @@ class Env {
   uint32_t last_read() const { return lite_read_.data; }
   uint64_t lite_read_accept_cycle() const { return lite_read_.accept_cycle; }
   uint64_t lite_write_accept_cycle() const { return lite_.accept_cycle; }
+  uint64_t lite_write_data_cycle() const { return lite_.data_cycle; }
 
   bool wait_sweep(uint64_t limit = 20000) {
     uint64_t start = now();
@@ -304,6 +305,9 @@ class Env {
 
   uint64_t slot_address(unsigned slot) const { return ring_base_ + 64ull * slot; }
   unsigned tail() const { return tail_; }
+  // the ring's tail after a doorbell that moved it back, so that queue_job()
+  // fills the next free slot and wait_idle() waits for that index
+  void set_tail_index(unsigned tail) { tail_ = ring_size_ ? tail % ring_size_ : 0; }
   unsigned ring_size() const { return ring_size_; }
 
   // writes a descriptor into the next slot; the job starts at ring_doorbell()
@@ -468,6 +472,7 @@ class Env {
     bool addr_done = false;
     bool data_done = false;
     uint64_t accept_cycle = 0;
+    uint64_t data_cycle = 0;
   };
 
   void drive_lite() {
@@ -491,7 +496,10 @@ class Env {
         lite_.addr_done = true;
         lite_.accept_cycle = now();
       }
-      if (w) lite_.data_done = true;
+      if (w) {
+        lite_.data_done = true;
+        lite_.data_cycle = now();
+      }
       if (lite_.addr_delay) --lite_.addr_delay;
       if (lite_.data_delay) --lite_.data_delay;
       if (b) {
