@@ -104,7 +104,10 @@ instruction checks                        ``cmdproc_errors``, ``cmdproc_small_er
                                           ``top_d256_malformed``, ``top_attn_nofit``
 registers, ring and interrupts            ``ctrl_regs``, ``ctrl_ring``, ``ctrl_desc``,
                                           ``ctrl_random``, ``top_ring_control``,
-                                          ``top_coalescing``
+                                          ``top_coalescing``, ``top_ring_tail_fetch``,
+                                          ``top_ring_tail_running``,
+                                          ``top_ring_tail_retire``,
+                                          ``top_ring_size_write``
 scratchpad arbitration, ECC and scrub     ``spad_random*``, ``spad_contention*``,
                                           ``spad_sweep*``, ``spad_stream*``,
                                           ``spad_scrub*``, ``spad_events*``,
@@ -121,7 +124,10 @@ AXI errors and time-outs                  ``dma_errors_*``, ``dma_timeout_*``,
                                           ``dma_timeout_edge_*``, ``dma_poison_*``,
                                           ``top_slverr_read``, ``top_late_slverr``,
                                           ``top_slverr_drain``, ``top_axi_timeout``,
-                                          ``top_end_decerr``, ``top_record_err``
+                                          ``top_end_decerr``, ``top_record_err``,
+                                          ``top_record_timeout``,
+                                          ``top_record_timeout_late``,
+                                          ``top_record_timeout_wready``
 retry and recovery                        ``top_recovery``, ``top_retry_exhaust``,
                                           ``top_layer_boundary_retry``, ``top_late_end``,
                                           ``top_late_boundary``, ``top_late_qk_end``,
@@ -346,6 +352,63 @@ a write acknowledgement), the consequent requires that the cycle before was
 out of reset, so a flag left set by a missing reset still fails. A
 comparison in the consequent of ``|=>`` needs neither, since an attempt that
 spans a reset is disabled.
+
+Ring and completion records
+---------------------------
+
+The ring tests read every descriptor fetch off the memory port's read
+addresses (ID 0 within the ring), so a slot that is fetched without having
+been submitted fails them even where its job's outputs come out the same.
+Software's reads of the records and outputs are played by clearing them in
+both memories, so a job that runs again also shows in the memory image.
+
+===================================  ==========================================================
+test                                 stimulus and checks
+===================================  ==========================================================
+``top_ring_tail_fetch``              Jobs in slots 0 to 2 of a ring of four run, then a job is
+                                     submitted in slot 3 and ``RING_TAIL`` is written with 3
+                                     while its descriptor read is held. Only slot 3 is fetched,
+                                     its job retires once and matches the model, and the ring
+                                     is then empty with ``RING_HEAD`` and ``RING_TAIL`` at 0 and
+                                     the block idle for 1,000 cycles.
+``top_ring_tail_running``            The same with a LOAD read of the job in slot 3 held and a
+                                     second job queued in slot 0. The second job is withdrawn
+                                     and never fetched.
+``top_ring_tail_retire``             The record response of the running job is held and let
+                                     go at a known cycle, with a second job queued behind it.
+                                     ``RING_HEAD`` reads at offsets from that response first
+                                     find the cycle of the head advance. ``RING_TAIL`` is then
+                                     written to withdraw the queued job, one round for each
+                                     of 30 cycles from six before that cycle on.
+                                     The queued job must run and retire exactly when its
+                                     descriptor was read, never when the write came two or
+                                     more cycles before the advance, and the ring must end
+                                     empty. Writes must land at every offset from two before
+                                     the advance to two after it, and both outcomes must
+                                     occur.
+``top_record_timeout``               ``AXI_TIMEOUT`` of 150 to 400 and a job whose record write
+                                     gets no response. The fault interrupt rises within 32
+                                     cycles after ``AXI_TIMEOUT`` has passed, the log holds an
+                                     ``AXI_TIMEOUT`` of the DMA at the record's address, and
+                                     the job retires ``ENGINE_FAULT`` within 2,000 cycles more
+                                     with the head advanced and the engine halted. An engine
+                                     reset then ends within 10,000 cycles with the orphan
+                                     outstanding. The next job's output lands while no record
+                                     address is issued on ID 4. Once the late response is
+                                     given, that job retires and matches the model.
+``top_record_timeout_late``          The same with the late response given after the engine
+                                     reset and before the next job. It is taken with no fault,
+                                     retirement or status change.
+``top_record_timeout_wready``        The same with ``WREADY`` held low from the record's
+                                     address on. The next job issues no write address until
+                                     ``WREADY`` rises and the record's data has gone.
+``top_ring_size_write``              A ring of six runs five jobs, ``ENABLE`` is cleared and
+                                     ``RING_SIZE`` is written with 2, 3, 4 and 5 in turn. No
+                                     assertion may fail, the next reads return ``RING_HEAD``
+                                     and ``RING_TAIL`` of zero, and GEMM jobs from slot 0 on,
+                                     round the smaller ring and back to slot 0, match the
+                                     model.
+===================================  ==========================================================
 
 Invariants
 ----------

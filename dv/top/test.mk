@@ -250,3 +250,14 @@ TESTS += $(addprefix top_,$(EDGE_CASES)) top_rst_n_one_cycle
 $(foreach case,$(EDGE_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +grant_trace))
 top_rst_n_one_cycle_MODEL := top_default
 top_rst_n_one_cycle_ARGS := +case=rst_n_one_cycle
+
+# doorbells that move the tail back onto an active job, completion records
+# orphaned by the time-out and RING_SIZE written below the head
+top_default_CPP += dv/top/ring_cases.cpp
+RING_CASES := ring_tail_fetch ring_tail_running ring_tail_retire record_timeout record_timeout_late \
+	record_timeout_wready ring_size_write
+TESTS += $(addprefix top_,$(RING_CASES))
+$(foreach case,$(RING_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +max_cycles=2000000))
+# each draws its own AXI_TIMEOUT
+top_record_timeout_late_SEED := 2
+top_record_timeout_wready_SEED := 3
