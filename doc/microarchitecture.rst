@@ -751,7 +751,10 @@ When a fetch times out, its missing beats are returned at once with
 
 ``rec`` writes one 32-byte completion record. It is never gated by the write
 gate, and ``rec_done`` pulses with its write response, with ``rec_err`` set
-for an error response.
+for an error response. A record that times out is completed in the cycle
+after it is orphaned, with ``rec_err`` and ``rec_timeout`` set, because its
+response may never come. The command queue raises no ``RECORD_ERR`` for it,
+since the DMA's time-out event is already its fault.
 
 One read address is issued per cycle at most. The bursts of ``dq``, ``pf``
 and ``ld`` take turns in round robin, and a weight burst is issued only in a
@@ -815,3 +818,10 @@ The error manager alone decides how a job retires. It pulses
 completion record is written (``retire_record``) and the first fault of the
 job. The command queue writes the record when asked, advances the ring head
 and pulses ``retire_done``.
+
+The command queue raises ``ring_advance`` in the cycle in which the head
+advances and gives the head's next value on ``ring_head_next``. If the tail,
+after a ``RING_TAIL`` write in that cycle, is on the retiring slot, the
+register file moves it to ``ring_head_next`` at the same edge. The register
+file raises ``ring_reset`` in the cycle of a ``RING_SIZE`` write, so the head
+clears at the edge that takes the new size.

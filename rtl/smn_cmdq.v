@@ -11,6 +11,8 @@ module smn_cmdq (
     input  wire [`SMN_RING_IDX_W-1:0] ring_tail,
     input  wire                       ring_reset,
     output wire [`SMN_RING_IDX_W-1:0] ring_head,
+    output wire                       ring_advance,
+    output wire [`SMN_RING_IDX_W-1:0] ring_head_next,
 
     input wire sweep_done,
     input wire engine_halted,
@@ -63,6 +65,7 @@ module smn_cmdq (
     output wire [`SMN_AXI_DW-1:0] rec_data,
     input  wire                   rec_done,
     input  wire                   rec_err,
+    input  wire                   rec_timeout,
 
     output wire idle,
 
@@ -367,7 +370,8 @@ module smn_cmdq (
         end
         ST_REC_WAIT: begin
           if (rec_done) begin
-            if (rec_err) begin
+            // the DMA has logged a record time-out already
+            if (rec_err && !rec_timeout) begin
               ev_valid_reg <= 1'b1;
               ev_code_reg  <= `SMN_EV_RECORD_ERR;
               ev_addr_reg  <= rec_addr;
@@ -433,6 +437,8 @@ module smn_cmdq (
   end
 
   assign ring_head = head_reg;
+  assign ring_advance = finish_now;
+  assign ring_head_next = head_next;
   assign fetch_req_valid = (state_reg == ST_DESC_REQ) || (state_reg == ST_MASK_REQ);
   assign fetch_req_addr = (state_reg == ST_MASK_REQ) ? mask_addr : desc_addr;
   assign fetch_req_beats = (state_reg == ST_MASK_REQ) ? MASK_BEATS : DESC_BEATS;

@@ -94,6 +94,8 @@ module smn_npu_top #(
   wire [   `SMN_RING_IDX_W-1:0] cfg_ring_size;
   wire [   `SMN_RING_IDX_W-1:0] ring_tail;
   wire                          ring_reset;
+  wire                          ring_advance;
+  wire [   `SMN_RING_IDX_W-1:0] ring_head_next;
   wire [   `SMN_RING_IDX_W-1:0] ring_head;
   wire [                   7:0] cfg_retry_limit;
   wire [                  31:0] cfg_watchdog;
@@ -187,6 +189,7 @@ module smn_npu_top #(
   wire [                DW-1:0] rec_data;
   wire                          rec_done;
   wire                          rec_err;
+  wire                          rec_timeout;
 
   // program fetch
   wire                          pf_req_valid;
@@ -417,6 +420,8 @@ module smn_npu_top #(
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .cfg_retry_limit       (cfg_retry_limit),
       .cfg_watchdog          (cfg_watchdog),
       .cfg_axi_timeout       (cfg_axi_timeout),
@@ -460,6 +465,8 @@ module smn_npu_top #(
       .ring_tail             (ring_tail),
       .ring_reset            (ring_reset),
       .ring_head             (ring_head),
+      .ring_advance          (ring_advance),
+      .ring_head_next        (ring_head_next),
       .sweep_done            (sweep_done),
       .engine_halted         (engine_halted),
       .engine_resetting      (engine_resetting),
@@ -503,6 +510,7 @@ module smn_npu_top #(
       .rec_data              (rec_data),
       .rec_done              (rec_done),
       .rec_err               (rec_err),
+      .rec_timeout           (rec_timeout),
       .idle                  (cmdq_idle),
       .ev_valid              (ev_valid[EV_CMDQ]),
       .ev_code               (ev_code[EV_CMDQ*`SMN_CODE_W+:`SMN_CODE_W]),
@@ -778,6 +786,7 @@ module smn_npu_top #(
       .rec_data        (rec_data),
       .rec_done        (rec_done),
       .rec_err         (rec_err),
+      .rec_timeout     (rec_timeout),
       .spw_req_valid   (dmaw_req_valid),
       .spw_req_ready   (dmaw_req_ready),
       .spw_req_addr    (dmaw_req_addr),

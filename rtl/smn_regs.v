@@ -34,6 +34,8 @@ module smn_regs (
     output wire [`SMN_RING_IDX_W-1:0] ring_tail,
     output wire                       ring_reset,
     input  wire [`SMN_RING_IDX_W-1:0] ring_head,
+    input  wire                       ring_advance,
+    input  wire [`SMN_RING_IDX_W-1:0] ring_head_next,
     output wire [                7:0] cfg_retry_limit,
     output wire [               31:0] cfg_watchdog,
     output wire [               31:0] cfg_axi_timeout,
@@ -99,7 +101,6 @@ module smn_regs (
   reg  [          AW-1:0] ring_base_reg;
   reg  [       IDX_W-1:0] ring_size_reg;
   reg  [       IDX_W-1:0] ring_tail_reg;
-  reg                     ring_reset_reg;
   reg  [             7:0] retry_limit_reg;
   reg  [            31:0] watchdog_reg;
   reg  [            31:0] axi_timeout_reg;
@@ -158,6 +159,9 @@ module smn_regs (
   wire                    write_irq_status;
   wire                    write_ring_size;
   wire                    write_ring_tail;
+  wire                    tail_accepted;
+  wire [       IDX_W-1:0] tail_requested;
+  wire                    tail_follows_head;
   // merged words are wider than the fields they update
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            31:0] tail_written;
@@ -264,6 +268,13 @@ module smn_regs (
   assign coal_timeout_written = merge(coal_timeout_reg, write_data, write_mask);
   assign fault_sel_written = merge({28'd0, fault_sel_reg}, write_data, write_mask);
 
+  // A tail on the retiring slot would read as a full ring once the head passes
+  // it, so the tail advances with the head. The compare uses the tail after
+  // this cycle's write, because the write can land on that slot.
+  assign tail_accepted = write_ring_tail && (tail_written[IDX_W-1:0] < ring_size_reg);
+  assign tail_requested = tail_accepted ? tail_written[IDX_W-1:0] : ring_tail_reg;
+  assign tail_follows_head = ring_advance && (tail_requested == ring_head);
+
   function [31:0] merge;
     input [31:0] old;
     input [31:0] data;
@@ -280,7 +291,6 @@ module smn_regs (
       ring_base_reg       <= {AW{1'b0}};
       ring_size_reg       <= {IDX_W{1'b0}};
       ring_tail_reg       <= {IDX_W{1'b0}};
-      ring_reset_reg      <= 1'b0;
       retry_limit_reg     <= RETRY_LIMIT_RESET[7:0];
       watchdog_reg        <= `SMN_WATCHDOG_RESET;
       axi_timeout_reg     <= `SMN_AXI_TIMEOUT_RESET;
@@ -293,7 +303,6 @@ module smn_regs (
     end else begin
       sw_engine_reset_reg <= write_ctrl && write_strb[0] && write_data[`SMN_CTRL_ENGINE_RESET];
       sw_abort_reg        <= write_ctrl && write_strb[0] && write_data[`SMN_CTRL_ABORT];
-      ring_reset_reg      <= write_ring_size;
       if (write_ctrl && write_strb[0]) begin
         enable_reg <= write_data[`SMN_CTRL_ENABLE];
       end
@@ -306,7 +315,9 @@ module smn_regs (
       if (write_ring_size) begin
         ring_size_reg <= size_written[IDX_W-1:0];
         ring_tail_reg <= {IDX_W{1'b0}};
-      end else if (write_ring_tail && tail_written[IDX_W-1:0] < ring_size_reg) begin
+      end else if (tail_follows_head) begin
+        ring_tail_reg <= ring_head_next;
+      end else if (tail_accepted) begin
         ring_tail_reg <= tail_written[IDX_W-1:0];
       end
       if (write_fire) begin
@@ -550,7 +561,8 @@ module smn_regs (
   assign cfg_ring_base = ring_base_reg;
   assign cfg_ring_size = ring_size_reg;
   assign ring_tail = ring_tail_reg;
-  assign ring_reset = ring_reset_reg;
+  // the head clears at the edge that takes the new size
+  assign ring_reset = write_ring_size;
   assign cfg_retry_limit = retry_limit_reg;
   assign cfg_watchdog = watchdog_reg;
   assign cfg_axi_timeout = axi_timeout_reg;

@@ -406,7 +406,7 @@ void record_timeout(Env& env, Withheld withheld) {
   env.report().check_eq(env.mem.outstanding(), 1, "AXI transactions outstanding after the record time-out");
   env.run_model([&](unsigned slot) {
     JobScript script;
-    script.record_timeout = slot == job.slot;
+    script.record_error = slot == job.slot;
     return script;
   });
   env.report().check(env.results.size() == 1 && env.model.halted(), "the model stopped at the record time-out");

@@ -332,9 +332,3 @@ not yet built.
 - `top_ring_size_write` fails. A `RING_SIZE` write below the head, with
   `ENABLE` clear and the block idle, fails the command queue's assertion
   `head_inside_ring` in the next cycle.
-- The specification does not say how a job retires when `ENGINE_RESET` is
-  written while its engine-fatal fault is still being drained (the
-  programming manual has software wait for `BUSY` to clear first), what the
-  block does with an AXI response presented in the first cycle after
-  `rst_n`, or whether an `ENGINE_RESET` written in the last cycle of
-  `RESETTING` starts another reset. No test reaches these cases.
