@@ -384,29 +384,39 @@ test                                 stimulus and checks
                                      more cycles before the advance, and the ring must end
                                      empty. Writes must land at every offset from two before
                                      the advance to two after it, and both outcomes must
-                                     occur.
+                                     occur. Last, ``RING_TAIL`` is written with the retiring
+                                     slot in each of the seven cycles up to and including that
+                                     of the head advance. The queued job is then never
+                                     fetched and the ring ends empty one slot on.
 ``top_record_timeout``               ``AXI_TIMEOUT`` of 150 to 400 and a job whose record write
-                                     gets no response. The fault interrupt rises within 32
-                                     cycles after ``AXI_TIMEOUT`` has passed, the log holds an
-                                     ``AXI_TIMEOUT`` of the DMA at the record's address, and
-                                     the job retires ``ENGINE_FAULT`` within 2,000 cycles more
-                                     with the head advanced and the engine halted. An engine
-                                     reset then ends within 10,000 cycles with the orphan
-                                     outstanding. The next job's output lands while no record
-                                     address is issued on ID 4. Once the late response is
-                                     given, that job retires and matches the model.
-``top_record_timeout_late``          The same with the late response given after the engine
-                                     reset and before the next job. It is taken with no fault,
-                                     retirement or status change.
-``top_record_timeout_wready``        The same with ``WREADY`` held low from the record's
-                                     address on. The next job issues no write address until
-                                     ``WREADY`` rises and the record's data has gone.
+                                     gets no response, with the next job queued behind it.
+                                     ``STATUS`` is read in one of the cycles from
+                                     ``AXI_TIMEOUT + 1`` to ``AXI_TIMEOUT + 3`` after the
+                                     record's address handshake and must show ``BUSY`` until
+                                     ``+2`` and ``HALTED`` from ``+3``. The log gains exactly
+                                     one entry, a secondary ``AXI_TIMEOUT`` of the DMA at the
+                                     record's address, and the counters and ``LAST_STATUS``
+                                     match the model, which retires the job as after a
+                                     ``RECORD_ERR``. The queued job is not fetched until an
+                                     engine reset has ended, within 10,000 cycles and with
+                                     the orphan outstanding. Its output then lands while no
+                                     record address is issued on ID 4, and once the late
+                                     response is given it retires and matches the model.
+``top_record_timeout_late``          Three such jobs, read at ``+1``, ``+2`` and ``+3``, with
+                                     the late response given after each engine reset, which
+                                     leaves ``ENABLE`` clear. The response is taken with no
+                                     fault, retirement or status change before the next job
+                                     is enabled.
+``top_record_timeout_wready``        As ``top_record_timeout`` with ``WREADY`` held low from
+                                     the record's address on. The next job issues no write
+                                     address until ``WREADY`` rises and the record's data has
+                                     gone.
 ``top_ring_size_write``              A ring of six runs five jobs, ``ENABLE`` is cleared and
                                      ``RING_SIZE`` is written with 2, 3, 4 and 5 in turn. No
-                                     assertion may fail, the next reads return ``RING_HEAD``
-                                     and ``RING_TAIL`` of zero, and GEMM jobs from slot 0 on,
-                                     round the smaller ring and back to slot 0, match the
-                                     model.
+                                     assertion may fail, a ``RING_HEAD`` read in the cycle
+                                     after the write returns zero, as does ``RING_TAIL``, and
+                                     GEMM jobs from slot 0 on, round the smaller ring and back
+                                     to slot 0, match the model.
 ===================================  ==========================================================
 
 Invariants

@@ -278,6 +278,7 @@ void test_ring_tail_retire(Env& env) {
   // fetch of slot h+1, the ring is then empty at h+1. Taken once that fetch
   // has started, job h+1 runs and retires, and the ring is empty at h+2.
   std::map<int64_t, unsigned> landed;
+  std::map<int64_t, unsigned> lags;
   unsigned withdrawn = 0;
   unsigned fetched = 0;
   for (int shift = static_cast<int>(retire) - 6; shift < static_cast<int>(retire) + 24 && env.running(); ++shift) {
@@ -298,6 +299,7 @@ void test_ring_tail_retire(Env& env) {
     char what[96];
     std::snprintf(what, sizeof what, "doorbell at offset %" PRId64 " (head advance at %" PRId64 ")", offset, retire);
     ++landed[offset];
+    ++lags[offset - shift];
 
     std::vector<unsigned> reads = descriptor_reads(env, mark);
     bool ran = std::count(reads.begin(), reads.end(), next) != 0;
@@ -334,6 +336,47 @@ void test_ring_tail_retire(Env& env) {
   }
   env.report().check(withdrawn != 0 && fetched != 0, "the sweep gave %u withdrawn and %u fetched jobs, expected both",
                      withdrawn, fetched);
+  if (!env.report().check(lags.size() == 1, "doorbells landed %zu different cycles after they were placed", lags.size())) return;
+  const int64_t lag = lags.begin()->first;
+
+  // Tail moved back onto the retiring slot, up to the cycle of the head
+  // advance, with a job queued behind. The tail then advances with the
+  // head, so the queued job is withdrawn and the ring is empty at h+1. A
+  // write after the advance would submit every other slot instead.
+  std::map<int64_t, unsigned> onto_head;
+  for (int shift = static_cast<int>(retire - lag) - 6; shift <= static_cast<int>(retire - lag) && env.running(); ++shift) {
+    HeldRecord round;
+    round.queue(env, layout, tag++);
+    queue_program(env, layout, tag++, 8, {instr_end()});
+    unsigned head = round.job.slot;
+    size_t mark = env.mem.read_addresses.size();
+    uint32_t done = env.read(kRegJobsDone);
+    env.ring_doorbell();
+    if (!round.release(env, shift, [&] { env.start_write(kRegRingTail, head, 0xf, 0); })) return;
+    uint64_t written = std::max(env.lite_write_accept_cycle(), env.lite_write_data_cycle());
+    if (!settle(env, "tail moved back onto the retiring slot")) return;
+    uint64_t response = 0;
+    if (!round.response(env, response)) return;
+    int64_t offset = static_cast<int64_t>(written) - static_cast<int64_t>(response);
+    char what[112];
+    std::snprintf(what, sizeof what, "tail onto the retiring slot at offset %" PRId64 " (head advance at %" PRId64 ")", offset,
+                  retire);
+    std::printf("%s: slots read %s\n", what, slot_list(descriptor_reads(env, mark)).c_str());
+    ++onto_head[offset];
+
+    size_t before = env.results.size();
+    env.model.set_tail(head, true);
+    env.run_model();
+    env.set_tail_index(head + 1);
+    if (!check_descriptor_reads(env, mark, {head}, what)) return;
+    check_retired(env, before, {round.job.tag}, what);
+    env.report().check_eq(env.read(kRegJobsDone), done + 1, "JOBS_DONE after the round");
+    check_ring_idle(env, what);
+    if (!env.compare_memory(what)) return;
+  }
+  env.report().check(onto_head.count(retire) != 0 && onto_head.rbegin()->first == retire,
+                     "no tail write onto the retiring slot landed in the cycle of the head advance (offset %" PRId64 ")",
+                     retire);
   finish_checks(env);
 }
 
@@ -341,109 +384,115 @@ void test_ring_tail_retire(Env& env) {
 
 enum class Withheld { kResponse, kLateResponse, kData };
 
-uint64_t record_address_cycle(Env& env, uint64_t record, size_t mark) {
+// index in env.writes of the record's address since mark, or -1
+long record_address(Env& env, uint64_t record, size_t mark) {
   for (size_t i = mark; i < env.writes.size(); ++i) {
-    if (env.writes[i].id == 4 && env.writes[i].address == record) return env.writes[i].cycle;
+    if (env.writes[i].id == 4 && env.writes[i].address == record) return static_cast<long>(i);
   }
-  return 0;
+  return -1;
 }
 
-void record_timeout(Env& env, Withheld withheld) {
-  bring_up(env);
-  Layout layout;
+// STATUS read accepted at the given edge, with the register port idle
+bool status_at(Env& env, uint64_t edge, uint32_t& status) {
+  while (env.running() && env.now() + 1 < edge) env.cycle();
+  env.start_read(kRegStatus, 0);
+  while (env.lite_busy() && env.running()) env.cycle();
+  status = env.last_read();
+  return env.report().check(env.lite_read_accept_cycle() == edge, "STATUS read accepted at cycle %" PRIu64 ", not %" PRIu64,
+                            env.lite_read_accept_cycle(), edge);
+}
+
+// A job whose record gets no response or no WREADY, with the next job
+// queued behind it. STATUS is read sample cycles after AXI_TIMEOUT has
+// passed from the record's address handshake: BUSY clears at +2 and
+// HALTED rises at +3.
+void timeout_round(Env& env, Layout& layout, uint32_t tag, Withheld withheld, unsigned sample) {
   const unsigned unit = gemm_unit(env.build);
   const uint32_t timeout = 150 + env.random().below(251);
   env.write(kRegAxiTimeout, timeout);
-  std::printf("AXI_TIMEOUT %u\n", timeout);
+  std::printf("job 0x%x: AXI_TIMEOUT %u, STATUS read at +%u\n", tag, timeout, sample);
 
-  Job job = gemm_job(env, layout, 0x63000, {make_gemm(env, 16, 2 * unit, unit)});
+  Job job = gemm_job(env, layout, tag, {make_gemm(env, 16, 2 * unit, unit)});
+  Job next = gemm_job(env, layout, tag + 1, {make_gemm(env, 16, unit, 2 * unit)});
   uint64_t record = env.slot_address(job.slot) + kRecordOffset;
   HoldRule rule{true, record, record + 32, 4, 1};
   rule.data = withheld == Withheld::kData;
   env.mem.hold_rules.push_back(rule);
   env.expect_orphans = true;
-  size_t mark = env.writes.size();
+  size_t writes_mark = env.writes.size();
+  size_t reads_mark = env.mem.read_addresses.size();
+  size_t windows = env.fault_windows.size();
+  uint32_t faults = env.read(kRegFaultCount);
+  uint32_t done = env.read(kRegJobsDone);
   env.ring_doorbell();
-  if (!run_until(env, [&] { return record_address_cycle(env, record, mark) != 0; }, 200000, "record address")) return;
-  uint64_t handshake = record_address_cycle(env, record, mark);
+  if (!run_until(env, [&] { return record_address(env, record, writes_mark) >= 0; }, 200000, "record address")) return;
+  long record_index = record_address(env, record, writes_mark);
+  uint64_t handshake = env.writes[record_index].cycle;
 
-  // orphaned record, retirement and halt
-  uint32_t status = env.read(kRegStatus);
-  while (env.running() && (status & kStatusBusy) && env.now() - handshake < timeout + 20000) status = env.read(kRegStatus);
-  uint64_t retired = env.now();
-
-  bool logged = false;
-  for (const FaultEntry& entry : entries_since(env, 0)) {
-    logged = logged || (entry.valid && entry.code == kEvAxiTimeout && entry.unit == kUnitDma && entry.address == record);
-    print_entry(entry);
+  // retirement and halt
+  uint32_t status = 0;
+  if (!status_at(env, handshake + timeout + sample, status)) return;
+  uint32_t expected = sample < 2 ? kStatusSweepDone | kStatusBusy : sample < 3 ? kStatusSweepDone : kStatusSweepDone | kStatusHalted;
+  env.report().check(status == expected, "STATUS 0x%x at AXI_TIMEOUT + %u cycles after the record address, expected 0x%x",
+                     status, sample, expected);
+  uint64_t start = env.now();
+  status = env.read(kRegStatus);
+  while (env.running() && (status & kStatusBusy) && env.now() - start < 20000) status = env.read(kRegStatus);
+  if (!env.report().check(status == (kStatusSweepDone | kStatusHalted),
+                          "STATUS 0x%x %" PRIu64 " cycles after the record address (AXI_TIMEOUT %u), RING_HEAD %u, "
+                          "JOBS_DONE %u",
+                          status, env.now() - handshake, timeout, env.read(kRegRingHead), env.read(kRegJobsDone))) {
+    return;
   }
-  env.report().check(logged, "no AXI_TIMEOUT of the DMA at record address 0x%" PRIx64 " in the log", record);
-  uint64_t posted = 0;
-  for (const FaultWindow& window : env.fault_windows) {
-    if (!posted && window.posted > handshake) posted = window.posted;
-  }
-  std::printf("fault interrupt %" PRIu64 " cycles after the record address\n", posted - handshake);
+  env.report().check_eq(env.read(kRegJobsDone), done + 1, "JOBS_DONE after the record time-out");
+  env.report().check_eq(env.mem.outstanding(), 1, "AXI transactions outstanding after the record time-out");
+  check_descriptor_reads(env, reads_mark, {job.slot}, "halted by the record time-out");
+  expect_entries(env, faults, {{kEvAxiTimeout, kUnitDma, record, true, 1, job.tag}}, "record time-out");
+  uint64_t posted = windows < env.fault_windows.size() ? env.fault_windows[windows].posted : 0;
   env.report().check(posted >= handshake + timeout && posted <= handshake + timeout + 32,
                      "fault interrupt %" PRIu64 " cycles after the record address, AXI_TIMEOUT is %u", posted - handshake,
                      timeout);
-
-  if (!env.report().check(!(status & kStatusBusy),
-                          "job not retired %" PRIu64 " cycles after its record address (AXI_TIMEOUT %u): STATUS 0x%x, "
-                          "RING_HEAD %u, JOBS_DONE %u",
-                          retired - handshake, timeout, status, env.read(kRegRingHead), env.read(kRegJobsDone))) {
-    return;
-  }
-  env.report().check(retired >= handshake + timeout, "job retired %" PRIu64 " cycles after its record address, AXI_TIMEOUT is %u",
-                     retired - handshake, timeout);
-  env.report().check(retired <= handshake + timeout + kRecoveryBound,
-                     "job retired %" PRIu64 " cycles after its record address, more than AXI_TIMEOUT %u and %" PRIu64,
-                     retired - handshake, timeout, kRecoveryBound);
-  env.report().check(status & kStatusHalted, "HALTED after the record time-out (STATUS 0x%x)", status);
-  env.report().check_eq(env.read(kRegRingHead), job.slot + 1, "RING_HEAD after the record time-out");
-  env.report().check_eq(env.read(kRegLastStatus) & 0xff, kStatusEngineFault, "LAST_STATUS status after the record time-out");
-  env.report().check_eq(env.read(kRegLastTag), job.tag, "LAST_TAG after the record time-out");
-  env.report().check_eq(env.read(kRegJobsDone), 1, "JOBS_DONE after the record time-out");
-  env.report().check_eq(env.mem.outstanding(), 1, "AXI transactions outstanding after the record time-out");
   env.run_model([&](unsigned slot) {
     JobScript script;
     script.record_error = slot == job.slot;
     return script;
   });
-  env.report().check(env.results.size() == 1 && env.model.halted(), "the model stopped at the record time-out");
+  env.report().check(env.model.halted() && env.results.back().tag == job.tag, "the model stopped at the record time-out");
+  check_counters(env);
   clear_fault_irq(env);
 
-  // engine reset with the orphan outstanding
-  uint32_t faults = env.read(kRegFaultCount);
-  env.write(kRegCtrl, kCtrlEnable | kCtrlEngineReset);
+  // engine reset with the orphan outstanding; in the late case ENABLE stays
+  // clear, so the response comes before the next job starts
+  bool late = withheld == Withheld::kLateResponse;
+  env.write(kRegCtrl, late ? kCtrlEngineReset : kCtrlEnable | kCtrlEngineReset);
   env.model.engine_reset();
-  uint64_t start = env.now();
+  start = env.now();
   status = env.read(kRegStatus);
   while (env.running() && (status & kStatusResetting) && env.now() - start < 10000) status = env.read(kRegStatus);
-  if (!env.report().check(status == kStatusSweepDone, "STATUS 0x%x %" PRIu64 " cycles after the engine reset, expected 0x1",
-                          status, env.now() - start)) {
+  if (!env.report().check((status & ~kStatusBusy) == kStatusSweepDone,
+                          "STATUS 0x%x %" PRIu64 " cycles after the engine reset request", status, env.now() - start)) {
     return;
   }
-  env.report().check_eq(env.mem.outstanding(), 1, "orphan outstanding after the engine reset");
+  env.report().check_eq(env.mem.outstanding_writes(), 1, "orphaned record outstanding after the engine reset");
 
-  if (withheld == Withheld::kLateResponse) {
+  if (late) {
     env.mem.release_held();
     env.idle(200);
     env.report().check_eq(env.mem.outstanding(), 0, "late record response taken");
     env.report().check_eq(env.read(kRegStatus), kStatusSweepDone, "STATUS after the late record response");
-    env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after the late record response");
-    env.report().check_eq(env.read(kRegJobsDone), 1, "JOBS_DONE after the late record response");
+    env.report().check_eq(env.read(kRegFaultCount), faults + 1, "FAULT_COUNT after the late record response");
+    env.report().check_eq(env.read(kRegJobsDone), done + 1, "JOBS_DONE after the late record response");
+    env.write(kRegCtrl, kCtrlEnable);
   }
 
   // the next job
-  mark = env.writes.size();
-  Job next = gemm_job(env, layout, 0x63001, {make_gemm(env, 16, unit, 2 * unit)});
-  uint64_t y = next.gemms[0].y_mem;
-  env.ring_doorbell();
   if (withheld == Withheld::kResponse) {
     // its output lands, but its record waits on the orphan's ID
+    uint64_t y = next.gemms[0].y_mem;
+    uint64_t y_end = y + y_bytes(next.gemms[0]);
     auto landed = [&] {
-      for (size_t i = mark; i < env.writes.size(); ++i) {
-        if (env.writes[i].id == 3 && env.writes[i].address >= y && env.writes[i].address < y + y_bytes(next.gemms[0])) {
+      for (size_t i = writes_mark; i < env.writes.size(); ++i) {
+        if (env.writes[i].id == 3 && env.writes[i].address >= y && env.writes[i].address < y_end) {
           return env.mem.outstanding_writes() == 1;
         }
       }
@@ -451,7 +500,7 @@ void record_timeout(Env& env, Withheld withheld) {
     };
     if (!run_until(env, landed, 200000, "output of the job after the engine reset")) return;
     env.idle(2000);
-    for (size_t i = mark; i < env.writes.size(); ++i) {
+    for (size_t i = record_index + 1; i < env.writes.size(); ++i) {
       env.report().check(env.writes[i].id != 4, "record address 0x%" PRIx64 " issued at cycle %" PRIu64 " on the orphan's ID",
                          env.writes[i].address, env.writes[i].cycle);
     }
@@ -461,11 +510,12 @@ void record_timeout(Env& env, Withheld withheld) {
     uint64_t weights = next.gemms[0].fields.weight_addr;
     auto fetched = [&] {
       const auto& reads = env.mem.read_addresses;
-      return std::any_of(reads.begin(), reads.end(), [&](const ReadAddress& read) { return read.id == 2 && read.address == weights; });
+      return std::any_of(reads.begin() + reads_mark, reads.end(),
+                         [&](const ReadAddress& read) { return read.id == 2 && read.address == weights; });
     };
     if (!run_until(env, fetched, 200000, "weights of the job after the engine reset")) return;
     env.idle(3000);
-    env.report().check_eq(env.writes.size() - mark, 0, "write addresses issued before the orphan's data");
+    env.report().check_eq(env.writes.size() - record_index - 1, 0, "write addresses issued before the orphan's data");
     env.report().check(env.read(kRegStatus) & kStatusBusy, "job after the engine reset not active");
     env.mem.release_held();
   }
@@ -473,17 +523,31 @@ void record_timeout(Env& env, Withheld withheld) {
   env.idle(200);
   env.expect_orphans = false;
   env.run_model();
-  env.report().check_eq(env.results.back().status, kStatusOk, "job after the engine reset");
-  env.report().check_eq(env.results.back().tag, next.tag, "tag of the job after the engine reset");
-  env.compare_memory();
+  env.report().check(env.results.back().tag == next.tag && env.results.back().status == kStatusOk,
+                     "job 0x%x after the engine reset retired 0x%x with status %u", next.tag, env.results.back().tag,
+                     env.results.back().status);
+  check_descriptor_reads(env, reads_mark, {job.slot, next.slot}, "after the engine reset");
   check_counters(env);
+}
+
+void record_timeout(Env& env, Withheld withheld, const std::vector<unsigned>& samples) {
+  bring_up(env);
+  Layout layout;
+  uint32_t tag = 0x63000;
+  for (unsigned sample : samples) {
+    if (!env.running() || !env.report().ok()) break;
+    timeout_round(env, layout, tag, withheld, sample);
+    tag += 2;
+  }
+  env.compare_memory();
+  env.check_registers();
   env.check_quiet();
   check_windows(env, kRecoveryBound);
 }
 
-void test_record_timeout(Env& env) { record_timeout(env, Withheld::kResponse); }
-void test_record_timeout_late(Env& env) { record_timeout(env, Withheld::kLateResponse); }
-void test_record_timeout_wready(Env& env) { record_timeout(env, Withheld::kData); }
+void test_record_timeout(Env& env) { record_timeout(env, Withheld::kResponse, {2}); }
+void test_record_timeout_late(Env& env) { record_timeout(env, Withheld::kLateResponse, {1, 2, 3}); }
+void test_record_timeout_wready(Env& env) { record_timeout(env, Withheld::kData, {3}); }
 
 // RING_SIZE written below the head
 
@@ -509,9 +573,17 @@ void test_ring_size_write(Env& env) {
     env.write(kRegCtrl, 0);
     env.report().check(!(env.read(kRegStatus) & kStatusBusy), "BUSY with ENABLE clear and the ring empty");
 
-    env.write(kRegRingSize, size);
-    uint32_t head = env.read(kRegRingHead);
+    // RING_HEAD read in the cycle after the write
+    env.start_write(kRegRingSize, size, 0xf, 0);
+    while (env.running() && !(env.lite_write_accept_cycle() && env.lite_write_data_cycle())) env.cycle();
+    uint64_t written = std::max(env.lite_write_accept_cycle(), env.lite_write_data_cycle());
+    env.start_read(kRegRingHead, 0);
+    while (env.lite_busy() && env.running()) env.cycle();
+    uint32_t head = env.last_read();
+    env.report().check(env.lite_read_accept_cycle() == written + 1, "RING_HEAD read accepted at cycle %" PRIu64 ", not %" PRIu64,
+                       env.lite_read_accept_cycle(), written + 1);
     uint32_t tail = env.read(kRegRingTail);
+    std::printf("RING_SIZE %u written at head 5: RING_HEAD %u, RING_TAIL %u\n", size, head, tail);
     env.report().check(head == 0 && tail == 0, "RING_SIZE %u written at head 5: RING_HEAD %u, RING_TAIL %u, expected 0", size,
                        head, tail);
     env.report().check_eq(env.read(kRegRingSize), size, "RING_SIZE read back");
@@ -522,7 +594,9 @@ void test_ring_size_write(Env& env) {
     size_t before = env.results.size();
     env.setup_ring(kRingBase, size);
     std::vector<unsigned> expected;
-    for (unsigned batch : {size - 1, 2u}) {
+    for (unsigned left = size + 1; left > 0;) {
+      unsigned batch = std::min(left, size - 1);
+      left -= batch;
       for (unsigned job = 0; job < batch; ++job) {
         expected.push_back(gemm_job(env, layout, tag++, {make_gemm(env, 8 + 8 * env.random().below(2), unit, unit)}).slot);
       }

@@ -320,15 +320,3 @@ not yet built.
   layer-norm unit and the DMA's store path, each with its own count of reads
   in flight and of reads dropped by an abort. One shared module with one
   set of checker assertions would serve them all.
-- `top_ring_tail_fetch`, `top_ring_tail_running` and `top_ring_tail_retire`
-  fail. When `RING_TAIL` is written with the head while the head's job is
-  being fetched or runs, that job retires and the head moves past the tail,
-  so the block fetches every other slot and runs its old descriptor again
-  until the head comes round to the tail.
-- `top_record_timeout`, `top_record_timeout_late` and
-  `top_record_timeout_wready` fail. A completion record write that times out
-  is logged as `AXI_TIMEOUT` and halts the engine, but its job never
-  retires, so `BUSY` stays set and a later engine reset never ends.
-- `top_ring_size_write` fails. A `RING_SIZE` write below the head, with
-  `ENABLE` clear and the block idle, fails the command queue's assertion
-  `head_inside_ring` in the next cycle.
