@@ -13,11 +13,13 @@ set data_inputs [all_inputs -no_clocks]
 set io_max_delay [expr {$clock_period * $io_max_share}]
 
 # tree reference of the minimum input delay
-# Inputs are launched at the clock arrival on one of the unit's own registers,
-# at each corner, since a virtual clock's latency is dropped once the tree is
-# built. The timer keeps one reference pin for both delays of a port and clock
-# edge, so the minimum is given against the falling edge, less half a period,
-# and the maximum keeps its ideal launch.
+# Inputs are launched after the earliest rising clock arrival at the unit's
+# own registers, at each corner, since a virtual clock's latency is dropped
+# once the tree is built. The timer keeps one reference pin for both delays
+# of a port and clock edge, so the minimum is given against the falling edge,
+# less half a period, and the maximum keeps its ideal launch. Any register
+# serves until the tree exists. Layout then gives the minimum again from a
+# leaf of the tree, less that leaf's lag behind the earliest rising arrival.
 set tree_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 set half_period [expr {$clock_period / 2.0}]
 

@@ -4,6 +4,13 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(LAYOUT_UNIT)
 export DESIGN_NICKNAME = $(LAYOUT_UNIT)
 export SDC_FILE = $(LAYOUT_DIR)/../smn_npu_top.sdc
+# the flow hides SDC_FILE from its later steps, and the hooks read the
+# launch offset of the inputs from it
+export LAYOUT_SDC_FILE = $(SDC_FILE)
+# The inputs are launched this much earlier than the tree's estimate after
+# clock tree synthesis asks, because the arrivals on the routed wires differ
+# from it and the summary checks the launch on those.
+export INPUT_LAUNCH_MARGIN = 5
 
 # corners
 export CORNERS = WC BC
@@ -36,6 +43,9 @@ export IO_CONSTRAINTS = $(LAYOUT_DIR)/smn_spad_io.tcl
 # 22 ps from paths between branches of this tree at BC that met on the
 # global routes, and a margin of 20 ps left one of them short.
 export HOLD_SLACK_MARGIN = 40
+# The skew of this tree changes most between the estimate and the routed
+# wires, so the inputs get a wider margin.
+export INPUT_LAUNCH_MARGIN = 10
 # Leaves of up to 32 sinks within 40 um gave the most even tree on the
 # placed die, on the platform's clock layers. The clock on M6 and M7 alone
 # was shorter, but global routing then failed on congestion.

@@ -38,6 +38,16 @@ foreach corner $::env(CORNERS) {
   puts $summary "hold slack $corner: [format %.1f [sta::worst_slack -min -corner $corner]]"
 }
 
+# input launch against the earliest rising arrival of each corner
+source [file join [file dirname [info script]] input_launch.tcl]
+set offset [launch_offset]
+set reference [tree_reference $::env(CORNERS)]
+foreach corner $::env(CORNERS) {
+  set launch [input_launch $corner]
+  set latest [expr {[dict get $reference earliest $corner] + $offset}]
+  puts $summary "input launch slack $corner: [format %.1f [expr {$latest - $launch}]]"
+}
+
 # cells and area
 set physical_only [find_physical_only_masters]
 set cells 0
