@@ -33,7 +33,7 @@ pnr_flow = rm -rf $(2)/flow && mkdir -p $(2)/flow && \
 	|| { tail -n 30 $(2)/flow/flow.log; echo "pnr: the flow failed on $(1)"; exit 1; }
 
 # pnr_summary,unit,folder: every section must be there, and a miss fails
-PNR_SECTIONS := signal nets|unrouted nets|router violations|setup slack WC|hold slack WC|setup slack BC|hold slack BC|cells|macros|cell area|macro area|core area
+PNR_SECTIONS := signal nets|unrouted nets|router violations|setup slack WC|hold slack WC|setup slack BC|hold slack BC|input launch slack WC|input launch slack BC|cells|macros|cell area|macro area|core area
 pnr_summary = summary=$(2)/flow/reports/asap7/$(1)/base/6_summary.txt; \
 	[ -f $$summary ] || { echo "pnr: no summary of $(1)"; exit 1; }; \
 	sed 's/^/pnr: $(1) /' $$summary; \
