@@ -157,7 +157,7 @@ others 600 s.
 | that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 106 s to build and 12 s to run | the test's PASS line and GEMM check | `make gls` |
 | that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
-| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with minimum input delays launched from the unit's own clock tree | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +243.7 ps (`smn_spad`, WC) and then +357.6 ps (`smn_layernorm`), worst hold +7.6 ps (`smn_accum`, BC); nine units laid out on this RTL, and the softmax unit and the array, whose RTL has not changed since, on an earlier revision; all eleven routed netlists equal to their RTL with free registers and from reset | no negative slack, no violation, equal | `make pnr`, see `syn/README.rst` |
+| layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with every input launched no later than 30 ps after the earliest rising clock arrival at a register or macro of the unit | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +199.2 ps (`smn_layernorm`, WC) and then +238.6 ps (`smn_spad`), worst hold +2.8 ps (`smn_dma`, BC); every input launched 2.0 ps or more ahead of that bound on the routed wires; eight units on the release RTL, and the command queue, the register file and the DMA with their later fixes of the job ring and the completion record's time-out; all eleven routed netlists equal to their RTL with free registers and from reset | no negative slack, no violation, equal | `make pnr UNIT=<unit>`, see `syn/README.rst` |
 | the seeded top-level tests of the default and smallest builds on seeds other than CI's, with the arguments of `make test` | 8,950 runs of 119 tests (80 seeds each of the short tests, 10 of the 11 long ones), about 306 million cycles, no output, memory image or status that differed from the model and no hang; 55 runs of five tests failed on faults of the tests themselves and on the order of `HALTED` and retirement, which the specification now states, and each of the 55 passes on the release RTL; on the release RTL the whole-layer test of each of the three other shipped builds passes on 20 new seeds (60 runs, 58 million cycles) | no failure | the models of `make test` run by hand (not a make target) |
 | line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (833 of 840) and 99.0% of branch points (1,441 of 1,455) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
@@ -176,8 +176,8 @@ checkers, tests and documents of the commits after it) as follows.
 |---|---|---|
 | CI | `.ci/run` on a clean clone, eight cores | passed in 13 minutes 52 seconds: 360 tests, 9 proofs, 18 formal-sim runs, lint and synthesis lint of five builds, coverage as in the results, 35 mutants killed and 1 waived |
 | synthesis of the default build | `make synth` | +46 ps by the layout estimate, every path met with ideal unbuffered nets |
-| layout of every unit at its shipped size | `make pnr UNIT=<unit>` for each of the eleven units | every net routed, no router violation, no negative setup or hold slack at WC and BC; nine units laid out on this RTL, the softmax unit and the array on an earlier revision with the same RTL of theirs |
-| equivalence of every routed netlist | inside `make pnr`, or `make equiv` | all eleven equal to their RTL with free registers and from reset |
+| layout of every unit at its shipped size | `make pnr UNIT=<unit>` for each of the eleven units | every net routed, no router violation, no negative setup or hold slack at WC and BC, with the inputs launched from the earliest leaf of each unit's clock tree; eight units on this RTL, and the command queue, the register file and the DMA on the RTL with their later fixes |
+| equivalence of every routed netlist | inside `make pnr` | all eleven equal to their RTL with free registers and from reset |
 | the default netlist in the simulator | `make gls`, `make gls-x` | `PASS top_gemm_boundary`, 4,713 cycles as on the RTL; every control output known after a reset of 1 and of 8 cycles, `ID` read as `0x534D4E10` |
 | the largest legal layer | `make layer-max` | bit-exact against the model, 7,823,470 cycles, 644 s of simulation |
 | known issues | the list below | no missing feature, no known data corruption or hang, no failing test (`dv/known_failures.txt` is empty) |
@@ -270,10 +270,19 @@ not yet built.
   hold margin 40 ps) met by 23.5 ps at WC and the fifth, with a hold margin
   of 20 ps, missed by 109.0 ps, on paths from the banks' check bits through
   the error decode into the ports' read data. Its seventh run, on the RTL
-  that registers only the bits that can change, meets by 243.7 ps (those
-  paths by 291.0 ps), so a later netlist may still come closer to the
-  clock than this figure suggests. The 40 ps hold margin costs 12,470 hold
-  buffers in that run.
+  that registers only the bits that can change, met by 243.7 ps (those
+  paths by 291.0 ps), and its eighth, with the inputs launched from the
+  earliest leaf, meets by 238.6 ps (paths from the check bits by
+  342.7 ps), so a later netlist may still come closer to the clock than
+  this figure suggests. The 40 ps hold margin costs 14,516 hold buffers in
+  that run.
+- In the five units with `fakeregfile_64x64` macros the clock tree reaches
+  the macros up to 292 ps ahead of the farthest registers. Their inputs
+  are launched from that earliest leaf, so an input that reaches a register
+  directly carries a chain of hold buffers of about that length. The
+  accumulator grows from 26,191 cells in synthesis to 50,971 in layout,
+  16,633 of them hold buffers, and the layer-norm unit's setup slack from
+  its `lnm_req_ready` input is +199.2 ps (`make pnr UNIT=<unit>`).
 - The gate-level runs use cell models that carry no timing, so they check
   the netlist's logic but not its delays or hold. `make gls` runs one GEMM
   test on the default build, from the harness's random register values,
