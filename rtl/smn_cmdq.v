@@ -156,6 +156,7 @@ module smn_cmdq (
   wire                     head_wraps;
   wire [ MASK_BLOCK_W-1:0] last_block_mask;
   reg  [  MASK_BLOCKS-1:0] mask_any_next;
+  wire                     record_withdrawn;
   wire                     finish_now;
   wire [`SMN_STATUS_W-1:0] finish_status;
 
@@ -242,10 +243,17 @@ module smn_cmdq (
   assign head_wraps = (head_reg + {{(IDX_W - 1) {1'b0}}, 1'b1}) == cfg_ring_size;
   assign head_next = head_wraps ? {IDX_W{1'b0}} : head_reg + {{(IDX_W - 1) {1'b0}}, 1'b1};
 
+  // An engine reset withdraws a record that the DMA has not taken, because an
+  // orphan on the record ID can hold it back until rst_n. The job then
+  // retires ENGINE_RESET without a record.
+  assign record_withdrawn = (state_reg == ST_REC_REQ) && !rec_ready && engine_resetting;
+
   // a record error turns the status into an engine fault
-  assign finish_now = (retire_valid && !retire_record) || (state_reg == ST_REC_WAIT && rec_done);
-  assign finish_status = (state_reg == ST_REC_WAIT && rec_err) ?
-      `SMN_STATUS_ENGINE_FAULT : (retire_valid ? retire_status : retire_status_reg);
+  assign finish_now = (retire_valid && !retire_record) || (state_reg == ST_REC_WAIT && rec_done) ||
+      record_withdrawn;
+  assign finish_status = record_withdrawn ? `SMN_STATUS_ENGINE_RESET :
+      (state_reg == ST_REC_WAIT && rec_err) ? `SMN_STATUS_ENGINE_FAULT :
+      (retire_valid ? retire_status : retire_status_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -289,10 +297,13 @@ module smn_cmdq (
             state_reg      <= ST_DESC_REQ;
           end
         end
+        // an abort withdraws a request that the DMA has not taken
         ST_DESC_REQ: begin
           fetch_err_reg <= 1'b0;
           if (fetch_req_ready) begin
             state_reg <= ST_DESC_WAIT;
+          end else if (abort) begin
+            state_reg <= ST_HOLD;
           end
         end
         ST_DESC_WAIT: begin
@@ -320,6 +331,8 @@ module smn_cmdq (
           mask_beat_reg <= 1'b0;
           if (fetch_req_ready) begin
             state_reg <= ST_MASK_WAIT;
+          end else if (abort) begin
+            state_reg <= ST_HOLD;
           end
         end
         ST_MASK_WAIT: begin
@@ -366,6 +379,10 @@ module smn_cmdq (
         ST_REC_REQ: begin
           if (rec_ready) begin
             state_reg <= ST_REC_WAIT;
+          end else if (engine_resetting) begin
+            job_active_reg  <= 1'b0;
+            retire_done_reg <= 1'b1;
+            state_reg       <= ST_IDLE;
           end
         end
         ST_REC_WAIT: begin

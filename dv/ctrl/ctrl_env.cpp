@@ -55,6 +55,8 @@ void Env::reset_models() {
   reads_.clear();
   fetch_beats_.clear();
   rec_pending_ = false;
+  fetch_waiting_ = false;
+  record_waiting_ = false;
   cp_state_ = kCpIdle;
   cp_started_ = false;
   cp_remaining_ = 0;
@@ -139,7 +141,7 @@ void Env::drive() {
   d->s_axil_rready = rand_ready();
 
   // descriptor fetch
-  d->fetch_req_ready = rand_ready();
+  d->fetch_req_ready = rand_ready() && !fetch_held_;
   if (!fetch_beats_.empty() && fetch_beats_.front().ready_at <= now()) {
     const FetchBeat& beat = fetch_beats_.front();
     d->fetch_rsp_valid = 1;
@@ -160,7 +162,7 @@ void Env::drive() {
   }
 
   // record write
-  d->rec_ready = rand_ready();
+  d->rec_ready = rand_ready() && !record_held_;
   d->rec_done = rec_pending_ && rec_done_at_ <= now();
   d->rec_err = d->rec_done && rec_pending_err_;
 
@@ -355,6 +357,23 @@ void Env::observe() {
       at += 1 + (rng_.chance(backpressure_) ? rng_.below(3) : 0);
     }
   }
+
+  // a request that drops unaccepted is withdrawn, the fetch by an abort and
+  // the record by an engine reset
+  if (fetch_waiting_ && !d->fetch_req_valid) {
+    ++fetch_withdrawals_;
+    report_->check(abort_before_, "fetch request withdrawn without an abort at cycle %" PRIu64,
+                   now());
+  }
+  if (record_waiting_ && !d->rec_valid) {
+    ++record_withdrawals_;
+    report_->check(resetting_before_,
+                   "record request withdrawn without an engine reset at cycle %" PRIu64, now());
+  }
+  fetch_waiting_ = d->fetch_req_valid && !d->fetch_req_ready;
+  record_waiting_ = d->rec_valid && !d->rec_ready;
+  abort_before_ = d->engine_abort;
+  resetting_before_ = d->engine_resetting;
 
   // record write
   if (d->rec_done) rec_pending_ = false;

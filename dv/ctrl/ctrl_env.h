@@ -220,6 +220,9 @@ class Env {
   void set_dma_busy(unsigned cycles) { dma_busy_ = cycles; }
   void set_backpressure(unsigned percent) { backpressure_ = percent; }
   void set_fetch_latency(unsigned cycles) { fetch_latency_ = cycles; }
+  // holds ready low, as an orphan on the fetch or record ID does
+  void hold_fetch(bool on) { fetch_held_ = on; }
+  void hold_record(bool on) { record_held_ = on; }
   std::deque<uint32_t>& fetch_errors() { return fetch_errors_; }
   std::deque<bool>& record_errors() { return record_errors_; }
   void set_drain_cycles(unsigned cycles) { drain_cycles_ = cycles; }
@@ -238,6 +241,8 @@ class Env {
   uint64_t last_reset_request() const { return last_reset_request_; }
   uint64_t job_starts() const { return job_starts_; }
   uint64_t fetch_requests() const { return fetch_requests_; }
+  uint64_t fetch_withdrawals() const { return fetch_withdrawals_; }
+  uint64_t record_withdrawals() const { return record_withdrawals_; }
   uint64_t last_mask_beat_at() const { return last_mask_beat_at_; }
   bool record_done_due() const { return rec_pending_ && rec_done_at_ <= now(); }
   std::vector<uint64_t>& fetch_addresses() { return fetch_addresses_; }
@@ -336,6 +341,14 @@ class Env {
   bool rec_pending_err_ = false;
   std::deque<bool> record_errors_;
   unsigned backpressure_ = 30;
+  bool fetch_held_ = false;
+  bool record_held_ = false;
+  bool fetch_waiting_ = false;
+  bool record_waiting_ = false;
+  bool abort_before_ = false;
+  bool resetting_before_ = false;
+  uint64_t fetch_withdrawals_ = 0;
+  uint64_t record_withdrawals_ = 0;
 
   // fake command processor and datapath
   CpState cp_state_ = kCpIdle;

@@ -1723,6 +1723,132 @@ void test_size_write(Env& env) {
   }
 }
 
+// An engine reset withdraws a completion record that the DMA holds back, as
+// it does for the ID of an orphan that never ends. The job retires
+// ENGINE_RESET without a record, the reset completes and the next job runs
+// once the record ID is free again.
+void test_withdraw_record(Env& env) {
+  smn::Report& report = env.report();
+  bring_up(env, 8);
+  env.set_backpressure(0);
+  size_t index = env.retirements().size();
+  uint32_t tag = next_tag(env);
+  run_one(env, legal_descriptor(env.rng(), tag), JobPlan());
+  check_retirement(env, index++, kOk, tag, 0, 0, 0, "job before the held record");
+
+  env.hold_record(true);
+  tag = next_tag(env);
+  unsigned slot = env.tail();
+  env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+  uint32_t next = next_tag(env);
+  unsigned next_slot = env.tail();
+  env.submit(legal_descriptor(env.rng(), next), JobPlan());
+  env.doorbell();
+  env.until([&] { return env.dut()->rec_valid != 0; }, 5000, "record request");
+  env.run(3000);
+  report.check(env.dut()->rec_valid != 0, "record request dropped while held back");
+  report.check_eq(env.retirements().size(), index, "retirements while the record is held back");
+  env.check_reg(kStatus, kStatSweepDone | kStatBusy, "STATUS while the record is held back");
+
+  uint64_t resets = env.engine_resets();
+  env.write(kCtrl, kCtrlEnable | kCtrlEngineReset);
+  env.wait_retirements(index + 1, 5000);
+  check_retirement(env, index++, kEngineReset, tag, 0, 0, 0, "job whose record was held back");
+  report.check(!env.record_written(slot), "record written for the job whose record was held back");
+  report.check_eq(env.record_withdrawals(), 1, "record withdrawals");
+  check_last(env, kEngineReset, 0, 0, 0, tag, "job whose record was held back");
+  env.check_reg(kRingHead, next_slot, "RING_HEAD after the withdrawn record");
+  env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 3000, "reset end");
+  report.check_eq(env.engine_resets(), resets + 1, "engine resets with the record held back");
+
+  // the late response frees the record ID
+  env.hold_record(false);
+  env.wait_retirements(index + 1, 20000);
+  check_retirement(env, index++, kOk, next, 0, 0, 0, "job after the withdrawn record");
+  env.check_record(next_slot, kOk, 0, next, 0, 0, 0, "job after the withdrawn record");
+  env.check_reg(kRingHead, env.tail(), "RING_HEAD after the job after the withdrawn record");
+  env.check_reg(kJobsDone, 3, "JOBS_DONE after the withdrawn record");
+  env.check_reg(kStatus, kStatSweepDone, "STATUS after the withdrawn record");
+  env.check_log("withdrawn record");
+}
+
+// An ABORT or an engine reset withdraws a descriptor or mask request that
+// the DMA holds back. The job never starts and retires as for an abort
+// during its fetch, and the next job is fetched once the fetch ID is free.
+void test_withdraw_fetch(Env& env) {
+  smn::Report& report = env.report();
+  for (unsigned round = 0; round < 4; ++round) {
+    bool mask = (round & 1) != 0;
+    bool engine_reset = (round & 2) != 0;
+    std::string name = std::string(mask ? "mask" : "descriptor") + " request held back under " +
+                       (engine_reset ? "ENGINE_RESET" : "ABORT");
+    auto label = [&](const char* what) { return name + ": " + what; };
+
+    bring_up(env, 8);
+    env.set_backpressure(0);
+    size_t index = env.retirements().size();
+    uint32_t tag = next_tag(env);
+    unsigned slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), tag), JobPlan());
+    uint32_t next = next_tag(env);
+    unsigned next_slot = env.tail();
+    env.submit(legal_descriptor(env.rng(), next), JobPlan());
+    uint64_t fetches = env.fetch_requests();
+    uint64_t withdrawals = env.fetch_withdrawals();
+    uint64_t starts = env.job_starts();
+    uint64_t resets = env.engine_resets();
+    env.fetch_addresses().clear();
+    if (!mask) env.hold_fetch(true);
+    env.doorbell();
+    if (mask) {
+      env.until([&] { return env.fetch_requests() == fetches + 1; }, 1000,
+                label("descriptor request").c_str());
+      env.hold_fetch(true);
+    }
+    env.until([&] { return env.dut()->fetch_req_valid != 0; }, 1000, label("request").c_str());
+    env.run(3000);
+    report.check(env.dut()->fetch_req_valid != 0 && env.dut()->fetch_req_beats == (mask ? 2u : 1u),
+                 "%s: request not held", name.c_str());
+    report.check_eq(env.retirements().size(), index, label("retirements while held").c_str());
+
+    env.write(kCtrl, kCtrlEnable | (engine_reset ? kCtrlEngineReset : kCtrlAbort));
+    env.wait_retirements(index + 1, 5000);
+    uint32_t seen_tag = mask ? tag : 0;
+    uint8_t status = engine_reset ? kEngineReset : kAborted;
+    check_retirement(env, index++, status, seen_tag, 0, 0, 0, name.c_str());
+    if (engine_reset) {
+      report.check(!env.record_written(slot), "%s: record written", name.c_str());
+    } else {
+      env.check_record(slot, kAborted, 0, seen_tag, 0, 0, 0, name.c_str());
+    }
+    check_last(env, status, 0, 0, 0, seen_tag, name.c_str());
+    report.check_eq(env.fetch_withdrawals() - withdrawals, 1, label("withdrawals").c_str());
+    report.check_eq(env.fetch_requests() - fetches, mask ? 1 : 0, label("fetches").c_str());
+    report.check_eq(env.job_starts() - starts, 0, label("job starts").c_str());
+    env.check_reg(kRingHead, next_slot, label("RING_HEAD").c_str());
+    if (engine_reset) {
+      env.until([&] { return (env.read(kStatus) & kStatResetting) == 0; }, 3000,
+                label("reset end").c_str());
+      report.check_eq(env.engine_resets(), resets + 1, label("engine resets").c_str());
+    }
+
+    // the late response frees the fetch ID
+    env.hold_fetch(false);
+    env.wait_retirements(index + 1, 20000);
+    check_retirement(env, index++, kOk, next, 0, 0, 0, label("next job").c_str());
+    env.check_record(next_slot, kOk, 0, next, 0, 0, 0, label("next job").c_str());
+    std::vector<uint64_t> want;
+    if (mask) want.push_back(env.slot_addr(slot));
+    want.push_back(env.slot_addr(next_slot));
+    want.push_back(0x7f00000000ull + 64ull * next_slot);
+    report.check(env.fetch_addresses() == want, "%s: %zu fetches, expected %zu", name.c_str(),
+                 env.fetch_addresses().size(), want.size());
+    env.check_reg(kRingHead, env.tail(), label("RING_HEAD after the next job").c_str());
+    env.check_reg(kStatus, kStatSweepDone, label("STATUS after the next job").c_str());
+    env.check_log(name.c_str());
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1759,6 +1885,10 @@ int main(int argc, char** argv) {
     test_tail_back(env);
   } else if (name == "ctrl_size_write") {
     test_size_write(env);
+  } else if (name == "ctrl_withdraw_record") {
+    test_withdraw_record(env);
+  } else if (name == "ctrl_withdraw_fetch") {
+    test_withdraw_fetch(env);
   } else {
     report.fail("unknown test %s", name.c_str());
   }

@@ -1,5 +1,6 @@
 CTRL_TESTS := ctrl_regs ctrl_ring ctrl_desc ctrl_errors ctrl_reset ctrl_random ctrl_events \
-	ctrl_drain ctrl_random_events ctrl_reset_wait ctrl_reset_fetch ctrl_tail_back ctrl_size_write
+	ctrl_drain ctrl_random_events ctrl_reset_wait ctrl_reset_fetch ctrl_tail_back ctrl_size_write \
+	ctrl_withdraw_record ctrl_withdraw_fetch
 TESTS += $(CTRL_TESTS)
 
 $(foreach test,$(CTRL_TESTS),$(eval $(test)_MODEL := ctrl))

@@ -42,22 +42,29 @@ module smn_cmdq_chk (
 
   wire engine_in_reset = !rst_n || !engine_rst_n;
 
-  // request ports hold their requests
+  // request ports hold their requests, except that an abort withdraws a
+  // fetch request and an engine reset a record request
   fetch_held :
   assert property (@(posedge clk) disable iff (engine_in_reset)
-      fetch_req_valid && !fetch_req_ready |=>
+      fetch_req_valid && !fetch_req_ready && !abort |=>
       fetch_req_valid && $stable(
       fetch_req_addr
   ) && $stable(
       fetch_req_beats
   ));
+  fetch_withdrawn :
+  assert property (@(posedge clk) disable iff (engine_in_reset)
+      fetch_req_valid && !fetch_req_ready && abort |=> !fetch_req_valid);
   record_held :
   assert property (@(posedge clk) disable iff (engine_in_reset)
-      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_valid && !rec_ready && !engine_resetting |=> rec_valid && $stable(
       rec_addr
   ) && $stable(
       rec_data
   ));
+  record_withdrawn :
+  assert property (@(posedge clk) disable iff (engine_in_reset)
+      rec_valid && !rec_ready && engine_resetting |=> !rec_valid && retire_done);
   no_request_in_reset :
   assert property (@(posedge clk) engine_in_reset |=> !fetch_req_valid && !rec_valid && !job_active);
 

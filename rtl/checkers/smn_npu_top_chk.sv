@@ -198,9 +198,14 @@ module smn_npu_top_chk #(
   ) && $fell(
       job_active
   ) |-> retire_done);
+  // an engine reset withdraws a record that the DMA has not taken
   record_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_done |-> records_reg == {1'b0, retire_record});
+      retire_done |-> records_reg == {1'b0, retire_record} ||
+      (retire_record && records_reg == 2'd0 &&
+       retire_done_status == `SMN_STATUS_ENGINE_RESET && $past(
+      engine_resetting
+  )));
   record_inside_retirement :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_aw |-> job_open_reg && retire_seen_reg);
