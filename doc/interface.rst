@@ -88,7 +88,11 @@ response is still accepted, because ``rready`` and ``bready`` stay high for
 it, and then dropped. No new transaction is issued on an ID that has an
 orphan, and no new write address is issued until every orphaned write burst
 has sent its last data beat. An orphan ends when its late response has been
-accepted, or at ``rst_n``. An engine reset leaves it.
+accepted, or at ``rst_n``. An engine reset leaves it. A request held back by
+an orphan waits until the orphan ends. A descriptor or mask fetch is
+withdrawn instead when its job is aborted (``ABORT``, a fault's drain or
+``ENGINE_RESET``), and a completion record when an ``ENGINE_RESET`` takes
+effect (see Resets).
 
 The memory must present a response only on an ID that has a transaction
 outstanding. A response in the first cycle after ``rst_n``, or one to a
@@ -968,7 +972,9 @@ is aborted and drained as for a software abort and retires with
 ``ENGINE_RESET``, without a record, and the head advances. A job whose END
 has completed, or whose drain has ended in its retirement, before that cycle
 is not aborted. It retires with the status already decided, with a record
-where that status has one, and the reset waits for it. When no AXI
+where that status has one, and the reset waits for it. If its record waits
+to be issued in that cycle or later, the record is withdrawn and the job
+retires ``ENGINE_RESET`` without one. When no AXI
 transaction is outstanding other than orphans, the scratchpad has completed
 every access it accepted and no unit holds an event, every unit except the
 register file, the ring head and tail, the fault log, the counters and the

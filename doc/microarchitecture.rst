@@ -807,8 +807,8 @@ descriptor fetch.
 The command queue takes ``engine_abort``. While it is high the queue issues
 no new fetch request, receives the beats of a request already made, checks
 no descriptor or mask and never pulses ``job_start``. It then waits for
-``job_restart`` or ``retire_valid``. A request that is already valid stays
-valid until it is accepted, and its beats are received. ``job_start`` is
+``job_restart`` or ``retire_valid``. A request that the DMA has not accepted
+is withdrawn, and the beats of an accepted one are received. ``job_start`` is
 never high in a cycle in which ``engine_abort`` is high. An abort that rises
 in the cycle after ``job_start`` belongs to the started job, and the command
 processor then runs that job again only after ``job_restart``.
@@ -817,7 +817,9 @@ The error manager alone decides how a job retires. It pulses
 ``retire_valid`` with the status, the number of attempts, whether a
 completion record is written (``retire_record``) and the first fault of the
 job. The command queue writes the record when asked, advances the ring head
-and pulses ``retire_done``.
+and pulses ``retire_done``. A record that ``rec_ready`` holds back while
+``engine_resetting`` is high is withdrawn, and the job then retires with
+``ENGINE_RESET`` on ``retire_done_status``.
 
 The command queue raises ``ring_advance`` in the cycle in which the head
 advances and gives the head's next value on ``ring_head_next``. If the tail,

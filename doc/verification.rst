@@ -156,6 +156,8 @@ watchdog, abort and resets                ``top_watchdog``, ``top_abort``,
                                           ``top_engine_reset_first_cycle``,
                                           ``top_engine_reset_queued``,
                                           ``top_rst_n_one_cycle``, ``ctrl_reset``,
+                                          ``ctrl_withdraw_record``,
+                                          ``ctrl_withdraw_fetch``,
                                           ``cmdproc_abort``, ``cmdproc_small_abort``,
                                           ``cmdproc_reset``, ``array_abort_*``,
                                           ``spad_reset*``,
