@@ -663,7 +663,7 @@ JobResult Model::run_job(const JobScript& script) {
       for (const Injection& injection : script.injections) {
         if (injection.attempt == attempt && injection.instr == kDescriptorFetch) descriptor_error = true;
       }
-      if (!job.started && !descriptor_error) job.desc.tag = memory.read32(job.slot_address);
+      if (!job.started && !descriptor_error && !script.fetch_withdrawn) job.desc.tag = memory.read32(job.slot_address);
       result.saturations_exact = false;
       sat_total_exact_ = false;
       break;
@@ -717,6 +717,13 @@ JobResult Model::run_job(const JobScript& script) {
   // the stores of a job that did not finish may have landed in part
   if (status != kStatusOk) {
     for (const auto& range : job.store_ranges) dont_care.fill(range.first, 1, range.second);
+  }
+
+  // The job's writes have landed, so its outputs stay as they are.
+  if (script.record_withdrawn && result.record) {
+    status = kStatusEngineReset;
+    result.status = status;
+    result.record = false;
   }
 
   if (result.record) {

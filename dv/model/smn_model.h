@@ -38,6 +38,8 @@ struct JobScript {
   int engine_reset_attempt = -1;  // an engine reset arrives during this attempt
   int abort_attempt = -1;         // a software abort arrives during this attempt
   bool record_error = false;      // the completion record write gets an error response or times out
+  bool record_withdrawn = false;  // an engine reset withdraws the record before its address is issued
+  bool fetch_withdrawn = false;   // the descriptor read was never issued, so no tag arrives
 };
 
 struct JobResult {
