@@ -128,7 +128,10 @@ AXI errors and time-outs                  ``dma_errors_*``, ``dma_timeout_*``,
                                           ``top_end_decerr``, ``top_record_err``,
                                           ``top_record_timeout``,
                                           ``top_record_timeout_late``,
-                                          ``top_record_timeout_wready``
+                                          ``top_record_timeout_wready``,
+                                          ``top_record_orphan_reset``,
+                                          ``top_fetch_orphan_reset``,
+                                          ``top_fetch_orphan_abort``
 retry and recovery                        ``top_recovery``, ``top_retry_exhaust``,
                                           ``top_layer_boundary_retry``, ``top_late_end``,
                                           ``top_late_boundary``, ``top_late_qk_end``,
@@ -412,6 +415,31 @@ test                                 stimulus and checks
                                      the record's address on. The next job issues no write
                                      address until ``WREADY`` rises and the record's data has
                                      gone.
+``top_record_orphan_reset``          ``AXI_TIMEOUT`` of 150 to 400 and a job whose record write
+                                     never gets its response. The job retires
+                                     ``ENGINE_FAULT`` with one secondary ``AXI_TIMEOUT`` logged,
+                                     and an engine reset ends with the orphan outstanding. The
+                                     next job's output must land and match the model while its
+                                     record waits, with no address issued on ID 4. A second
+                                     engine reset must then retire that job ``ENGINE_RESET``
+                                     with no record, no log entry and its record bytes still
+                                     zero, advance the head and end with ``STATUS`` showing
+                                     ``SWEEP_DONE`` alone. The block stays idle for 1,000
+                                     cycles, takes the late response with no fault, and runs a
+                                     further job that matches the model.
+``top_fetch_orphan_reset``           The same with the descriptor read of the first job held
+                                     for good. It times out as a primary ``AXI_TIMEOUT`` of
+                                     the DMA at the slot address with tag zero, and the job
+                                     retires ``ENGINE_FAULT``. After the engine reset the next
+                                     job is active with no read issued on ID 0 for 2,000 to
+                                     3,000 cycles. A second engine reset retires it
+                                     ``ENGINE_RESET`` with tag zero, no record and no log entry,
+                                     and the checks after it are those of
+                                     ``top_record_orphan_reset``.
+``top_fetch_orphan_abort``           As ``top_fetch_orphan_reset`` with ``ABORT`` in place of
+                                     the second engine reset. The job retires ``ABORTED`` and
+                                     its record, the only write address issued for it, has
+                                     tag zero.
 ``top_ring_size_write``              A ring of six runs five jobs, ``ENABLE`` is cleared and
                                      ``RING_SIZE`` is written with 2, 3, 4 and 5 in turn. No
                                      assertion may fail, a ``RING_HEAD`` read in the cycle

@@ -549,6 +549,283 @@ void test_record_timeout(Env& env) { record_timeout(env, Withheld::kResponse, {2
 void test_record_timeout_late(Env& env) { record_timeout(env, Withheld::kLateResponse, {1, 2, 3}); }
 void test_record_timeout_wready(Env& env) { record_timeout(env, Withheld::kData, {3}); }
 
+// requests held back by an orphan and met by an engine reset or ABORT
+
+// polls STATUS until the bits in mask read want
+bool poll_status(Env& env, uint32_t mask, uint32_t want, uint64_t limit, const char* what, uint32_t& status) {
+  uint64_t start = env.now();
+  status = env.read(kRegStatus);
+  while (env.running() && (status & mask) != want) {
+    if (env.now() - start > limit) {
+      env.report().fail("%s: STATUS 0x%x after %" PRIu64 " cycles, RING_HEAD %u, JOBS_DONE %u", what, status,
+                        env.now() - start, env.read(kRegRingHead), env.read(kRegJobsDone));
+      return false;
+    }
+    env.idle(16);
+    status = env.read(kRegStatus);
+  }
+  return env.running();
+}
+
+unsigned reads_on(Env& env, unsigned id, size_t mark) {
+  const auto& reads = env.mem.read_addresses;
+  return static_cast<unsigned>(
+      std::count_if(reads.begin() + mark, reads.end(), [&](const ReadAddress& read) { return read.id == id; }));
+}
+
+bool record_clear(Env& env, uint64_t record) {
+  for (unsigned i = 0; i < 8; ++i) {
+    if (env.mem.memory.read32(record + 4 * i)) return false;
+  }
+  return true;
+}
+
+uint32_t random_timeout(Env& env) {
+  uint32_t timeout = 150 + env.random().below(251);
+  env.write(kRegAxiTimeout, timeout);
+  std::printf("AXI_TIMEOUT %u\n", timeout);
+  return timeout;
+}
+
+// engine reset of a halted engine, leaving the orphan outstanding
+bool reset_halted(Env& env, const char* what) {
+  env.write(kRegCtrl, kCtrlEnable | kCtrlEngineReset);
+  env.model.engine_reset();
+  uint32_t status = 0;
+  if (!poll_status(env, kStatusResetting | kStatusHalted, 0, 10000, what, status)) return false;
+  return env.report().check(env.mem.outstanding() == 1, "%s: %u AXI transactions outstanding, expected the orphan alone",
+                            what, env.mem.outstanding());
+}
+
+// nothing fetched, retired or written for 1,000 cycles, and the register port answers
+void check_still(Env& env, const char* what) {
+  uint32_t done = env.read(kRegJobsDone);
+  size_t reads = env.mem.read_addresses.size();
+  size_t writes = env.writes.size();
+  env.idle(1000);
+  env.report().check_eq(env.read(kRegId), SMN_ID_VALUE, "ID read after the withdrawal");
+  env.report().check_eq(env.read(kRegStatus), kStatusSweepDone, "STATUS 1,000 cycles after the withdrawal");
+  env.report().check_eq(env.read(kRegJobsDone), done, "JOBS_DONE 1,000 cycles after the withdrawal");
+  env.report().check(env.mem.read_addresses.size() == reads && env.writes.size() == writes,
+                     "%s: %zu reads and %zu writes issued with the ring empty", what,
+                     env.mem.read_addresses.size() - reads, env.writes.size() - writes);
+}
+
+// the late response, then a job that must run as usual
+void run_after_orphan(Env& env, Layout& layout, uint32_t tag) {
+  const unsigned unit = gemm_unit(env.build);
+  uint32_t faults = env.read(kRegFaultCount);
+  env.mem.release_held();
+  if (!run_until(env, [&] { return env.mem.outstanding() == 0; }, 2000, "late response of the orphan")) return;
+  env.expect_orphans = false;
+  env.idle(100);
+  env.report().check_eq(env.read(kRegFaultCount), faults, "FAULT_COUNT after the late response");
+  env.report().check_eq(env.read(kRegStatus), kStatusSweepDone, "STATUS after the late response");
+
+  Job next = gemm_job(env, layout, tag, {make_gemm(env, 16, 2 * unit, unit)});
+  size_t mark = env.mem.read_addresses.size();
+  env.ring_doorbell();
+  env.wait_idle(400000);
+  env.run_model();
+  env.report().check(env.results.back().tag == next.tag && env.results.back().status == kStatusOk,
+                     "job 0x%x after the late response retired 0x%x with status %u", next.tag, env.results.back().tag,
+                     env.results.back().status);
+  check_descriptor_reads(env, mark, {next.slot}, "after the late response");
+  check_counters(env);
+  finish_checks(env);
+  check_windows(env, kRecoveryBound);
+}
+
+// A record write that never gets its response times out and leaves its job
+// ENGINE_FAULT. After an engine reset the next job runs and its record waits
+// on the orphan's ID until a second engine reset withdraws it.
+void test_record_orphan_reset(Env& env) {
+  bring_up(env);
+  Layout layout;
+  const unsigned unit = gemm_unit(env.build);
+  random_timeout(env);
+
+  // record of the first job held for good
+  Job stuck = gemm_job(env, layout, 0x65000, {make_gemm(env, 16, 2 * unit, unit)});
+  uint64_t orphan = env.slot_address(stuck.slot) + kRecordOffset;
+  env.mem.hold_rules.push_back({true, orphan, orphan + 32, 4, 1});
+  env.expect_orphans = true;
+  size_t writes_mark = env.writes.size();
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  if (!run_until(env, [&] { return record_address(env, orphan, writes_mark) >= 0; }, 200000, "record address")) return;
+  long orphan_index = record_address(env, orphan, writes_mark);
+  uint32_t status = 0;
+  if (!poll_status(env, kStatusBusy | kStatusHalted, kStatusHalted, 20000, "record time-out", status)) return;
+  expect_entries(env, faults, {{kEvAxiTimeout, kUnitDma, orphan, true, 1, stuck.tag}}, "record time-out");
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    script.record_error = slot == stuck.slot;
+    return script;
+  });
+  env.report().check_eq(env.read(kRegLastStatus), kStatusEngineFault, "LAST_STATUS after the record time-out");
+  env.report().check(env.model.halted(), "the model did not halt at the record time-out");
+  check_counters(env);
+  clear_fault_irq(env);
+  if (!reset_halted(env, "engine reset after the record time-out")) return;
+
+  // the next job runs to its END and its record waits
+  Job waiting = gemm_job(env, layout, 0x65001, {make_gemm(env, 16, unit, 2 * unit)});
+  uint64_t record = env.slot_address(waiting.slot) + kRecordOffset;
+  uint64_t y = waiting.gemms[0].y_mem;
+  uint64_t y_end = y + y_bytes(waiting.gemms[0]);
+  size_t mark = env.writes.size();
+  uint32_t done = env.read(kRegJobsDone);
+  faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  auto stored = [&] {
+    for (size_t i = mark; i < env.writes.size(); ++i) {
+      if (env.writes[i].id == 3 && env.writes[i].address >= y && env.writes[i].address < y_end) {
+        return env.mem.outstanding() == 1;
+      }
+    }
+    return false;
+  };
+  if (!run_until(env, stored, 200000, "output of the job behind the orphan")) return;
+  env.idle(2000);
+  if (!run_until(env, [&] { return env.mem.outstanding() == 1; }, 20000, "output writes answered")) return;
+  status = env.read(kRegStatus);
+  env.report().check(status == (kStatusSweepDone | kStatusBusy), "STATUS 0x%x while the record waits on the orphan", status);
+  env.report().check_eq(env.read(kRegJobsDone), done, "JOBS_DONE while the record waits on the orphan");
+  for (size_t i = orphan_index + 1; i < env.writes.size(); ++i) {
+    env.report().check(env.writes[i].id != 4, "write address 0x%" PRIx64 " issued on ID 4 at cycle %" PRIu64 " beside the orphan",
+                       env.writes[i].address, env.writes[i].cycle);
+  }
+  size_t before = env.results.size();
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    script.record_withdrawn = slot == waiting.slot;
+    return script;
+  });
+  if (!env.compare_memory("outputs of the job whose record waits")) return;
+
+  // engine reset with the record still waiting
+  size_t withdraw_mark = env.writes.size();
+  env.write(kRegCtrl, kCtrlEnable | kCtrlEngineReset);
+  if (!poll_status(env, kStatusResetting | kStatusBusy | kStatusHalted, 0, 20000,
+                   "engine reset with a record waiting on the orphan", status)) {
+    return;
+  }
+  env.report().check_eq(status, kStatusSweepDone, "STATUS after the record was withdrawn");
+  env.report().check_eq(env.read(kRegLastStatus), kStatusEngineReset, "LAST_STATUS of the job whose record was withdrawn");
+  env.report().check_eq(env.read(kRegLastTag), waiting.tag, "LAST_TAG of the job whose record was withdrawn");
+  env.report().check_eq(env.read(kRegJobsDone), done + 1, "JOBS_DONE after the record was withdrawn");
+  env.report().check_eq(env.read(kRegRingHead), (waiting.slot + 1) % env.ring_size(), "RING_HEAD after the record was withdrawn");
+  env.report().check(env.results.size() == before + 1 && env.results.back().status == kStatusEngineReset &&
+                         !env.results.back().record,
+                     "the model did not retire the job ENGINE_RESET without a record");
+  expect_entries(env, faults, {}, "record withdrawn by the engine reset");
+  env.report().check(record_clear(env, record), "record bytes of the withdrawn job changed");
+  env.report().check_eq(env.writes.size() - withdraw_mark, 0, "write addresses issued during the withdrawing engine reset");
+  env.report().check_eq(env.mem.outstanding_writes(), 1, "orphaned record outstanding after the withdrawal");
+  check_counters(env);
+  check_still(env, "record withdrawn");
+
+  run_after_orphan(env, layout, 0x65002);
+}
+
+// A descriptor read that never gets its data times out and halts the
+// engine. After an engine reset the next job's descriptor read waits on the
+// orphan's ID until an engine reset or ABORT withdraws it.
+void fetch_orphan(Env& env, bool abort) {
+  bring_up(env);
+  Layout layout;
+  const unsigned unit = gemm_unit(env.build);
+  const char* what = abort ? "ABORT of a descriptor read waiting on the orphan"
+                           : "engine reset of a descriptor read waiting on the orphan";
+  random_timeout(env);
+
+  // descriptor of the first job held for good
+  Job stuck = queue_program(env, layout, abort ? 0x66100 : 0x66000, 8, {instr_end()});
+  uint64_t orphan = env.slot_address(stuck.slot);
+  env.mem.hold_rules.push_back({false, orphan, orphan + 32, 0, 1});
+  env.expect_orphans = true;
+  size_t held = env.mem.held_addresses.size();
+  uint32_t faults = env.read(kRegFaultCount);
+  env.ring_doorbell();
+  if (!run_until(env, [&] { return env.mem.held_addresses.size() > held; }, 20000, "descriptor read")) return;
+  size_t reads_mark = env.mem.read_addresses.size();
+  uint32_t status = 0;
+  if (!poll_status(env, kStatusBusy | kStatusHalted, kStatusHalted, 20000, "descriptor read time-out", status)) return;
+  expect_entries(env, faults, {{kEvAxiTimeout, kUnitDma, orphan, false, 1, 0}}, "descriptor read time-out");
+  run_model_with(env, stuck.slot, {0, kDescriptorFetch, kEvAxiTimeout, kUnitDma, orphan});
+  env.report().check(env.results.back().status == kStatusEngineFault && env.model.halted(),
+                     "the model did not retire the job ENGINE_FAULT and halt");
+  check_counters(env);
+  clear_fault_irq(env);
+  if (!reset_halted(env, "engine reset after the descriptor read time-out")) return;
+
+  // the next job's descriptor read waits
+  Job waiting = gemm_job(env, layout, abort ? 0x66101 : 0x66001, {make_gemm(env, 16, 2 * unit, unit)});
+  uint64_t record = env.slot_address(waiting.slot) + kRecordOffset;
+  uint32_t head = env.read(kRegRingHead);
+  uint32_t done = env.read(kRegJobsDone);
+  faults = env.read(kRegFaultCount);
+  size_t writes_mark = env.writes.size();
+  env.ring_doorbell();
+  env.idle(2000 + env.random().below(1000));
+  status = env.read(kRegStatus);
+  env.report().check(status == (kStatusSweepDone | kStatusBusy), "STATUS 0x%x while the descriptor read waits", status);
+  env.report().check_eq(env.read(kRegRingHead), head, "RING_HEAD while the descriptor read waits");
+  env.report().check_eq(env.read(kRegJobsDone), done, "JOBS_DONE while the descriptor read waits");
+  env.report().check_eq(reads_on(env, 0, reads_mark), 0, "reads issued on ID 0 beside the orphan");
+  expect_entries(env, faults, {}, "descriptor read waiting");
+
+  env.write(kRegCtrl, kCtrlEnable | (abort ? kCtrlAbort : kCtrlEngineReset));
+  if (!poll_status(env, kStatusResetting | kStatusBusy | kStatusHalted, 0, 20000, what, status)) return;
+  env.report().check_eq(status, kStatusSweepDone, "STATUS after the descriptor read was withdrawn");
+  env.report().check_eq(env.read(kRegLastStatus), abort ? kStatusAborted : kStatusEngineReset,
+                        "LAST_STATUS of the job whose descriptor read was withdrawn");
+  env.report().check_eq(env.read(kRegLastTag), 0, "LAST_TAG of the job whose descriptor never arrived");
+  env.report().check_eq(env.read(kRegJobsDone), done + 1, "JOBS_DONE after the descriptor read was withdrawn");
+  env.report().check_eq(env.read(kRegRingHead), (head + 1) % env.ring_size(), "RING_HEAD after the descriptor read was withdrawn");
+  env.report().check_eq(reads_on(env, 0, reads_mark), 0, "reads issued on ID 0 beside the orphan");
+  expect_entries(env, faults, {}, what);
+  env.report().check_eq(env.mem.outstanding_reads(), 1, "orphaned descriptor read outstanding after the withdrawal");
+
+  // the record of the aborted job only, with no tag
+  std::vector<uint64_t> records;
+  for (size_t i = writes_mark; i < env.writes.size(); ++i) {
+    records.push_back(env.writes[i].address);
+    env.report().check(env.writes[i].id == 4, "write address 0x%" PRIx64 " on ID %u for a job that never started",
+                       env.writes[i].address, env.writes[i].id);
+  }
+  if (abort) {
+    env.report().check(records.size() == 1 && records[0] == record, "%zu write addresses for the aborted job, expected its record",
+                       records.size());
+    env.report().check_eq(env.mem.memory.read32(record), 0x80000000u | kStatusAborted, "record word of the aborted job");
+    env.report().check_eq(env.mem.memory.read32(record + 4), 0, "record tag of the aborted job");
+  } else {
+    env.report().check_eq(records.size(), 0, "write addresses for the job met by the engine reset");
+    env.report().check(record_clear(env, record), "record bytes of the job met by the engine reset changed");
+  }
+
+  size_t before = env.results.size();
+  env.run_model([&](unsigned slot) {
+    JobScript script;
+    if (slot == waiting.slot) {
+      script.fetch_withdrawn = true;
+      (abort ? script.abort_attempt : script.engine_reset_attempt) = 0;
+    }
+    return script;
+  });
+  env.report().check(env.results.size() == before + 1 && env.results.back().tag == 0,
+                     "the model did not retire the withdrawn job with tag 0");
+  check_counters(env);
+  env.compare_memory(what);
+  check_still(env, what);
+
+  run_after_orphan(env, layout, abort ? 0x66102 : 0x66002);
+}
+
+void test_fetch_orphan_reset(Env& env) { fetch_orphan(env, false); }
+void test_fetch_orphan_abort(Env& env) { fetch_orphan(env, true); }
+
 // RING_SIZE written below the head
 
 void test_ring_size_write(Env& env) {
@@ -621,6 +898,9 @@ const CaseEntry kRecordTimeout("record_timeout", test_record_timeout);
 const CaseEntry kRecordTimeoutLate("record_timeout_late", test_record_timeout_late);
 const CaseEntry kRecordTimeoutWready("record_timeout_wready", test_record_timeout_wready);
 const CaseEntry kRingSizeWrite("ring_size_write", test_ring_size_write);
+const CaseEntry kRecordOrphanReset("record_orphan_reset", test_record_orphan_reset);
+const CaseEntry kFetchOrphanReset("fetch_orphan_reset", test_fetch_orphan_reset);
+const CaseEntry kFetchOrphanAbort("fetch_orphan_abort", test_fetch_orphan_abort);
 
 }  // namespace
 }  // namespace smn

@@ -263,10 +263,11 @@ top_perf_tokens32_ARGS := +case=perf_tokens32
 top_perf_tokens32_POST := $(GEMM_CHECK)
 
 # doorbells that move the tail back onto an active job, completion records
-# orphaned by the time-out and RING_SIZE written below the head
+# orphaned by the time-out, RING_SIZE written below the head, and a record or
+# descriptor read held back by an orphan and withdrawn
 top_default_CPP += dv/top/ring_cases.cpp
 RING_CASES := ring_tail_fetch ring_tail_running ring_tail_retire record_timeout record_timeout_late \
-	record_timeout_wready ring_size_write
+	record_timeout_wready ring_size_write record_orphan_reset fetch_orphan_reset fetch_orphan_abort
 TESTS += $(addprefix top_,$(RING_CASES))
 $(foreach case,$(RING_CASES),$(eval top_$(case)_MODEL := top_default)$(eval top_$(case)_ARGS := +case=$(case) +max_cycles=2000000))
 # each draws its own AXI_TIMEOUT
