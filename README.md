@@ -338,8 +338,3 @@ not yet built.
   layer-norm unit and the DMA's store path, each with its own count of reads
   in flight and of reads dropped by an abort. One shared module with one
   set of checker assertions would serve them all.
-- `top_record_orphan_reset`, `top_fetch_orphan_reset` and
-  `top_fetch_orphan_abort` fail. A completion record or a descriptor read
-  that waits to be issued behind an orphan on its ID is never withdrawn, so
-  an engine reset never ends (`STATUS` stays `0xb`) and an `ABORT` leaves
-  the job active (`STATUS` stays `0x3`) until the orphan's late response.
