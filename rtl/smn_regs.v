@@ -160,7 +160,8 @@ module smn_regs (
   wire                    write_ring_size;
   wire                    write_ring_tail;
   wire                    tail_accepted;
-  wire [       IDX_W-1:0] tail_requested;
+  wire                    written_on_head;
+  wire                    kept_on_head;
   wire                    tail_follows_head;
   // merged words are wider than the fields they update
   /* verilator lint_off UNUSEDSIGNAL */
@@ -270,10 +271,13 @@ module smn_regs (
 
   // A tail on the retiring slot would read as a full ring once the head passes
   // it, so the tail advances with the head. The compare uses the tail after
-  // this cycle's write, because the write can land on that slot.
+  // this cycle's write, because the write can land on that slot. Both tails
+  // are compared with the head beside the range check, so the check only
+  // selects a result.
   assign tail_accepted = write_ring_tail && (tail_written[IDX_W-1:0] < ring_size_reg);
-  assign tail_requested = tail_accepted ? tail_written[IDX_W-1:0] : ring_tail_reg;
-  assign tail_follows_head = ring_advance && (tail_requested == ring_head);
+  assign written_on_head = tail_written[IDX_W-1:0] == ring_head;
+  assign kept_on_head = ring_tail_reg == ring_head;
+  assign tail_follows_head = ring_advance && (tail_accepted ? written_on_head : kept_on_head);
 
   function [31:0] merge;
     input [31:0] old;
