@@ -6,7 +6,7 @@ layer programs that software places in a descriptor ring, and reports every
 job with a completion record. A corrupted inference is reported and retried,
 never returned silently. The RTL is Verilog-2005, with checkers in
 SystemVerilog, for ASAP7 at 400 MHz. This tree is release 1.0, whose `ID`
-register reads `0x534D4E10`.
+register reads `0x534D4E10`, with the fixes described under Release 1.0.
 
 ```
    s_axil (32 bit)                                       m_axi (256 bit)
@@ -112,13 +112,12 @@ match, building and running the test again otherwise. Where ccache is
 installed, the model builds and the mutants share one compiler cache in
 `build/ccache`.
 
-`.ci/run` on a clean clone of this tree (the commits after it change
-documents and layout logs only), package installation included, took 13
-minutes 52 seconds on eight cores with an empty compiler cache, on a
-machine that ran a layout and `make layer-max` beside it for its first
-eight minutes. Its CPU time was not measured, and it was not run on two
-cores. On an earlier tree it took 48 minutes 2 seconds on two cores (91 CPU
-minutes).
+`.ci/run` on a clean clone of this tree (RTL of commit `7f32a26`; the
+commits after it change documents and logs only), package installation
+included, took 11 minutes 14 seconds on eight cores with an empty compiler
+cache (about 76 CPU minutes), on a machine that ran synthesis and the
+gate-level test beside it. It was not run on two cores. On an earlier tree
+it took 48 minutes 2 seconds on two cores (91 CPU minutes).
 
 `make formal` proves or checks nine jobs. In the run above the event-queue
 proof took 211 s of wall time, the grant proof under changing room 47 s,
@@ -147,19 +146,19 @@ others 600 s.
 | fault logged after an AXI SLVERR, engine drained, next job bit-exact | logged within 5 cycles of the response, port quiet 69 and 91 cycles after the log entry | within 2,000 cycles | `make test`, test `top_slverr_read` |
 | fault logged after its cause (the bit flip, the block's last beat, the error beat or write response), for a double-bit error, a CRC mismatch and read and write SLVERR at four random places each, then the port quiet and the retry and next job bit-exact | worst 168, 8, 5 and 4 cycles to the log entry, port quiet 47, 163, 182 and 53 cycles after it; 64 more double-bit errors logged within 328 cycles (`top_recovery_ecc`) | within 2,000 cycles | `make test`, test `top_recovery` |
 | the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program, reference model against NumPy | every one of 524,288 outputs equal, in 63 to 91 s of CPU time on one core for the model and NumPy together (two runs on the shared machine) | bit-exact | `make test`, test `model_layer_max` |
-| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 7,823,470 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 644 s of simulation on a loaded machine | bit-exact | `make layer-max` (not in CI) |
+| the largest legal layer (sequence 512, hidden 1,024, 16 heads, feed-forward 4,096) by its chunked program on the default build, 200-cycle memory, against the model | bit-exact, 7,823,470 cycles from the doorbell to the completion record, 6,291,456 array rows of GEMMs, 661 s of simulation on a loaded machine (RTL of `6a2da14`, before the register file's tail compares were put side by side) | bit-exact | `make layer-max` (not in CI) |
 | softmax and layer norm of the reference model against float64 | worst 0.86 LSB and 0.5 LSB, every element inside | 2 LSB and 1 LSB for 99.9% | `make test`, test `model_selftest` |
 | softmax unit, cycles per 64-key row over a 512-row step, port always ready | 4.15 (4.00 in steady state) | at most 8 | `make test`, test `softmax_throughput` |
 | layer-norm unit alone, elements per cycle with an always-ready port, H of 64, 256 and 1,024 | 32.0 sustained at each (28.9, 30.8 and 30.6 over whole steps of 512, 512 and 256 rows with the gamma and beta load, fill and drain) | 32 for H of 256 and more | `make test`, test `ln_throughput` |
 | layer-norm unit alone at the slow corner, 2.5 ns | +15 ps by the layout estimate, +62 ps with ideal unbuffered nets, from the gamma buffer's read clock into a lane's gamma product (no lane product that starts at a register among the 200 worst endpoints), 173,760 cells, 16 `fakeregfile_64x64` (an earlier revision) | no negative slack | `make synth-unit UNIT=smn_layernorm` |
-| default build at the slow corner, 2.5 ns | +46 ps by the layout estimate; with ideal unbuffered nets every path meets, the worst +13.7 ps (from `rst_n` into the DMA load burst's `beats_left_reg`) and between registers +18.3 ps (a requantizer lane's middle sum) | no negative slack | `make synth`, see `syn/README.rst` |
-| cells and macros of the same build | 878,285 cells (176,364 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
-| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 106 s to build and 12 s to run | the test's PASS line and GEMM check | `make gls` |
-| that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
+| default build at the slow corner, 2.5 ns | +21 ps by the layout estimate; with ideal unbuffered nets 10 endpoints miss, the worst -49.7 ps (from `rst_n` into the register file's `sat_total_reg`) and between registers -17.5 ps (a requantizer lane's middle sum, +373.4 ps after that unit's layout) | no negative slack | `make synth`, see `syn/README.rst` |
+| cells and macros of the same build | 878,314 cells (176,364 registers), 130 `fakeram7_2048x39`, 66 `fakeregfile_64x64` | | `make synth` |
+| that netlist in the simulator, the GEMM test from descriptor to memory with requantization | `PASS top_gemm_boundary`, 3 GEMMs equal to the model, 4,713 cycles as on the RTL, 137 s to build and 13 s to run | the test's PASS line and GEMM check | `make gls` |
+| that netlist from unknown state, every valid, ready and interrupt output in the first cycle after reset | all 12 known after a reset of 1 and of 8 cycles, `ID` read as `0x534D4E10` in the next cycle, sweep done within 3,000 cycles | every control output known | `make gls-x` |
 | the smallest build's netlist (`pe8_m8_d256`, 588,068 cells, an earlier revision), the whole-layer tests | `PASS top_d256_layer_random`, 1,505,000 cycles as on the RTL, 375 s to build and 6,898 s to run; `PASS top_d256_layer_spill`, 2,096,749 cycles as on the RTL, 8,488 s to run, the two side by side | the test's PASS line | `make gls GLS_BUILD=pe8_m8_d256 GLS_TEST=top_d256_layer_random TEST_TIMEOUT=20000` and the same with `GLS_TEST=top_d256_layer_spill` |
 | layout of every unit of the default build at its shipped size, each alone, at WC and BC, 2.5 ns, with every input launched no later than 30 ps after the earliest rising clock arrival at a register or macro of the unit | all eleven units with every net routed, no router violation and no negative setup or hold slack; worst setup +199.2 ps (`smn_layernorm`, WC) and then +238.6 ps (`smn_spad`), worst hold +2.8 ps (`smn_dma`, BC); every input launched 2.0 ps or more ahead of that bound on the routed wires; eight units on the release RTL, and the command queue, the register file and the DMA with their later fixes of the job ring and the completion record's time-out; all eleven routed netlists equal to their RTL with free registers and from reset | no negative slack, no violation, equal | `make pnr UNIT=<unit>`, see `syn/README.rst` |
 | the seeded top-level tests of the default and smallest builds on seeds other than CI's, with the arguments of `make test` | 8,950 runs of 119 tests (80 seeds each of the short tests, 10 of the 11 long ones), about 306 million cycles, no output, memory image or status that differed from the model and no hang; 55 runs of five tests failed on faults of the tests themselves and on the order of `HALTED` and retirement, which the specification now states, and each of the 55 passes on the release RTL; on the release RTL the whole-layer test of each of the three other shipped builds passes on 20 new seeds (60 runs, 58 million cycles) | no failure | the models of `make test` run by hand (not a make target) |
-| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (833 of 840) and 99.0% of branch points (1,441 of 1,455) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
+| line and branch coverage of the shipped RTL, and the cover points of the verification plan | 99.2% of line points (837 of 844) and 99.0% of branch points (1,443 of 1,457) from the unit tests and the default build's top-level tests, 45 of 45 cover points hit | 90% each, every cover point | `make COVERAGE=1 test coverage` |
 | one-line RTL faults (36 rows across ten units, 19 in control logic; m01, m09 and m18 left the table when their lines left the design, and m39 was drawn in place of m01) | 35 killed, 1 survivor (m26) proved equivalent under the decode's ranges and waived | every one killed or proved equivalent, at most two waived | `make mutants` and `make formal-m26`, tables in `dv/mutants/` |
 Layout and the equivalence check of the routed netlists run unit by unit
 (`make pnr`). `syn/README.rst` names the units, their sizes and their
@@ -169,18 +168,24 @@ netlist of the default build, and `GLS_BUILD` selects another, as
 
 ## Release 1.0
 
-Release 1.0 was checked on this tree (RTL of commit `abe6550`, with the
-checkers, tests and documents of the commits after it) as follows.
+Release 1.0 has the RTL of commit `abe6550`. This tree adds fixes to it:
+a ring tail moved back onto the active job's slot now advances with the
+head, a RING_SIZE write clears the head in the cycle it takes effect, a
+completion record whose write times out completes as failed, and a fetch
+or record request that the DMA has not taken is withdrawn on an abort or
+engine reset. The layouts launch every unit input from the earliest leaf
+of the unit's clock tree. The tree (RTL of commit `7f32a26`) was checked
+as follows.
 
 | condition | run | result |
 |---|---|---|
-| CI | `.ci/run` on a clean clone, eight cores | passed in 13 minutes 52 seconds: 360 tests, 9 proofs, 18 formal-sim runs, lint and synthesis lint of five builds, coverage as in the results, 35 mutants killed and 1 waived |
-| synthesis of the default build | `make synth` | +46 ps by the layout estimate, every path met with ideal unbuffered nets |
-| layout of every unit at its shipped size | `make pnr UNIT=<unit>` for each of the eleven units | every net routed, no router violation, no negative setup or hold slack at WC and BC, with the inputs launched from the earliest leaf of each unit's clock tree; eight units on this RTL, and the command queue, the register file and the DMA on the RTL with their later fixes |
+| CI | `.ci/run` on a clean clone, eight cores | passed in 11 minutes 14 seconds: 378 tests passed and 1 known failure (`top_perf_tokens16`), 9 proofs, 18 formal-sim runs, lint and synthesis lint of five builds, coverage as in the results, 35 mutants killed and 1 waived |
+| synthesis of the default build | `make synth` | +21 ps by the layout estimate; with ideal unbuffered nets 10 endpoints miss by up to 49.7 ps, as the known issues say |
+| layout of every unit at its shipped size | `make pnr UNIT=<unit>` for each of the eleven units | every net routed, no router violation, no negative setup or hold slack at WC and BC, with the inputs launched from the earliest leaf of each unit's clock tree; every unit on its RTL of this tree |
 | equivalence of every routed netlist | inside `make pnr` | all eleven equal to their RTL with free registers and from reset |
 | the default netlist in the simulator | `make gls`, `make gls-x` | `PASS top_gemm_boundary`, 4,713 cycles as on the RTL; every control output known after a reset of 1 and of 8 cycles, `ID` read as `0x534D4E10` |
-| the largest legal layer | `make layer-max` | bit-exact against the model, 7,823,470 cycles, 644 s of simulation |
-| known issues | the list below | no missing feature, no known data corruption or hang, no failing test (`dv/known_failures.txt` is empty) |
+| the largest legal layer | `make layer-max` | bit-exact against the model, 7,823,470 cycles, 661 s of simulation, on the RTL of `6a2da14` (the register file's tail compares were put side by side after it) |
+| known issues | the list below | no missing feature, no known data corruption or hang; one failing test, `top_perf_tokens16`, a missed busy target at 16 tokens |
 
 The figures that miss or come close to a target remain in the list below.
 
@@ -190,11 +195,14 @@ Each line is a failing test, a missed target, a weakness found or a feature
 not yet built.
 
 - Synthesis of the default build (`make synth`) meets the clock by the
-  layout estimate with 46 ps to spare, and with ideal unbuffered nets every
-  path meets, by 13.7 ps at the least (18.3 ps between registers). Two runs
-  on the way to this RTL missed between registers by up to 161 ps on paths
-  that the runs before had met, as the next item and `syn/README.rst`
-  describe.
+  layout estimate with 21 ps to spare, but with ideal unbuffered nets 10
+  endpoints miss: five from the unbuffered `rst_n` net (worst -49.7 ps,
+  into the register file's `sat_total_reg`) and five between registers, in
+  the requantizer lanes' middle sum (-17.5 ps), whose RTL has not changed
+  since the release netlist, where the same path met by 18.3 ps. That
+  unit's layout meets by 373.4 ps at WC. Earlier runs on the way to this
+  RTL missed between registers by up to 161 ps on paths that the runs
+  before had met, as `syn/README.rst` describes.
 - The scratchpad alone (`make synth-unit UNIT=smn_spad`) has no path from an
   input port to an output port, and every path between registers meets with
   ideal unbuffered nets (worst +225 ps), but paths from `rst_n` into the
@@ -229,7 +237,8 @@ not yet built.
   that `requant_pe8` and `requant_parity` rely on, and a bypass of the
   requantizer's output added a path from the scratchpad's ready.
 - `.ci/run` took 48 minutes on two cores on an earlier tree, above the aim
-  of half an hour, and has not been measured on two cores since. Most of
+  of half an hour, and has not been measured on two cores since (about 76
+  CPU minutes on this tree). Most of
   the CPU time goes to the compiles of the five top-level builds and the
   longest top-level tests.
 - The proof limits count wall-clock time, so a heavily loaded machine can
@@ -333,6 +342,15 @@ not yet built.
   one expression that gives the same logic brought them back above zero.
   Layout buffers such nets, and every unit meets after layout, but the
   figure of `make synth` alone says little about a path's real margin.
+- A completion record or descriptor fetch held back by an orphan waits
+  until the orphan's late response or `rst_n`, and only an `ENGINE_RESET`
+  (or, for a fetch, an abort) ends the wait, as the specification states.
+  The engine reset withdraws every record that the DMA has not yet taken,
+  so a job whose record meets a short stall of the write channel in the
+  cycle of the reset also retires `ENGINE_RESET` without a record. No
+  top-level test holds a mask fetch behind an orphan (the control unit's
+  `ctrl_withdraw_fetch` does) or writes `ENGINE_RESET` while a job still
+  runs with the record ID orphaned.
 - The in-order matching of scratchpad responses is written six times, in the
   activation stream, the tile loader, the requantizer, the softmax unit, the
   layer-norm unit and the DMA's store path, each with its own count of reads
